@@ -1,0 +1,198 @@
+// ----------------------------------------------------------------------------
+// hf_pkg.sv : shared parameters, types and records
+// ----------------------------------------------------------------------------
+
+package hf_pkg;
+
+  // ==========================================================================
+  // Geometry
+  // ==========================================================================
+
+  localparam int unsigned NumBanks     = 8;
+  localparam int unsigned BankW        = $clog2(NumBanks);
+  localparam int unsigned HomeRows     = 4096;
+  localparam int unsigned RowW         = $clog2(HomeRows);
+  localparam int unsigned NumSpares    = 64;
+  localparam int unsigned SpareW       = $clog2(NumSpares);
+  localparam int unsigned PhysRows     = HomeRows + NumSpares;
+  localparam int unsigned PhysRowW     = RowW + 1;
+  localparam int unsigned DataW        = 64;
+  localparam int unsigned CheckW       = 8;
+  localparam int unsigned CodeW        = DataW + CheckW;
+  localparam int unsigned StrbW        = DataW / 8;
+  localparam int unsigned BitPosW      = $clog2(CodeW);
+
+  // Byte address: [2:0] byte, [5:3] bank, [17:6] row
+  localparam int unsigned AddrW        = 3 + BankW + RowW;
+  localparam int unsigned AddrBankLsb  = 3;
+  localparam int unsigned AddrRowLsb   = AddrBankLsb + BankW;
+
+  // ==========================================================================
+  // AXI port
+  // ==========================================================================
+
+  localparam int unsigned AxiIdW       = 4;
+  localparam int unsigned AxiLenW      = 8;
+  localparam int unsigned AxiOutstand  = 8;
+  localparam int unsigned WrTagW       = $clog2(AxiOutstand);
+  localparam int unsigned RBufDepth    = 8;
+  localparam int unsigned WFifoDepth   = 8;
+
+  typedef enum logic [1:0] {
+    BurstFixed    = 2'b00,
+    BurstIncr     = 2'b01,
+    BurstWrap     = 2'b10,
+    BurstReserved = 2'b11
+  } axi_burst_e;
+
+  typedef enum logic [1:0] {
+    RespOkay   = 2'b00,
+    RespExOkay = 2'b01,
+    RespSlvErr = 2'b10,
+    RespDecErr = 2'b11
+  } axi_resp_e;
+
+  // ==========================================================================
+  // Bank pipeline
+  // ==========================================================================
+
+  localparam int unsigned WifDepth     = 4;   // in-flight write table
+  localparam int unsigned FaultDepth   = 4;   // known-pair fault table
+  localparam int unsigned MaxSeqLen    = 12;  // longest locked sequence
+  localparam int unsigned AgeLimit     = 8;   // maintenance wait before priority 3
+  localparam int unsigned AgeW         = $clog2(AgeLimit + 1);
+
+  typedef logic [RowW-1:0]     row_t;
+  typedef logic [PhysRowW-1:0] phys_row_t;
+  typedef logic [BankW-1:0]    bank_t;
+  typedef logic [DataW-1:0]    data_t;
+  typedef logic [CheckW-1:0]   check_t;
+  typedef logic [CodeW-1:0]    code_t;
+  typedef logic [StrbW-1:0]    strb_t;
+  typedef logic [BitPosW-1:0]  bitpos_t;
+  typedef logic [CheckW-1:0]   syndrome_t;
+  typedef logic [SpareW-1:0]   spare_t;
+  typedef logic [WrTagW-1:0]   wr_tag_t;
+
+  // Decode outcome of one codeword
+  typedef enum logic [1:0] {
+    EccClean     = 2'd0,
+    EccCorrected = 2'd1,
+    EccPair      = 2'd2,  // known fault-table pair corrected
+    EccUncorr    = 2'd3
+  } ecc_status_e;
+
+  // Maintenance request ports of a bank, in round-robin order
+  typedef enum logic [1:0] {
+    MntInit  = 2'd0,  // initialization sweep and boot March
+    MntMarch = 2'd1,  // transparent March element engine
+    MntRemap = 2'd2,  // remap sequencer
+    MntScrub = 2'd3   // scrub slot
+  } mnt_src_e;
+
+  localparam int unsigned NumMntSrc = 4;
+
+  // One maintenance access offered to a bank
+  typedef struct packed {
+    logic      write;   // write wdata, else read
+    logic      phys;    // row is physical, no remap lookup
+    phys_row_t row;     // logical row in [RowW-1:0] unless phys
+    code_t     wdata;   // raw codeword, written as given
+    logic      first;   // opens a sequence, takes the lock when lock is set
+    logic      last;    // closes the sequence and frees its lock
+    logic      lock;    // the sequence holds the word lock
+    logic      watch;   // arm the scrub watch on this read
+    logic      cond;    // write only while the scrub watch is still armed
+  } mnt_req_t;
+
+  // Result of a maintenance read, in stage C
+  typedef struct packed {
+    mnt_src_e    src;
+    phys_row_t   row;       // physical row that was read
+    code_t       raw;       // codeword as read from the array
+    code_t       fixed;     // corrected codeword, raw when uncorrectable
+    syndrome_t   syndrome;
+    bitpos_t     bitpos;    // corrected bit when status is EccCorrected
+    ecc_status_e status;
+    logic        dropped;   // conditional write refused by the watch
+  } mnt_rsp_t;
+
+  // Host read beat offered to every bank
+  typedef struct packed {
+    bank_t bank;
+    row_t  row;
+  } host_rd_t;
+
+  // Host write beat offered to every bank
+  typedef struct packed {
+    bank_t   bank;
+    row_t    row;
+    data_t   data;
+    strb_t   strb;
+    wr_tag_t tag;   // write transaction slot in the port
+  } host_wr_t;
+
+  // Host read result, in stage C
+  typedef struct packed {
+    data_t       data;    // zero when error is set
+    ecc_status_e status;
+    logic        error;   // uncorrectable, or any error in detect-only mode
+  } host_rsp_t;
+
+  // Outcome of the read half of a partial write, in stage C
+  typedef struct packed {
+    wr_tag_t tag;
+    logic    error;  // write-back dropped, beat answers SLVERR
+  } rmw_rsp_t;
+
+  // Error event from a bank read
+  typedef enum logic [1:0] {
+    EvHostRead  = 2'd0,
+    EvHostRmw   = 2'd1,
+    EvMaint     = 2'd2
+  } ev_origin_e;
+
+  typedef struct packed {
+    ev_origin_e  origin;
+    row_t        row;       // logical row
+    phys_row_t   phys;      // physical row
+    ecc_status_e status;
+    syndrome_t   syndrome;
+    bitpos_t     bitpos;
+  } bank_event_t;
+
+  // Fault-table write and clear
+  typedef struct packed {
+    phys_row_t row;
+    bitpos_t   bit_p;
+    bitpos_t   bit_q;
+  } fault_entry_t;
+
+  // Remap lookup answer for one row
+  typedef struct packed {
+    logic   hit;
+    spare_t index;
+  } remap_hit_t;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  localparam int unsigned ApbAddrW     = 12;
+  localparam int unsigned ApbDataW     = 32;
+
+  localparam logic [31:0] IdValue      = 32'h4846_4253;  // "HFBS"
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+
+  localparam logic [ApbAddrW-1:0] RegId          = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegVersion     = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegEccCtrl     = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegStatus      = 12'h00C;
+  localparam logic [ApbAddrW-1:0] RegHostCeCount = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegHostUeCount = 12'h014;
+
+  // Defaults after reset
+  localparam int unsigned ScrubIntervalDefault = 1024;
+  localparam int unsigned MarchIntervalDefault = 256;
+
+endpackage : hf_pkg
