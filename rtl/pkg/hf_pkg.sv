@@ -190,9 +190,6 @@ package hf_pkg;
   localparam logic [ApbAddrW-1:0] RegStatus      = 12'h00C;
   localparam logic [ApbAddrW-1:0] RegHostCeCount = 12'h010;
   localparam logic [ApbAddrW-1:0] RegHostUeCount = 12'h014;
-
-  // Defaults after reset
-  localparam int unsigned ScrubIntervalDefault = 1024;
-  localparam int unsigned MarchIntervalDefault = 256;
+  localparam logic [ApbAddrW-1:0] RegInitCtrl    = 12'h018;
 
 endpackage : hf_pkg

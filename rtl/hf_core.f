@@ -1,0 +1,21 @@
++incdir+rtl/include
+rtl/pkg/hf_pkg.sv
+rtl/ecc/hf_ecc_pkg.sv
+rtl/axi/hf_axi_pkg.sv
+rtl/common/hf_fifo.sv
+rtl/ecc/hf_ecc_enc.sv
+rtl/ecc/hf_ecc_syndrome.sv
+rtl/ecc/hf_ecc_correct.sv
+rtl/axi/hf_axi_beat.sv
+rtl/axi/hf_axi_cmd.sv
+rtl/axi/hf_axi_rd.sv
+rtl/axi/hf_axi_wr.sv
+rtl/axi/hf_axi_port.sv
+rtl/bank/hf_bank_arb.sv
+rtl/bank/hf_bank_wif.sv
+rtl/bank/hf_bank_fault.sv
+rtl/bank/hf_bank_pipe.sv
+rtl/bank/hf_bank.sv
+rtl/tmarch/hf_tmarch.sv
+rtl/regs/hf_regs.sv
+rtl/hf_bisr.sv
