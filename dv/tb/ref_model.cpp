@@ -1,0 +1,352 @@
+// ----------------------------------------------------------------------------
+// ref_model.cpp : expected responses, contents and error counts
+// ----------------------------------------------------------------------------
+
+#include "ref_model.h"
+
+#include <cstdio>
+#include <stdexcept>
+
+std::string hex64(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "%016llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+namespace {
+
+uint64_t byte_mask(uint8_t strb) {
+  uint64_t mask = 0;
+  for (int lane = 0; lane < 8; ++lane) {
+    if ((strb >> lane) & 1) mask |= 0xFFULL << (8 * lane);
+  }
+  return mask;
+}
+
+uint64_t merge(uint64_t old_data, uint64_t new_data, uint8_t strb) {
+  uint64_t mask = byte_mask(strb);
+  return (old_data & ~mask) | (new_data & mask);
+}
+
+const char* class_name(EccClass klass) {
+  switch (klass) {
+    case EccClass::Clean:     return "clean";
+    case EccClass::Corrected: return "corrected";
+    default:                  return "uncorrectable";
+  }
+}
+
+}  // namespace
+
+RefModel::RefModel(const SramCells& cells) : cells_(cells), base_(kWords) {}
+
+// ============================================================================
+// Address rules
+// ============================================================================
+
+bool RefModel::supported(const AxiTxn& txn) {
+  if (txn.size > 3) return false;
+  if (txn.burst == BurstIncr) return true;
+  if (txn.burst != BurstWrap) return false;
+  uint32_t beats = txn.len + 1;
+  return beats == 2 || beats == 4 || beats == 8 || beats == 16;
+}
+
+std::vector<uint32_t> RefModel::beat_addresses(const AxiTxn& txn) {
+  std::vector<uint32_t> result;
+  uint32_t beats = txn.len + 1;
+  uint32_t bytes = 1u << (txn.size > 3 ? 3 : txn.size);
+
+  if (txn.burst == BurstWrap) {
+    uint32_t start = txn.addr & ~(bytes - 1);
+    uint32_t total = bytes * beats;
+    uint32_t lower = start & ~(total - 1);
+    for (uint32_t beat = 0; beat < beats; ++beat) {
+      result.push_back((lower + ((start - lower + beat * bytes) & (total - 1))) & kAddrMask);
+    }
+    return result;
+  }
+
+  uint32_t aligned = txn.addr & ~(bytes - 1);
+  for (uint32_t beat = 0; beat < beats; ++beat) {
+    result.push_back((beat == 0 ? txn.addr : aligned + beat * bytes) & kAddrMask);
+  }
+  return result;
+}
+
+uint8_t RefModel::lane_mask(uint32_t address, uint32_t size) {
+  uint32_t bytes = 1u << size;
+  uint32_t low   = address & 7u;
+  uint32_t high  = ((address & ~(bytes - 1)) & 7u) + bytes - 1;
+  uint8_t  mask  = 0;
+  for (uint32_t lane = low; lane <= high; ++lane) mask = uint8_t(mask | (1u << lane));
+  return mask;
+}
+
+// ============================================================================
+// Memory state
+// ============================================================================
+
+void RefModel::reset_memory() {
+  events_.clear();
+  pending_.clear();
+  Code72 zero = hsiao::encode(0);
+  for (uint32_t index = 0; index < kWords; ++index) {
+    int bank = bank_of(index);
+    int row  = row_of(index);
+    base_[index].data = 0;
+    base_[index].raw  = cells_.faults().write_effect(bank, row, cells_.peek(bank, row), zero);
+  }
+  clear_counts();
+}
+
+RefModel::Applied RefModel::apply(const WordState& before, const WriteEvent& event) const {
+  Applied result;
+  result.state = before;
+  int bank = bank_of(event.word);
+  int row  = row_of(event.word);
+  const FaultMap& faults = cells_.faults();
+
+  // full write
+  if (event.strb == 0xFF) {
+    result.state.data = event.data;
+    result.state.raw  = faults.write_effect(bank, row, before.raw, hsiao::encode(event.data));
+    return result;
+  }
+
+  // read-modify-write
+  result.rmw     = true;
+  Decoded read   = hsiao::decode(before.raw);
+  result.klass   = read.klass;
+  bool detect    = event.txn->detect_only;
+  if (read.klass == EccClass::Uncorrectable || (detect && read.syndrome != 0)) {
+    result.error = true;
+    return result;
+  }
+  uint64_t merged   = merge(read.data, event.data, event.strb);
+  result.state.data = merge(before.data, event.data, event.strb);
+  result.state.raw  = faults.write_effect(bank, row, before.raw, hsiao::encode(merged));
+  return result;
+}
+
+WordState RefModel::state_before(uint32_t word, size_t position) {
+  WordState state = base_[word];
+  auto found = pending_.find(word);
+  if (found == pending_.end()) return state;
+  auto& list = found->second;
+
+  for (size_t index = 0; index < position && index < list.size(); ++index) {
+    WriteEvent& event = *list[index];
+    if (event.applied) {
+      state = event.after;
+      continue;
+    }
+    Applied result = apply(state, event);
+    state = result.state;
+    if (event.complete) {
+      event.applied = true;
+      event.after   = result.state;
+      event.error   = result.error;
+      event.rmw     = result.rmw;
+      event.klass   = result.klass;
+    }
+  }
+  return state;
+}
+
+WordState RefModel::word(uint32_t index) const {
+  WordState state = base_[index];
+  auto found = pending_.find(index);
+  if (found == pending_.end()) return state;
+  for (const auto& event : found->second) state = apply(state, *event).state;
+  return state;
+}
+
+Outcome RefModel::outcome(const WordState& state, bool detect_only) const {
+  Outcome result;
+  Decoded read = hsiao::decode(state.raw);
+  result.klass = read.klass;
+  if (read.klass == EccClass::Clean || (read.klass == EccClass::Corrected && !detect_only)) {
+    result.resp = RespOkay;
+    result.data = read.data;
+  } else {
+    result.resp = RespSlvErr;
+    result.data = 0;
+  }
+  return result;
+}
+
+Outcome RefModel::predict_read(uint32_t index, bool detect_only) const {
+  return outcome(word(index), detect_only);
+}
+
+void RefModel::note_cells_changed(int bank, int row) {
+  uint32_t index = uint32_t(row) * kBanks + uint32_t(bank);
+  if (pending_.count(index)) throw std::runtime_error("model: fault injected under a pending write");
+  base_[index].raw = cells_.faults().settle(bank, row, base_[index].raw);
+}
+
+void RefModel::note_flip(int bank, int row, int bit) {
+  uint32_t index = uint32_t(row) * kBanks + uint32_t(bank);
+  if (pending_.count(index)) throw std::runtime_error("model: bit flipped under a pending write");
+  base_[index].raw.flip_bit(bit);
+  base_[index].raw = cells_.faults().settle(bank, row, base_[index].raw);
+}
+
+// A codeword written behind the port counts as written data.
+void RefModel::note_poke(int bank, int row, const Code72& value) {
+  uint32_t index = uint32_t(row) * kBanks + uint32_t(bank);
+  if (pending_.count(index)) throw std::runtime_error("model: cells written under a pending write");
+  base_[index].raw  = cells_.faults().settle(bank, row, value);
+  base_[index].data = hsiao::decode(value).data;
+}
+
+// ============================================================================
+// Transactions
+// ============================================================================
+
+void RefModel::on_addr(const TxnPtr& txn, int64_t cycle) {
+  txn->addr_cycle  = cycle;
+  txn->detect_only = detect_only_;
+}
+
+// Consecutive beats of one burst in the same word are merged into one access,
+// as the port does, because a merged full strobe is a full write.
+void RefModel::on_w_beat(const TxnPtr& txn, int beat, int64_t cycle) {
+  if (!supported(*txn)) return;
+  auto     addresses = beat_addresses(*txn);
+  uint32_t address   = addresses[size_t(beat)];
+  uint32_t word      = word_of(address);
+  uint8_t  strb      = uint8_t(txn->strb[size_t(beat)] & lane_mask(address, txn->size));
+  uint64_t data      = txn->data[size_t(beat)];
+
+  if (!txn->events.empty() && !txn->events.back()->complete && txn->events.back()->word == word) {
+    auto& event = *txn->events.back();
+    event.data  = merge(event.data, data, strb);
+    event.strb  = uint8_t(event.strb | strb);
+    event.cycle = cycle;
+  } else {
+    if (!txn->events.empty()) txn->events.back()->complete = true;
+    auto event   = std::make_shared<WriteEvent>();
+    event->txn   = txn;
+    event->word  = word;
+    event->data  = data & byte_mask(strb);
+    event->strb  = strb;
+    event->cycle = cycle;
+    txn->events.push_back(event);
+    pending_[word].push_back(event);
+    events_.push_back(event);
+  }
+  if (beat == txn->beats() - 1) txn->events.back()->complete = true;
+}
+
+std::string RefModel::on_b(const TxnPtr& txn, uint32_t resp, int64_t cycle) {
+  txn->resp_cycle = cycle;
+  uint32_t expected = RespOkay;
+
+  if (!supported(*txn)) {
+    expected = RespSlvErr;
+  } else {
+    for (const auto& event : txn->events) {
+      if (!event->complete) return "B before the last W beat was merged";
+      auto& list = pending_[event->word];
+      size_t position = 0;
+      while (position < list.size() && list[position] != event) ++position;
+      if (position == list.size()) return "model lost a write event";
+      state_before(event->word, position + 1);
+      if (!event->applied) return "model could not apply a write event";
+
+      if (event->error) expected = RespSlvErr;
+      if (event->rmw && event->klass == EccClass::Uncorrectable) ++expected_ue;
+      if (event->rmw && event->klass == EccClass::Corrected) ++expected_ce;
+    }
+  }
+
+  if (resp != expected) {
+    return "BRESP " + std::to_string(resp) + " expected " + std::to_string(expected) +
+           " (id " + std::to_string(txn->id) + " addr 0x" + hex64(txn->addr).substr(10) + ")";
+  }
+  return "";
+}
+
+std::string RefModel::on_r_beat(const TxnPtr& txn, int beat, uint64_t data, uint32_t resp,
+                                int64_t cycle) {
+  if (!supported(*txn)) {
+    if (resp != RespSlvErr || data != 0) {
+      return "unsupported burst beat " + std::to_string(beat) + " gave resp " +
+             std::to_string(resp) + " data " + hex64(data);
+    }
+    return "";
+  }
+
+  uint32_t word = word_of(beat_addresses(*txn)[size_t(beat)]);
+  auto found = pending_.find(word);
+  size_t lowest = 0;
+  size_t highest = 0;
+  if (found != pending_.end()) {
+    const auto& list = found->second;
+    while (lowest < list.size() && list[lowest]->txn->resp_cycle >= 0 &&
+           list[lowest]->txn->resp_cycle < txn->addr_cycle) {
+      ++lowest;
+    }
+    highest = lowest;
+    while (highest < list.size() && list[highest]->txn->addr_cycle >= 0 &&
+           list[highest]->txn->addr_cycle <= cycle && list[highest]->cycle <= cycle) {
+      ++highest;
+    }
+  }
+
+  std::string candidates;
+  bool        matched = false;
+  bool        mixed   = false;
+  EccClass    klass   = EccClass::Clean;
+  for (size_t count = lowest; count <= highest; ++count) {
+    for (int mode = 0; mode < (txn->detect_either ? 2 : 1); ++mode) {
+      bool    detect   = mode == 0 ? txn->detect_only : !txn->detect_only;
+      Outcome expected = outcome(state_before(word, count), detect);
+      if (expected.resp == resp && expected.data == data) {
+        if (matched && expected.klass != klass) mixed = true;
+        matched = true;
+        klass   = expected.klass;
+      }
+      candidates += " " + std::to_string(expected.resp) + ":" + hex64(expected.data) + "/" +
+                    class_name(expected.klass);
+    }
+  }
+
+  ++checked_beats;
+  if (highest > lowest) ++ambiguous_beats;
+  if (!matched) {
+    return "read beat " + std::to_string(beat) + " of id " + std::to_string(txn->id) +
+           " word bank " + std::to_string(bank_of(word)) + " row " + std::to_string(row_of(word)) +
+           " gave " + std::to_string(resp) + ":" + hex64(data) + ", allowed" + candidates;
+  }
+
+  if (mixed) {
+    counts_uncertain = true;
+  } else if (klass == EccClass::Uncorrectable) {
+    ++expected_ue;
+  } else if (klass == EccClass::Corrected) {
+    ++expected_ce;
+  }
+  return "";
+}
+
+// Events are folded into the base once no outstanding read can miss them.
+void RefModel::fold(int64_t oldest_read_cycle) {
+  while (!events_.empty()) {
+    auto event = events_.front();
+    if (!event->complete || event->txn->resp_cycle < 0 ||
+        event->txn->resp_cycle >= oldest_read_cycle) {
+      break;
+    }
+    auto& list = pending_[event->word];
+    if (list.empty() || list.front() != event) throw std::runtime_error("model: event order");
+    state_before(event->word, 1);
+    base_[event->word] = event->after;
+    list.pop_front();
+    if (list.empty()) pending_.erase(event->word);
+    events_.pop_front();
+    event->txn.reset();
+  }
+}

@@ -1,0 +1,418 @@
+// ----------------------------------------------------------------------------
+// tb_main.cpp : bench clocking, reset, helpers and test runner
+// ----------------------------------------------------------------------------
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <set>
+#include <stdexcept>
+#include <string>
+
+#include "bench.h"
+#include "tests.h"
+
+// ============================================================================
+// Construction
+// ============================================================================
+
+Bench::Bench(int argc, char** argv, uint64_t seed_value)
+    : context(new VerilatedContext),
+      rng(seed_value * 0x9E3779B97F4A7C15ULL + 1),
+      model(cells),
+      axi(model, rng),
+      apb_port(rng),
+      seed(seed_value) {
+  context->commandArgs(argc, argv);
+  context->errorLimit(1000000);
+  top.reset(new Vhf_bisr{context.get()});
+  g_cells = &cells;
+  cells.randomize(seed_value);
+
+  // reset starts released, so that asserting it is an edge
+  top->clk_i           = 0;
+  top->rst_ni          = 1;
+  top->boot_march_en_i = 0;
+  top->init_hold_i     = 0;
+  axi.drive(*top);
+  apb_port.drive(*top);
+  top->eval();
+}
+
+Bench::~Bench() {
+  top->final();
+  g_cells = nullptr;
+}
+
+// ============================================================================
+// Clocking
+// ============================================================================
+
+void Bench::tick() {
+  axi.drive(*top);
+  apb_port.drive(*top);
+  if (in_reset) {
+    top->axi_awvalid_i = 0;
+    top->axi_wvalid_i  = 0;
+    top->axi_arvalid_i = 0;
+    top->apb_psel_i    = 0;
+    top->apb_penable_i = 0;
+  }
+
+  top->clk_i = 0;
+  context->timeInc(1);
+  top->eval();
+  if (in_reset) {
+    check_reset_outputs("in reset");
+  } else {
+    axi.sample(*top, cycle);
+    apb_port.sample(*top, cycle);
+    if (top->irq_o) {
+      throw std::runtime_error("cycle " + std::to_string(cycle) + ": irq_o high with no source");
+    }
+  }
+  if (monitor) monitor(*this);
+
+  top->clk_i = 1;
+  context->timeInc(1);
+  top->eval();
+  if (context->errorCount() > 0) {
+    throw std::runtime_error("cycle " + std::to_string(cycle) + ": design assertion failed");
+  }
+
+  if (!in_reset) {
+    axi.update();
+    apb_port.update();
+    model.fold(axi.oldest_read_cycle(cycle));
+  }
+  ++cycle;
+  if (cycle > budget_) {
+    throw std::runtime_error("watchdog: cycle budget exceeded at cycle " + std::to_string(cycle));
+  }
+}
+
+void Bench::ticks(int64_t count) {
+  for (int64_t step = 0; step < count; ++step) tick();
+}
+
+// ============================================================================
+// Reset
+// ============================================================================
+
+void Bench::check_reset_outputs(const char* where) {
+  std::string high;
+  if (top->axi_awready_o) high += " awready";
+  if (top->axi_wready_o) high += " wready";
+  if (top->axi_arready_o) high += " arready";
+  if (top->axi_bvalid_o) high += " bvalid";
+  if (top->axi_rvalid_o) high += " rvalid";
+  if (top->apb_pready_o) high += " pready";
+  if (top->irq_o) high += " irq";
+  if (!high.empty()) {
+    throw std::runtime_error("cycle " + std::to_string(cycle) + ":" + high + " high " + where);
+  }
+}
+
+// Reset is asserted between clock edges to check that it acts at once.
+void Bench::assert_reset() {
+  top->clk_i  = 0;
+  top->rst_ni = 0;
+  context->timeInc(1);
+  top->eval();
+  if (context->errorCount() > 0) {
+    throw std::runtime_error("cycle " + std::to_string(cycle) +
+                             ": design assertion failed as reset was asserted");
+  }
+  in_reset = true;
+  if (verbose) std::printf("cycle %lld: reset asserted\n", static_cast<long long>(cycle));
+  axi.reset();
+  apb_port.reset();
+  check_reset_outputs("right after asynchronous reset");
+}
+
+void Bench::release_reset(bool init_hold) {
+  top->init_hold_i = init_hold;
+  top->rst_ni      = 1;
+  in_reset         = false;
+  release_cycle    = cycle;
+  if (verbose) std::printf("cycle %lld: reset released\n", static_cast<long long>(cycle));
+  model.reset_memory();
+  model.set_detect_only(false);
+}
+
+void Bench::power_up(bool init_hold) {
+  assert_reset();
+  ticks(4);
+  release_reset(init_hold);
+}
+
+int64_t Bench::wait_init_done(int64_t limit) {
+  int64_t start = cycle;
+  while (cycle - start < limit) {
+    if (apb_read(reg::kStatus) & 1) return cycle - start;
+  }
+  throw std::runtime_error("STATUS.INIT_DONE not set within " + std::to_string(limit) +
+                           " cycles");
+}
+
+// ============================================================================
+// Registers
+// ============================================================================
+
+ApbMaster::Result Bench::apb(bool write, uint32_t address, uint32_t data, uint32_t strb) {
+  apb_port.start(write, address, data, strb);
+  while (apb_port.busy()) tick();
+  return apb_port.last;
+}
+
+uint32_t Bench::apb_read(uint32_t address) {
+  auto result = apb(false, address);
+  if (result.slverr) {
+    throw std::runtime_error("PSLVERR on read of 0x" + hex64(address).substr(13));
+  }
+  return result.data;
+}
+
+void Bench::apb_write(uint32_t address, uint32_t data, uint32_t strb) {
+  auto result = apb(true, address, data, strb);
+  if (result.slverr) {
+    throw std::runtime_error("PSLVERR on write of 0x" + hex64(address).substr(13));
+  }
+}
+
+// Reads in flight across the change may see either mode. Writes must not be
+// in flight, because the model does not branch on the mode of an RMW.
+void Bench::set_detect_only(bool on) {
+  apb_write(reg::kEccCtrl, on ? 1 : 0);
+  model.set_detect_only(on);
+  for (const auto& txn : axi.reads()) {
+    if (txn->addr_cycle >= 0) txn->detect_either = true;
+  }
+  for (const auto& txn : axi.writes()) {
+    if (txn->addr_cycle >= 0) throw std::runtime_error("ECC mode changed under a write");
+  }
+}
+
+// ============================================================================
+// Transactions
+// ============================================================================
+
+TxnPtr Bench::make_read(uint32_t address, uint32_t len, uint32_t size, uint32_t burst,
+                        uint32_t id) {
+  auto txn   = std::make_shared<AxiTxn>();
+  txn->write = false;
+  txn->addr  = address & kAddrMask;
+  txn->len   = len;
+  txn->size  = size;
+  txn->burst = burst;
+  txn->id    = id;
+  return txn;
+}
+
+TxnPtr Bench::make_write(uint32_t address, const std::vector<uint64_t>& data,
+                         const std::vector<uint8_t>& strb, uint32_t size, uint32_t burst,
+                         uint32_t id) {
+  auto txn   = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->addr  = address & kAddrMask;
+  txn->len   = uint32_t(data.size() - 1);
+  txn->size  = size;
+  txn->burst = burst;
+  txn->id    = id;
+  txn->data  = data;
+  txn->strb  = strb;
+  return txn;
+}
+
+TxnPtr Bench::random_txn(const TrafficMix& mix) {
+  auto txn   = std::make_shared<AxiTxn>();
+  txn->write = int(random_below(100)) < mix.write_pct;
+  txn->id    = uint32_t(random_below(uint64_t(mix.ids)));
+  txn->lock  = int(random_below(100)) < mix.lock_pct;
+
+  // shape
+  txn->size  = 3;
+  txn->burst = BurstIncr;
+  if (int(random_below(100)) < mix.narrow_pct) txn->size = uint32_t(random_below(3));
+  if (int(random_below(100)) < mix.wrap_pct) {
+    txn->burst = BurstWrap;
+    static const uint32_t lengths[] = {1, 3, 7, 15};
+    txn->len = lengths[random_below(4)];
+  } else if (int(random_below(100)) < mix.long_pct) {
+    txn->len = uint32_t(random_below(256));
+  } else {
+    txn->len = uint32_t(random_below(uint64_t(mix.max_beats)));
+  }
+
+  // start address
+  uint32_t word = mix.hot_words.empty()
+                      ? uint32_t(random_below(kWords))
+                      : mix.hot_words[random_below(mix.hot_words.size())];
+  uint32_t bytes = 1u << txn->size;
+  txn->addr = (word << 3) | (uint32_t(random_below(8)) & ~(bytes - 1));
+  if (int(random_below(100)) < mix.unaligned_pct) txn->addr |= uint32_t(random_below(8));
+  txn->addr &= kAddrMask;
+
+  // unsupported shapes
+  if (int(random_below(100)) < mix.unsupported_pct) {
+    switch (random_below(4)) {
+      case 0:  txn->burst = BurstFixed; break;
+      case 1:  txn->burst = BurstReserved; break;
+      case 2:
+        txn->burst = BurstWrap;
+        do txn->len = uint32_t(random_below(32)); while (txn->len == 1 || txn->len == 3 ||
+                                                         txn->len == 7 || txn->len == 15);
+        break;
+      default: txn->size = 4 + uint32_t(random_below(4)); break;
+    }
+  }
+
+  // write payload
+  if (txn->write) {
+    auto addresses = RefModel::beat_addresses(*txn);
+    for (int beat = 0; beat < txn->beats(); ++beat) {
+      uint8_t lanes = RefModel::lane_mask(addresses[size_t(beat)], txn->size > 3 ? 3 : txn->size);
+      uint8_t strb  = lanes;
+      if (txn->size < 3) {
+        if (random_below(2)) strb = uint8_t(lanes & random());
+      } else if (int(random_below(100)) < mix.partial_pct) {
+        strb = uint8_t(lanes & random());
+      }
+      txn->data.push_back(random());
+      txn->strb.push_back(strb);
+    }
+    if (int(random_below(100)) < mix.early_last_pct && txn->len > 0) {
+      txn->early_last    = int(random_below(txn->len));
+      txn->last_on_final = random_below(2) != 0;
+    }
+  }
+  return txn;
+}
+
+void Bench::drain(int64_t limit) {
+  int64_t start = cycle;
+  while (!axi.idle() || !model.idle()) {
+    if (cycle - start > limit) {
+      throw std::runtime_error("traffic did not drain within " + std::to_string(limit) +
+                               " cycles (" + std::to_string(axi.reads_pending()) + " reads, " +
+                               std::to_string(axi.writes_pending()) + " writes pending)");
+    }
+    tick();
+  }
+}
+
+// Every word written is read back at the end, so a lost write cannot hide.
+void Bench::run_traffic(const TrafficMix& mix, uint64_t transactions, size_t window) {
+  std::set<uint32_t> written;
+  uint64_t issued = 0;
+  while (issued < transactions) {
+    while (issued < transactions && axi.reads_pending() + axi.writes_pending() < window) {
+      auto txn = random_txn(mix);
+      if (txn->write) {
+        for (uint32_t address : RefModel::beat_addresses(*txn)) {
+          written.insert(RefModel::word_of(address));
+        }
+      }
+      submit(txn);
+      ++issued;
+    }
+    tick();
+  }
+  drain();
+  read_back(std::vector<uint32_t>(written.begin(), written.end()));
+}
+
+// ============================================================================
+// Quiet-state checks
+// ============================================================================
+
+void Bench::check_counts(const char* where) {
+  if (model.counts_uncertain) {
+    if (verbose) std::printf("%s: counters not checked, a read raced a write\n", where);
+    return;
+  }
+  uint32_t ce = apb_read(reg::kHostCeCount);
+  uint32_t ue = apb_read(reg::kHostUeCount);
+  if (ce != model.expected_ce || ue != model.expected_ue) {
+    throw std::runtime_error(std::string(where) + ": HOST_CE_COUNT " + std::to_string(ce) +
+                             " HOST_UE_COUNT " + std::to_string(ue) + ", expected " +
+                             std::to_string(model.expected_ce) + " and " +
+                             std::to_string(model.expected_ue));
+  }
+}
+
+// The cells must hold exactly the codeword that the model predicts, which
+// checks the check bits and the merge of every write without a read.
+void Bench::check_cells(const std::vector<uint32_t>& words) {
+  for (uint32_t word : words) {
+    int    bank     = RefModel::bank_of(word);
+    int    row      = RefModel::row_of(word);
+    Code72 stored   = cells.peek(bank, row);
+    Code72 expected = model.word(word).raw;
+    if (stored != expected) {
+      char text[160];
+      std::snprintf(text, sizeof(text), "bank %d row %d holds %02x_%016llx, expected %02x_%016llx",
+                    bank, row, stored.check, static_cast<unsigned long long>(stored.data),
+                    expected.check, static_cast<unsigned long long>(expected.data));
+      throw std::runtime_error(text);
+    }
+  }
+}
+
+void Bench::read_back(const std::vector<uint32_t>& words) {
+  if (axi.idle() && model.idle()) check_cells(words);
+  for (uint32_t word : words) {
+    while (axi.reads_pending() >= 16) tick();
+    submit(make_read(address_of(word), 0, 3, BurstIncr, uint32_t(random_below(16))));
+  }
+  drain();
+}
+
+// ============================================================================
+// Runner
+// ============================================================================
+
+int main(int argc, char** argv) {
+  std::string name;
+  uint64_t    seed    = 1;
+  bool        verbose = false;
+  for (int index = 1; index < argc; ++index) {
+    const char* arg = argv[index];
+    if (std::strncmp(arg, "+test=", 6) == 0) name = arg + 6;
+    else if (std::strncmp(arg, "+seed=", 6) == 0) seed = std::strtoull(arg + 6, nullptr, 0);
+    else if (std::strcmp(arg, "+verbose") == 0) verbose = true;
+  }
+
+  const TestCase* selected = nullptr;
+  for (const auto& test : test_list()) {
+    if (test.name == name) selected = &test;
+  }
+  if (selected == nullptr) {
+    std::printf("FAIL %s seed=%llu: no such test\n", name.c_str(),
+                static_cast<unsigned long long>(seed));
+    for (const auto& test : test_list()) std::printf("  %s\n", test.name.c_str());
+    return 1;
+  }
+
+  try {
+    hsiao::self_check();
+    Bench bench(argc, argv, seed);
+    bench.verbose = verbose;
+    bench.set_budget(selected->budget);
+    selected->body(bench);
+    if (verbose) {
+      std::printf("model: %llu read beats checked, %llu with a racing write\n",
+                  static_cast<unsigned long long>(bench.model.checked_beats),
+                  static_cast<unsigned long long>(bench.model.ambiguous_beats));
+      std::printf("axi: %llu W beats accepted ahead of their AW\n",
+                  static_cast<unsigned long long>(bench.axi.w_before_aw));
+    }
+    std::printf("PASS %s seed=%llu cycles=%lld\n", name.c_str(),
+                static_cast<unsigned long long>(seed), static_cast<long long>(bench.cycle));
+    return 0;
+  } catch (const std::exception& error) {
+    std::printf("FAIL %s seed=%llu: %s\n", name.c_str(), static_cast<unsigned long long>(seed),
+                error.what());
+    return 1;
+  }
+}
