@@ -240,11 +240,13 @@ module hf_axi_rd
       .count_o    (rbuf_count)
   );
 
+  // Buffer entries carry no reset, so the payload is forced to zero while
+  // RVALID is low to keep the port known from reset on.
   assign axi_rvalid_o = !rbuf_empty;
-  assign axi_rid_o    = rbuf_head.id;
-  assign axi_rdata_o  = rbuf_head.data;
-  assign axi_rresp_o  = rbuf_head.resp;
-  assign axi_rlast_o  = rbuf_head.last;
+  assign axi_rid_o    = axi_rvalid_o ? rbuf_head.id : '0;
+  assign axi_rdata_o  = axi_rvalid_o ? rbuf_head.data : '0;
+  assign axi_rresp_o  = axi_rvalid_o ? rbuf_head.resp : RespOkay;
+  assign axi_rlast_o  = axi_rvalid_o && rbuf_head.last;
 
   // Credits count free R buffer entries less the beats in flight
   always_comb begin
@@ -289,16 +291,14 @@ module hf_axi_rd
 
   // AR from the master
   `HF_ASSERT(ArValidHeld, (axi_arvalid_i && !axi_arready_o) |=> axi_arvalid_i)
-  `HF_ASSERT(ArPayloadHeld, (axi_arvalid_i && !axi_arready_o) |=> $stable
-                            ({axi_arid_i, axi_araddr_i, axi_arlen_i, axi_arsize_i, axi_arburst_i}))
+  `HF_ASSERT(ArPayloadHeld, (axi_arvalid_i && !axi_arready_o) |=> $stable(ar_burst))
   `HF_ASSERT_KNOWN(ArValidKnown, axi_arvalid_i)
 
   // R to the master
   `HF_ASSERT(RValidHeld, (axi_rvalid_o && !axi_rready_i) |=> axi_rvalid_o)
-  `HF_ASSERT(RPayloadHeld, (axi_rvalid_o && !axi_rready_i) |=> $stable({axi_rid_o, axi_rdata_o,
-                                                                        axi_rresp_o, axi_rlast_o}))
+  `HF_ASSERT(RPayloadHeld, (axi_rvalid_o && !axi_rready_i) |=> $stable(rbuf_head))
   `HF_ASSERT_KNOWN(RValidKnown, axi_rvalid_o)
-  `HF_ASSERT_KNOWN(RPayloadKnown, axi_rvalid_o ? {axi_rid_o, axi_rresp_o, axi_rlast_o} : '0)
+  `HF_ASSERT_KNOWN(RPayloadKnown, {axi_rid_o, axi_rresp_o, axi_rlast_o})
 
   // Beats to the banks
   `HF_ASSERT(HostRdHeld, (host_rd_valid_o && !bank_ready) |=> host_rd_valid_o && $stable(host_rd_o))

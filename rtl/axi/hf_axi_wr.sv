@@ -419,10 +419,9 @@ module hf_axi_wr
 
   // AW and W from the master
   `HF_ASSERT(AwValidHeld, (axi_awvalid_i && !axi_awready_o) |=> axi_awvalid_i)
-  `HF_ASSERT(AwPayloadHeld, (axi_awvalid_i && !axi_awready_o) |=> $stable
-                            ({axi_awid_i, axi_awaddr_i, axi_awlen_i, axi_awsize_i, axi_awburst_i}))
+  `HF_ASSERT(AwPayloadHeld, (axi_awvalid_i && !axi_awready_o) |=> $stable(aw_burst))
   `HF_ASSERT(WValidHeld, (axi_wvalid_i && !axi_wready_o) |=> axi_wvalid_i)
-  `HF_ASSERT(WPayloadHeld, (axi_wvalid_i && !axi_wready_o) |=> $stable({axi_wdata_i, axi_wstrb_i}))
+  `HF_ASSERT(WPayloadHeld, (axi_wvalid_i && !axi_wready_o) |=> $stable(w_in))
   `HF_ASSERT_KNOWN(AwValidKnown, axi_awvalid_i)
   `HF_ASSERT_KNOWN(WValidKnown, axi_wvalid_i)
 

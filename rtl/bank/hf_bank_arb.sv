@@ -26,6 +26,7 @@ module hf_bank_arb
     input logic     [NumMntSrc-1:0] mnt_valid_i,
     input mnt_req_t [NumMntSrc-1:0] mnt_req_i,
     input logic     [NumMntSrc-1:0] mnt_wif_hit_i,
+    input logic     [NumMntSrc-1:0] mnt_wif_next_hit_i,
 
     // In-flight write table
     input logic wif_full_i,
@@ -37,6 +38,8 @@ module hf_bank_arb
     output logic                 grant_wb_o,
     output logic [NumMntSrc-1:0] grant_mnt_o,
     output logic                 lock_take_o,
+    output logic [NumMntSrc-1:0] mnt_pick_o,
+    output logic                 seq_win_o,
 
     // Sequence and lock state
     output logic lock_valid_o,
@@ -134,41 +137,54 @@ module hf_bank_arb
     return pick;
   endfunction
 
+  // The host accept must not wait on the maintenance compares, so the classes
+  // above the host claim the slot with a blocked flag worked out one cycle
+  // ahead against the next lock, sequence and table state. It is exact for a
+  // request that keeps waiting. A new request that is blocked on arrival, or
+  // a new host beat to the row of a waiting lock request, costs one slot.
+  logic [NumMntSrc-1:0] mnt_blocked_d, mnt_blocked_q;
+  logic [NumMntSrc-1:0] claim;
+  logic [NumMntSrc-1:0] claim_seq;
+  logic [NumMntSrc-1:0] claim_urgent;
+  logic                 host_go;
+
+  assign claim        = mnt_valid_i & ~mnt_blocked_q & ~seq_busy;
+  assign claim_seq    = claim & owner;
+  assign claim_urgent = claim & ~owner & (remap_start | aged);
+  assign host_go      = !wb_pending_i && (claim_seq == '0) && (claim_urgent == '0);
+
   logic [NumMntSrc-1:0] prio_seq;
   logic [NumMntSrc-1:0] prio_urgent;
-  logic [NumMntSrc-1:0] prio_other;
   logic                 grant_rr;
 
-  assign prio_seq    = mnt_ok & owner;
-  assign prio_urgent = mnt_ok & ~owner & (remap_start | aged);
-  assign prio_other  = mnt_ok & ~owner;
+  assign prio_seq    = mnt_ok & claim_seq;
+  assign prio_urgent = mnt_ok & claim_urgent;
+
+  // Read and write take turns when both may go
+  assign grant_host_rd_o = host_go && rd_ok && (host_last_wr_q || !wr_ok);
+  assign grant_host_wr_o = host_go && wr_ok && (!host_last_wr_q || !rd_ok);
+
+  // Maintenance winner, found without the host and write-back terms so that
+  // the row and address muxes can select on it early
+  logic mnt_win;
 
   always_comb begin
-    grant_host_rd_o = 1'b0;
-    grant_host_wr_o = 1'b0;
-    grant_wb_o      = 1'b0;
-    grant_mnt_o     = '0;
-    grant_rr        = 1'b0;
-
+    mnt_pick_o = '0;
     if (prio_seq != '0) begin
-      grant_mnt_o = prio_seq;
-    end else if (wb_pending_i) begin
-      grant_wb_o = 1'b1;
+      mnt_pick_o = prio_seq;
     end else if (prio_urgent != '0) begin
-      grant_mnt_o = rr_pick(prio_urgent, rr_q);
-      grant_rr    = 1'b1;
-    end else if (rd_ok && wr_ok) begin
-      grant_host_rd_o = host_last_wr_q;
-      grant_host_wr_o = !host_last_wr_q;
-    end else if (rd_ok) begin
-      grant_host_rd_o = 1'b1;
-    end else if (wr_ok) begin
-      grant_host_wr_o = 1'b1;
-    end else if (prio_other != '0) begin
-      grant_mnt_o = rr_pick(prio_other, rr_q);
-      grant_rr    = 1'b1;
+      mnt_pick_o = rr_pick(prio_urgent, rr_q);
+    end else begin
+      mnt_pick_o = rr_pick(mnt_ok, rr_q);
     end
   end
+
+  assign seq_win_o = (prio_seq != '0);
+  assign mnt_win   = seq_win_o ||
+                     (!wb_pending_i && ((prio_urgent != '0) || (!grant_host_rd_o && !grant_host_wr_o)));
+  assign grant_mnt_o = mnt_win ? mnt_pick_o : '0;
+  assign grant_wb_o = wb_pending_i && !seq_win_o;
+  assign grant_rr = (grant_mnt_o != '0) && !seq_win_o;
 
   // ==========================================================================
   // Granted maintenance request
@@ -255,6 +271,26 @@ module hf_bank_arb
     end
   end
 
+  // Blocked flags for the next cycle
+  logic [NumMntSrc-1:0] owner_next;
+  logic [NumMntSrc-1:0] blocked_next;
+  logic [NumMntSrc-1:0] host_same_next;
+
+  always_comb begin
+    for (int i = 0; i < NumMntSrc; i++) begin
+      owner_next[i] = seq_open_d && (seq_src_d == mnt_src_e'(i));
+      host_same_next[i] = (host_rd_valid_i && !grant_host_rd_o && (host_rd_row_i == mnt_row[i])) ||
+                          (host_wr_valid_i && !grant_host_wr_o && (host_wr_row_i == mnt_row[i]));
+      blocked_next[i] = (mnt_req_i[i].first && seq_open_d && !owner_next[i]) ||
+                        (logical[i] && mnt_wif_next_hit_i[i]) ||
+                        (logical[i] && lock_valid_d && (lock_row_d == mnt_row[i]) &&
+                         !owner_next[i]) ||
+                        (takes_lock[i] && host_same_next[i]);
+    end
+  end
+
+  assign mnt_blocked_d = mnt_valid_i & ~grant_mnt_o & blocked_next;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_open_q     <= 1'b0;
@@ -265,6 +301,7 @@ module hf_bank_arb
       wait_age_q     <= '0;
       rr_q           <= '0;
       host_last_wr_q <= 1'b0;
+      mnt_blocked_q  <= '0;
     end else begin
       seq_open_q     <= seq_open_d;
       seq_src_q      <= seq_src_d;
@@ -274,6 +311,7 @@ module hf_bank_arb
       wait_age_q     <= wait_age_d;
       rr_q           <= rr_d;
       host_last_wr_q <= host_last_wr_d;
+      mnt_blocked_q  <= mnt_blocked_d;
     end
   end
 
@@ -290,7 +328,11 @@ module hf_bank_arb
   `HF_ASSERT(GrantWrValid_A, grant_host_wr_o |-> host_wr_valid_i)
   `HF_ASSERT(GrantWbValid_A, grant_wb_o |-> wb_pending_i)
   `HF_ASSERT(GrantMntValid_A, (grant_mnt_o & ~mnt_valid_i) == '0)
+  `HF_ASSERT(PickOneHot_A, $onehot0(mnt_pick_o))
+  `HF_ASSERT(PickFollowsGrant_A, grant_mnt_o != '0 |-> grant_mnt_o == mnt_pick_o)
   `HF_ASSERT(SeqFirst_A, prio_seq != '0 |-> grant_mnt_o == prio_seq)
+  `HF_ASSERT(HostBelowClaims_A,
+             grant_host_rd_o || grant_host_wr_o |-> prio_seq == '0 && prio_urgent == '0)
   `HF_ASSERT(WbBeforeHost_A, wb_pending_i |-> !(grant_host_rd_o || grant_host_wr_o))
   `HF_ASSERT(PartialNeedsEntry_A, grant_host_wr_o && host_wr_partial_i |-> !wif_full_i)
   `HF_ASSERT(LockInSeq_A, lock_valid_q |-> seq_open_q)
@@ -304,9 +346,17 @@ module hf_bank_arb
   `HF_ASSERT(OneSequence_A, grant_any_mnt && grant_first |-> !seq_open_q || owner_step)
   `HF_ASSERT_KNOWN(GrantKnown_A, {grant_host_rd_o, grant_host_wr_o, grant_wb_o, grant_mnt_o})
 
+  for (genvar i = 0; i < NumMntSrc; i++) begin : g_blocked_sva
+    `HF_ASSERT(BlockedExact_A,
+               $past(
+                   mnt_valid_i[i] && !grant_mnt_o[i]
+               ) && !takes_lock[i] |-> mnt_blocked_q[i] == !mnt_ok[i])
+  end
+
   `HF_COVER(LockTaken_C, lock_take_o && !grant_last)
   `HF_COVER(AgedGrant_C, (grant_mnt_o & aged) != '0)
-  `HF_COVER(HostAlternate_C, rd_ok && wr_ok)
+  `HF_COVER(HostAlternate_C, rd_ok && wr_ok && host_go)
+  `HF_COVER(StaleClaim_C, host_go && !grant_host_rd_o && !grant_host_wr_o && (rd_ok || wr_ok))
   `HF_COVER(HostWaitsLock_C, host_rd_valid_i && rd_lock_hit)
 
 endmodule : hf_bank_arb

@@ -101,10 +101,11 @@ module hf_bank_pipe
   // L: hazard compares
   // ==========================================================================
 
-  row_t [NumQuery-1:0] query_row;
-  logic [NumQuery-1:0] query_hit;
-  logic                wif_full;
-  logic                host_wr_partial;
+  row_t [ NumQuery-1:0] query_row;
+  logic [ NumQuery-1:0] query_hit;
+  logic [NumMntSrc-1:0] next_hit;
+  logic                 wif_full;
+  logic                 host_wr_partial;
 
   always_comb begin
     query_row[0] = host_rd_row_i;
@@ -125,31 +126,36 @@ module hf_bank_pipe
   logic                 grant_wb;
   logic [NumMntSrc-1:0] grant_mnt;
   logic                 lock_take;
+  logic [NumMntSrc-1:0] mnt_pick;
+  logic                 seq_win;
   logic                 wb_pending;
 
   hf_bank_arb u_arb (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .host_rd_valid_i  (host_rd_valid_i),
-      .host_rd_row_i    (host_rd_row_i),
-      .host_rd_wif_hit_i(query_hit[0]),
-      .host_wr_valid_i  (host_wr_valid_i),
-      .host_wr_row_i    (host_wr_row_i),
-      .host_wr_partial_i(host_wr_partial),
-      .host_wr_wif_hit_i(query_hit[1]),
-      .mnt_valid_i      (mnt_valid_i),
-      .mnt_req_i        (mnt_req_i),
-      .mnt_wif_hit_i    (query_hit[NumQuery-1:2]),
-      .wif_full_i       (wif_full),
-      .wb_pending_i     (wb_pending),
-      .grant_host_rd_o  (grant_host_rd),
-      .grant_host_wr_o  (grant_host_wr),
-      .grant_wb_o       (grant_wb),
-      .grant_mnt_o      (grant_mnt),
-      .lock_take_o      (lock_take),
-      .lock_valid_o     (lock_valid_o),
-      .lock_row_o       (lock_row_o),
-      .seq_open_o       (seq_open_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .host_rd_valid_i   (host_rd_valid_i),
+      .host_rd_row_i     (host_rd_row_i),
+      .host_rd_wif_hit_i (query_hit[0]),
+      .host_wr_valid_i   (host_wr_valid_i),
+      .host_wr_row_i     (host_wr_row_i),
+      .host_wr_partial_i (host_wr_partial),
+      .host_wr_wif_hit_i (query_hit[1]),
+      .mnt_valid_i       (mnt_valid_i),
+      .mnt_req_i         (mnt_req_i),
+      .mnt_wif_hit_i     (query_hit[NumQuery-1:2]),
+      .mnt_wif_next_hit_i(next_hit),
+      .wif_full_i        (wif_full),
+      .wb_pending_i      (wb_pending),
+      .grant_host_rd_o   (grant_host_rd),
+      .grant_host_wr_o   (grant_host_wr),
+      .grant_wb_o        (grant_wb),
+      .grant_mnt_o       (grant_mnt),
+      .lock_take_o       (lock_take),
+      .mnt_pick_o        (mnt_pick),
+      .seq_win_o         (seq_win),
+      .lock_valid_o      (lock_valid_o),
+      .lock_row_o        (lock_row_o),
+      .seq_open_o        (seq_open_o)
   );
 
   assign host_rd_ready_o = grant_host_rd;
@@ -162,6 +168,7 @@ module hf_bank_pipe
 
   logic      grant_any_mnt;
   logic      grant_rmw;
+  logic      l_mnt_path;
   // verilator lint_off UNUSEDSIGNAL
   // The sequence flags of the granted request are decoded in the arbiter
   mnt_req_t  mnt_sel;
@@ -173,11 +180,13 @@ module hf_bank_pipe
   phys_row_t l_phys_mapped;
   phys_row_t l_phys;
 
+  // The muxes select on the maintenance winner and the host grants, both of
+  // which settle ahead of the full grant
   always_comb begin
     mnt_sel     = '0;
     mnt_src_sel = MntInit;
     for (int i = 0; i < NumMntSrc; i++) begin
-      if (grant_mnt[i]) begin
+      if (mnt_pick[i]) begin
         mnt_sel     = mnt_req_i[i];
         mnt_src_sel = mnt_src_e'(i);
       end
@@ -186,6 +195,7 @@ module hf_bank_pipe
 
   assign grant_any_mnt = (grant_mnt != '0);
   assign grant_rmw     = grant_host_wr && host_wr_partial;
+  assign l_mnt_path    = !grant_host_rd && !grant_host_wr && !(wb_pending && !seq_win);
 
   always_comb begin
     l_row = mnt_sel.row[RowW-1:0];
@@ -193,7 +203,7 @@ module hf_bank_pipe
       l_row = host_rd_row_i;
     end else if (grant_host_wr) begin
       l_row = host_wr_row_i;
-    end else if (grant_wb) begin
+    end else if (!l_mnt_path) begin
       l_row = wb_row;
     end
   end
@@ -208,7 +218,7 @@ module hf_bank_pipe
     end
   end
 
-  assign l_phys = (grant_any_mnt && mnt_sel.phys) ? mnt_sel.row : l_phys_mapped;
+  assign l_phys = (l_mnt_path && mnt_sel.phys) ? mnt_sel.row : l_phys_mapped;
 
   // ==========================================================================
   // L: scrub watch
@@ -217,20 +227,29 @@ module hf_bank_pipe
   logic watch_valid_d, watch_valid_q;
   logic watch_phys_d, watch_phys_q;
   phys_row_t watch_row_d, watch_row_q;
-  phys_row_t mnt_watch_row;
-  logic      mnt_watch_hit;
-  logic      host_watch_hit;
-  logic      lock_watch_hit;
-  logic      cond_drop;
+  phys_row_t                 mnt_watch_row;
+  logic                      host_watch_hit;
+  logic                      lock_watch_hit;
+  logic      [NumMntSrc-1:0] cond_miss;
+  logic                      cond_drop;
+
+  // Watch compare per source, ahead of the grant
+  phys_row_t [NumMntSrc-1:0] watch_key;
+
+  always_comb begin
+    for (int i = 0; i < NumMntSrc; i++) begin
+      watch_key[i] = mnt_req_i[i].phys ? mnt_req_i[i].row : {1'b0, mnt_req_i[i].row[RowW-1:0]};
+      cond_miss[i] = mnt_req_i[i].write && mnt_req_i[i].cond &&
+                     !(watch_valid_q && (watch_phys_q == mnt_req_i[i].phys) &&
+                       (watch_row_q == watch_key[i]));
+    end
+  end
 
   assign mnt_watch_row = mnt_sel.phys ? mnt_sel.row : {1'b0, mnt_sel.row[RowW-1:0]};
-  assign mnt_watch_hit  = watch_valid_q && (watch_phys_q == mnt_sel.phys) &&
-                          (watch_row_q == mnt_watch_row);
   assign host_watch_hit = watch_valid_q && !watch_phys_q && (watch_row_q == {1'b0, host_wr_row_i});
   assign lock_watch_hit = watch_valid_q && !watch_phys_q &&
                           (watch_row_q == {1'b0, mnt_sel.row[RowW-1:0]});
-
-  assign cond_drop = grant_any_mnt && mnt_sel.write && mnt_sel.cond && !mnt_watch_hit;
+  assign cond_drop = ((grant_mnt & cond_miss) != '0);
 
   always_comb begin
     watch_valid_d = watch_valid_q;
@@ -283,10 +302,11 @@ module hf_bank_pipe
   assign l_write = (grant_host_wr && !host_wr_partial) || grant_wb ||
                    (grant_any_mnt && mnt_sel.write && !cond_drop);
 
-  assign sram_req_o = l_read || l_write;
+  // A dropped conditional write still takes its slot as a read
+  assign sram_req_o = grant_host_rd || grant_host_wr || grant_wb || grant_any_mnt;
   assign sram_we_o = l_write;
   assign sram_addr_o = l_phys;
-  assign sram_wdata_o = grant_any_mnt ? mnt_sel.wdata : enc_code;
+  assign sram_wdata_o = l_mnt_path ? mnt_sel.wdata : enc_code;
 
   // ==========================================================================
   // In-flight write table
@@ -300,12 +320,15 @@ module hf_bank_pipe
   data_t      c_data;
 
   hf_bank_wif #(
-      .NumQuery(NumQuery)
+      .NumQuery(NumQuery),
+      .NumNext (NumMntSrc)
   ) u_wif (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .query_row_i  (query_row),
       .query_hit_o  (query_hit),
+      .next_row_i   (query_row[NumQuery-1:2]),
+      .next_hit_o   (next_hit),
       .full_o       (wif_full),
       .alloc_i      (grant_rmw),
       .alloc_row_i  (host_wr_row_i),
@@ -523,7 +546,9 @@ module hf_bank_pipe
              host_wr_valid_i && host_wr_ready_o && host_wr_partial |-> ##3 rmw_rsp_valid_o)
   `HF_ASSERT(HostReadArray_A, c_host_read || c_host_rmw |-> c_slot_q.read)
   `HF_ASSERT(OneAnswer_A, $onehot0({host_rsp_valid_o, rmw_rsp_valid_o, mnt_rsp_valid_o}))
+  `HF_ASSERT(LockWriteBack_A, grant_wb |-> !(lock_valid_o && (wb_row == lock_row_o)))
   `HF_ASSERT(WriteHasReq_A, sram_we_o |-> sram_req_o)
+  `HF_ASSERT(ReqIsAccess_A, sram_req_o |-> l_read || l_write || cond_drop)
   `HF_ASSERT(
       SpareOnlyByLookup_A,
       sram_req_o && !(grant_any_mnt && mnt_sel.phys) |-> sram_addr_o[PhysRowW-1] == lookup_i.hit)

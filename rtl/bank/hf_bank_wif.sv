@@ -8,6 +8,7 @@ module hf_bank_wif
   import hf_pkg::*;
 #(
     parameter int unsigned NumQuery = 2,
+    parameter int unsigned NumNext  = 1,
     parameter int unsigned IndexW   = $clog2(WifDepth)
 ) (
     input logic clk_i,
@@ -19,7 +20,11 @@ module hf_bank_wif
     // Hazard compares
     input  row_t [NumQuery-1:0] query_row_i,
     output logic [NumQuery-1:0] query_hit_o,
-    output logic                full_o,
+
+    // Compares against the table of the next cycle
+    input  row_t [NumNext-1:0] next_row_i,
+    output logic [NumNext-1:0] next_hit_o,
+    output logic               full_o,
 
     // Allocation by the read of a partial write
     input  logic                 alloc_i,
@@ -59,17 +64,20 @@ module hf_bank_wif
   strb_t   [WifDepth-1:0] strb_q;
   wr_tag_t [WifDepth-1:0] tag_q;
 
-  logic    [WifDepth-1:0] busy;
-  logic    [WifDepth-1:0] ready;
+  logic [WifDepth-1:0] busy_d, busy;
+  logic                full_q;
+  logic [WifDepth-1:0] ready;
 
+  // Busy and full are kept in flops of their own because the host accept
+  // reads them through the row compares
   always_comb begin
     for (int e = 0; e < WifDepth; e++) begin
-      busy[e]  = (state_q[e] != EntryFree);
-      ready[e] = (state_q[e] == EntryReady);
+      busy_d[e] = (state_d[e] != EntryFree);
+      ready[e]  = (state_q[e] == EntryReady);
     end
   end
 
-  assign full_o = (busy == '1);
+  assign full_o = full_q;
 
   // ==========================================================================
   // Hazard compares
@@ -80,6 +88,20 @@ module hf_bank_wif
       query_hit_o[k] = 1'b0;
       for (int e = 0; e < WifDepth; e++) begin
         query_hit_o[k] |= busy[e] && (row_q[e] == query_row_i[k]);
+      end
+    end
+  end
+
+  // Row of each entry next cycle, for requests that keep waiting
+  always_comb begin
+    for (int k = 0; k < NumNext; k++) begin
+      next_hit_o[k] = 1'b0;
+      for (int e = 0; e < WifDepth; e++) begin
+        if (alloc_i && (alloc_index_o == IndexW'(e))) begin
+          next_hit_o[k] |= (alloc_row_i == next_row_i[k]);
+        end else begin
+          next_hit_o[k] |= busy_d[e] && (row_q[e] == next_row_i[k]);
+        end
       end
     end
   end
@@ -146,8 +168,12 @@ module hf_bank_wif
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= {WifDepth{EntryFree}};
+      busy    <= '0;
+      full_q  <= 1'b0;
     end else begin
       state_q <= state_d;
+      busy    <= busy_d;
+      full_q  <= (busy_d == '1);
     end
   end
 
@@ -171,6 +197,7 @@ module hf_bank_wif
   logic duplicate_row;
   logic alloc_present;
   logic illegal_state;
+  logic [WifDepth-1:0] state_busy;
 
   always_comb begin
     duplicate_row = 1'b0;
@@ -179,6 +206,7 @@ module hf_bank_wif
     for (int a = 0; a < WifDepth; a++) begin
       alloc_present |= busy[a] && (row_q[a] == alloc_row_i);
       illegal_state |= !(state_q[a] inside {EntryFree, EntryRead, EntryReady});
+      state_busy[a] = (state_q[a] != EntryFree);
       for (int b = a + 1; b < WifDepth; b++) begin
         duplicate_row |= busy[a] && busy[b] && (row_q[a] == row_q[b]);
       end
@@ -192,6 +220,7 @@ module hf_bank_wif
   `HF_ASSERT(OneUpdate_A, $onehot0({alloc_i, wb_take_i}))
   `HF_ASSERT(AllocNewRow_A, alloc_i |-> !alloc_present)
   `HF_ASSERT(StateLegal_A, !illegal_state)
+  `HF_ASSERT(BusyMatchesState_A, busy == state_busy && full_o == (busy == '1))
   `HF_ASSERT_KNOWN(StateKnown_A, state_q)
 
   `HF_COVER(TableFull_C, full_o)

@@ -65,18 +65,16 @@ module hf_ecc_correct
     code_o   = code_i;
     status_o = EccUncorr;
     bitpos_o = '0;
-    // Zero is tested first, so a pair entry with p equal to q cannot touch a
-    // clean word.
     if (zero_syndrome) begin
       status_o = EccClean;
-    end else if (pair_hit) begin
-      code_o   = code_i ^ pair_flip;
-      status_o = EccPair;
-      bitpos_o = pair_p_i;
     end else if (single_hit) begin
       code_o   = code_i ^ single_flip;
       status_o = EccCorrected;
       bitpos_o = single_pos;
+    end else if (pair_hit) begin
+      code_o   = code_i ^ pair_flip;
+      status_o = EccPair;
+      bitpos_o = pair_p_i;
     end
   end
 

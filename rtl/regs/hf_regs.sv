@@ -92,9 +92,8 @@ module hf_regs
       if (write_access && hit_ecc_ctrl && apb_pstrb_i[0]) begin
         detect_only_q <= apb_pwdata_i[0];
       end
-      // GO only sets, because the sweep it starts runs once
-      if (write_access && hit_init_ctrl && apb_pstrb_i[0] && apb_pwdata_i[0]) begin
-        init_go_q <= 1'b1;
+      if (write_access && hit_init_ctrl && apb_pstrb_i[0]) begin
+        init_go_q <= apb_pwdata_i[0];
       end
     end
   end
