@@ -42,7 +42,7 @@
 #define HF_BISR_HOST_UE_COUNT_VALUE_SHIFT   0u
 #define HF_BISR_HOST_UE_COUNT_VALUE_MASK    0xFFFFFFFFu
 
-/* INIT_CTRL.GO only sets, and a reset clears it */
+/* INIT_CTRL */
 #define HF_BISR_INIT_CTRL_GO_SHIFT          0u
 #define HF_BISR_INIT_CTRL_GO_MASK           0x00000001u
 

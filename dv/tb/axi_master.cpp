@@ -4,6 +4,7 @@
 
 #include "axi_master.h"
 
+#include <cstdio>
 #include <stdexcept>
 #include <string>
 
@@ -13,14 +14,18 @@ void fail(int64_t cycle, const std::string& reason) {
   throw std::runtime_error("cycle " + std::to_string(cycle) + ": " + reason);
 }
 
+void print_address(const char* channel, int64_t cycle, const AxiTxn& txn) {
+  std::printf("%8lld %s id %x addr %05x len %u size %u burst %u\n", static_cast<long long>(cycle),
+              channel, txn.id, txn.addr, txn.len, txn.size, txn.burst);
+}
+
 }  // namespace
 
 // ============================================================================
 // Queues
 // ============================================================================
 
-void AxiMaster::submit(const TxnPtr& txn, int64_t cycle) {
-  txn->submit_cycle = cycle;
+void AxiMaster::submit(const TxnPtr& txn) {
   if (txn->write) {
     if (txn->data.size() != size_t(txn->beats()) || txn->strb.size() != size_t(txn->beats())) {
       throw std::runtime_error("write submitted without a payload for every beat");
@@ -129,7 +134,6 @@ void AxiMaster::drive(Vhf_bisr& top) {
 // ============================================================================
 
 void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
-  cycle_ = cycle;
   aw_fire_ = aw_valid_ && top.axi_awready_o;
   w_fire_  = w_valid_ && top.axi_wready_o;
   ar_fire_ = ar_valid_ && top.axi_arready_o;
@@ -140,17 +144,22 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
 
   if (aw_fire_) {
     model_.on_addr(writes_[aw_index_], cycle);
-    ++aw_count;
+    if (trace) print_address("AW", cycle, *writes_[aw_index_]);
   }
   if (w_fire_) {
     auto& txn = writes_[w_index_];
     model_.on_w_beat(txn, w_beat_, cycle);
+    if (trace) {
+      std::printf("%8lld W  beat %d data %016llx strb %02x\n", static_cast<long long>(cycle),
+                  w_beat_, static_cast<unsigned long long>(txn->data[size_t(w_beat_)]),
+                  txn->strb[size_t(w_beat_)]);
+    }
     if (w_index_ >= aw_index_ && !(aw_fire_ && aw_index_ == w_index_)) ++w_before_aw;
     ++w_beats;
   }
   if (ar_fire_) {
     model_.on_addr(reads_[ar_index_], cycle);
-    ++ar_count;
+    if (trace) print_address("AR", cycle, *reads_[ar_index_]);
   }
 
   // write response
@@ -171,6 +180,7 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
                       " (B in AW order)");
     }
     if (bready_) {
+      if (trace) std::printf("%8lld B  id %x resp %u\n", static_cast<long long>(cycle), b_id, b_resp);
       std::string reason = model_.on_b(txn, b_resp, cycle);
       if (!reason.empty()) fail(cycle, reason);
       if (b_resp != RespOkay) ++b_errors;
@@ -199,6 +209,11 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
     if (reads_.empty() || ar_index_ == 0) fail(cycle, "RVALID with no accepted read");
     auto txn = reads_.front();
     if (txn->first_valid_cycle < 0) txn->first_valid_cycle = cycle;
+    if (!r_stall_) r_valid_since_ = cycle;
+    if (cycle - txn->addr_cycle < 5 + txn->beats_done) {
+      fail(cycle, "read beat " + std::to_string(txn->beats_done) + " valid " +
+                      std::to_string(cycle - txn->addr_cycle) + " cycles after AR");
+    }
     if (r_id != txn->id) {
       fail(cycle, "RID " + std::to_string(r_id) + " expected " + std::to_string(txn->id) +
                       " (reads in AR order)");
@@ -209,7 +224,12 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
                       std::to_string(txn->beats_done) + " of " + std::to_string(txn->beats()));
     }
     if (rready_) {
-      std::string reason = model_.on_r_beat(txn, txn->beats_done, r_data, r_resp, cycle);
+      if (trace) {
+        std::printf("%8lld R  id %x beat %d data %016llx resp %u\n", static_cast<long long>(cycle),
+                    r_id, txn->beats_done, static_cast<unsigned long long>(r_data), r_resp);
+      }
+      std::string reason =
+          model_.on_r_beat(txn, txn->beats_done, r_data, r_resp, r_valid_since_);
       if (!reason.empty()) fail(cycle, reason);
       if (r_resp != RespOkay) ++r_errors;
       ++r_beats;
@@ -223,6 +243,19 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
       }
     }
   }
+  // outstanding limits
+  size_t ar_open = ar_index_ + (ar_fire_ ? 1 : 0);
+  size_t aw_open = aw_index_ + (aw_fire_ ? 1 : 0);
+  if (ar_open > kOutstanding) fail(cycle, std::to_string(ar_open) + " reads accepted at once");
+  if (aw_open > kOutstanding) fail(cycle, std::to_string(aw_open) + " writes accepted at once");
+  int w_ahead = 0;
+  for (size_t index = aw_open; index < writes_.size() && index <= w_index_; ++index) {
+    w_ahead += writes_[index]->beats_done + (w_fire_ && index == w_index_ ? 1 : 0);
+  }
+  if (w_ahead > int(kOutstanding)) {
+    fail(cycle, std::to_string(w_ahead) + " W beats accepted ahead of their AW");
+  }
+
   r_stall_ = r_valid && !rready_;
   r_id_    = r_id;
   r_data_  = r_data;

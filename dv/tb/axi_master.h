@@ -11,6 +11,9 @@
 #include "Vhf_bisr.h"
 #include "ref_model.h"
 
+// Limits of the slave: outstanding reads, outstanding writes, W beats ahead
+constexpr size_t kOutstanding = 8;
+
 // ============================================================================
 // Channel pacing
 // ============================================================================
@@ -33,7 +36,7 @@ class AxiMaster {
  public:
   AxiMaster(RefModel& model, std::mt19937_64& rng) : model_(model), rng_(rng) {}
 
-  void submit(const TxnPtr& txn, int64_t cycle);
+  void submit(const TxnPtr& txn);
   void reset();
 
   void drive(Vhf_bisr& top);
@@ -48,16 +51,15 @@ class AxiMaster {
   const std::deque<TxnPtr>& writes() const { return writes_; }
 
   AxiPacing pacing;
+  bool      trace = false;  // print every handshake
 
   // handshake counts
-  uint64_t ar_count = 0;
-  uint64_t aw_count = 0;
-  uint64_t w_beats  = 0;
-  uint64_t r_beats  = 0;
-  uint64_t b_count  = 0;
-  uint64_t r_errors = 0;
-  uint64_t b_errors = 0;
-  uint64_t w_before_aw = 0;  // W beats accepted ahead of their AW
+  uint64_t w_beats           = 0;
+  uint64_t r_beats           = 0;
+  uint64_t b_count           = 0;
+  uint64_t r_errors          = 0;
+  uint64_t b_errors          = 0;
+  uint64_t w_before_aw       = 0;   // W beats accepted ahead of their AW
   int64_t  first_ready_cycle = -1;  // any of AWREADY, WREADY, ARREADY seen high
 
   // completed transactions, kept when record is set
@@ -90,15 +92,15 @@ class AxiMaster {
   bool aw_fire_ = false;
   bool w_fire_  = false;
   bool ar_fire_ = false;
-  int64_t cycle_ = 0;
 
   // previous cycle of the slave channels
-  bool     r_stall_  = false;
-  uint32_t r_id_     = 0;
-  uint64_t r_data_   = 0;
-  uint32_t r_resp_   = 0;
-  bool     r_last_   = false;
-  bool     b_stall_  = false;
-  uint32_t b_id_     = 0;
-  uint32_t b_resp_   = 0;
+  int64_t  r_valid_since_ = -1;  // first cycle of the current R beat
+  bool     r_stall_       = false;
+  uint32_t r_id_          = 0;
+  uint64_t r_data_        = 0;
+  uint32_t r_resp_        = 0;
+  bool     r_last_        = false;
+  bool     b_stall_       = false;
+  uint32_t b_id_          = 0;
+  uint32_t b_resp_        = 0;
 };

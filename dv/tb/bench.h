@@ -81,14 +81,14 @@ class Bench {
   void              apb_write(uint32_t address, uint32_t data, uint32_t strb = 0xF);
   void              set_detect_only(bool on);
 
-  // AXI helpers
+  // AXI transactions
   TxnPtr make_read(uint32_t address, uint32_t len = 0, uint32_t size = 3,
                    uint32_t burst = BurstIncr, uint32_t id = 0);
   TxnPtr make_write(uint32_t address, const std::vector<uint64_t>& data,
                     const std::vector<uint8_t>& strb, uint32_t size = 3,
                     uint32_t burst = BurstIncr, uint32_t id = 0);
   TxnPtr random_txn(const TrafficMix& mix);
-  void   submit(const TxnPtr& txn) { axi.submit(txn, cycle); }
+  void   submit(const TxnPtr& txn) { axi.submit(txn); }
   void   drain(int64_t limit = 200000);
   void   run_traffic(const TrafficMix& mix, uint64_t transactions, size_t window = 12);
 
@@ -110,9 +110,9 @@ class Bench {
   ApbMaster                         apb_port;
 
   uint64_t seed;
-  bool     verbose  = false;
-  int64_t  cycle    = 0;
-  bool     in_reset = true;
+  bool     verbose       = false;
+  int64_t  cycle         = 0;
+  bool     in_reset      = true;
   int64_t  release_cycle = 0;
 
   // called every cycle after the outputs settle, before the clock edge

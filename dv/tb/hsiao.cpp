@@ -97,6 +97,22 @@ void self_check() {
   if (syndrome(encode(0x0123456789ABCDEFULL)) != 0) {
     throw std::runtime_error("hsiao: encoder does not give a zero syndrome");
   }
+
+  // reference encodings of the interface specification
+  struct Reference {
+    uint64_t data;
+    uint8_t  check;
+  };
+  const Reference references[] = {
+      {0x0000000000000000ULL, 0x00}, {0x0000000000000001ULL, 0x07},
+      {0x8000000000000000ULL, 0x8F}, {0x0123456789ABCDEFULL, 0x42},
+      {0x5555555555555555ULL, 0x00}, {0xFFFFFFFFFFFFFFFFULL, 0x00},
+  };
+  for (const auto& reference : references) {
+    if (encode(reference.data).check != reference.check) {
+      throw std::runtime_error("hsiao: reference encoding differs");
+    }
+  }
 }
 
 }  // namespace hsiao

@@ -119,6 +119,12 @@ RefModel::Applied RefModel::apply(const WordState& before, const WriteEvent& eve
   Decoded read   = hsiao::decode(before.raw);
   result.klass   = read.klass;
   bool detect    = event.txn->detect_only;
+
+  // Only a corrected word makes the two modes differ, and the model keeps
+  // one state per word, so tests keep such words out of a mode change.
+  if (event.txn->detect_either && read.klass == EccClass::Corrected) {
+    throw std::runtime_error("model: partial write to a corrected word across a mode change");
+  }
   if (read.klass == EccClass::Uncorrectable || (detect && read.syndrome != 0)) {
     result.error = true;
     return result;
@@ -269,8 +275,11 @@ std::string RefModel::on_b(const TxnPtr& txn, uint32_t resp, int64_t cycle) {
   return "";
 }
 
+// A beat may see a write accepted up to four cycles before its RVALID rose,
+// one cycle more than the shortest path from W through the bank to R allows.
 std::string RefModel::on_r_beat(const TxnPtr& txn, int beat, uint64_t data, uint32_t resp,
-                                int64_t cycle) {
+                                int64_t valid_cycle) {
+  int64_t latest = valid_cycle - 4;
   if (!supported(*txn)) {
     if (resp != RespSlvErr || data != 0) {
       return "unsupported burst beat " + std::to_string(beat) + " gave resp " +
@@ -291,7 +300,7 @@ std::string RefModel::on_r_beat(const TxnPtr& txn, int beat, uint64_t data, uint
     }
     highest = lowest;
     while (highest < list.size() && list[highest]->txn->addr_cycle >= 0 &&
-           list[highest]->txn->addr_cycle <= cycle && list[highest]->cycle <= cycle) {
+           list[highest]->txn->addr_cycle <= latest && list[highest]->cycle <= latest) {
       ++highest;
     }
   }
@@ -301,9 +310,20 @@ std::string RefModel::on_r_beat(const TxnPtr& txn, int beat, uint64_t data, uint
   bool        mixed   = false;
   EccClass    klass   = EccClass::Clean;
   for (size_t count = lowest; count <= highest; ++count) {
+    WordState state = state_before(word, count);
+    Code72    clean = hsiao::encode(state.data);
+    int bad_bits = __builtin_popcountll(state.raw.data ^ clean.data) +
+                   __builtin_popcount(uint32_t(state.raw.check ^ clean.check));
     for (int mode = 0; mode < (txn->detect_either ? 2 : 1); ++mode) {
       bool    detect   = mode == 0 ? txn->detect_only : !txn->detect_only;
-      Outcome expected = outcome(state_before(word, count), detect);
+      Outcome expected = outcome(state, detect);
+
+      // the code detects every double error, so the model must never expect
+      // wrong data with OKAY unless three or more bits are bad
+      if (expected.resp == RespOkay && expected.data != state.data && bad_bits < 3) {
+        return "model expects silently wrong data with " + std::to_string(bad_bits) +
+               " bad bits";
+      }
       if (expected.resp == resp && expected.data == data) {
         if (matched && expected.klass != klass) mixed = true;
         matched = true;

@@ -42,8 +42,6 @@ struct AxiTxn {
   bool                  last_on_final = true;
 
   // progress, filled by the master and the model
-  uint64_t serial            = 0;
-  int64_t  submit_cycle      = -1;
   int64_t  addr_cycle        = -1;
   int64_t  first_valid_cycle = -1;
   int64_t  resp_cycle        = -1;
@@ -116,7 +114,7 @@ class RefModel {
   void        on_w_beat(const TxnPtr& txn, int beat, int64_t cycle);
   std::string on_b(const TxnPtr& txn, uint32_t resp, int64_t cycle);
   std::string on_r_beat(const TxnPtr& txn, int beat, uint64_t data, uint32_t resp,
-                        int64_t cycle);
+                        int64_t valid_cycle);
   void        fold(int64_t oldest_read_cycle);
 
   // direct cell changes, only while no write is pending on the word

@@ -19,8 +19,6 @@ void FaultMap::add(int bank, int row, const CellFault& fault) {
   faults_[key(bank, row)].push_back(fault);
 }
 
-void FaultMap::clear(int bank, int row) { faults_.erase(key(bank, row)); }
-
 const std::vector<CellFault>* FaultMap::find(int bank, int row) const {
   auto found = faults_.find(key(bank, row));
   return found == faults_.end() ? nullptr : &found->second;

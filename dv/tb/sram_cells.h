@@ -46,8 +46,6 @@ struct CellFault {
 class FaultMap {
  public:
   void add(int bank, int row, const CellFault& fault);
-  void clear(int bank, int row);
-  void clear_all() { faults_.clear(); }
 
   const std::vector<CellFault>* find(int bank, int row) const;
   int faulty_cells(int bank, int row) const;
@@ -79,8 +77,6 @@ class SramCells {
   void   poke(int bank, int row, const Code72& value);
   void   flip(int bank, int row, int bit);
   void   inject(int bank, int row, const CellFault& fault);
-  void   clear_faults(int bank, int row) { faults_.clear(bank, row); }
-  void   clear_all_faults() { faults_.clear_all(); }
 
   const FaultMap& faults() const { return faults_; }
 

@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// tb_main.cpp : bench clocking, reset, helpers and test runner
+// tb_main.cpp : bench clocking, reset, traffic and test runner
 // ----------------------------------------------------------------------------
 
 #include <cstdio>
@@ -11,6 +11,10 @@
 
 #include "bench.h"
 #include "tests.h"
+
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 // ============================================================================
 // Construction
@@ -39,8 +43,13 @@ Bench::Bench(int argc, char** argv, uint64_t seed_value)
   top->eval();
 }
 
+// Coverage is written whether the test passed or failed, to the file named
+// by +verilator+coverage+file+ (coverage.dat by default).
 Bench::~Bench() {
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   g_cells = nullptr;
 }
 
@@ -107,15 +116,21 @@ void Bench::check_reset_outputs(const char* where) {
   if (top->axi_bvalid_o) high += " bvalid";
   if (top->axi_rvalid_o) high += " rvalid";
   if (top->apb_pready_o) high += " pready";
+  if (top->apb_pslverr_o) high += " pslverr";
   if (top->irq_o) high += " irq";
   if (!high.empty()) {
     throw std::runtime_error("cycle " + std::to_string(cycle) + ":" + high + " high " + where);
   }
 }
 
-// Reset is asserted between clock edges to check that it acts at once.
+// Reset is asserted between clock edges, in either clock phase, to check
+// that it acts at once.
 void Bench::assert_reset() {
-  top->clk_i  = 0;
+  if (random_below(2)) {
+    top->clk_i = 0;
+    context->timeInc(1);
+    top->eval();
+  }
   top->rst_ni = 0;
   context->timeInc(1);
   top->eval();
@@ -180,8 +195,7 @@ void Bench::apb_write(uint32_t address, uint32_t data, uint32_t strb) {
   }
 }
 
-// Reads in flight across the change may see either mode. Writes must not be
-// in flight, because the model does not branch on the mode of an RMW.
+// Transactions in flight across the change may see either mode.
 void Bench::set_detect_only(bool on) {
   apb_write(reg::kEccCtrl, on ? 1 : 0);
   model.set_detect_only(on);
@@ -189,7 +203,7 @@ void Bench::set_detect_only(bool on) {
     if (txn->addr_cycle >= 0) txn->detect_either = true;
   }
   for (const auto& txn : axi.writes()) {
-    if (txn->addr_cycle >= 0) throw std::runtime_error("ECC mode changed under a write");
+    if (txn->addr_cycle >= 0) txn->detect_either = true;
   }
 }
 
@@ -255,15 +269,21 @@ TxnPtr Bench::random_txn(const TrafficMix& mix) {
 
   // unsupported shapes
   if (int(random_below(100)) < mix.unsupported_pct) {
+    static const uint32_t wrap_lengths[] = {0, 2, 4, 5, 6, 8, 11, 16, 31};
     switch (random_below(4)) {
-      case 0:  txn->burst = BurstFixed; break;
-      case 1:  txn->burst = BurstReserved; break;
+      case 0:
+        txn->burst = BurstFixed;
+        break;
+      case 1:
+        txn->burst = BurstReserved;
+        break;
       case 2:
         txn->burst = BurstWrap;
-        do txn->len = uint32_t(random_below(32)); while (txn->len == 1 || txn->len == 3 ||
-                                                         txn->len == 7 || txn->len == 15);
+        txn->len   = wrap_lengths[random_below(9)];
         break;
-      default: txn->size = 4 + uint32_t(random_below(4)); break;
+      default:
+        txn->size = 4 + uint32_t(random_below(4));
+        break;
     }
   }
 
@@ -397,7 +417,8 @@ int main(int argc, char** argv) {
   try {
     hsiao::self_check();
     Bench bench(argc, argv, seed);
-    bench.verbose = verbose;
+    bench.verbose   = verbose;
+    bench.axi.trace = verbose;
     bench.set_budget(selected->budget);
     selected->body(bench);
     if (verbose) {

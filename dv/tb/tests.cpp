@@ -15,7 +15,7 @@
 namespace {
 
 // ============================================================================
-// Helpers
+// Common steps
 // ============================================================================
 
 [[noreturn]] void fail(const std::string& reason) { throw std::runtime_error(reason); }
@@ -80,6 +80,14 @@ AxiPacing busy_pacing() {
   return pacing;
 }
 
+void expect_register(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
+  auto result = bench.apb(false, address);
+  expect(!result.slverr, name + " read gave PSLVERR");
+  expect(result.waits == 0, name + " read had wait states");
+  expect(result.data == value,
+         name + " read 0x" + hex64(result.data).substr(8) + " expected 0x" + hex64(value).substr(8));
+}
+
 // The initialization sweep writes every home row of every bank, so no ready
 // may rise before each bank has taken 4,096 writes since the sweep began.
 void watch_ready_against_sweep(Bench& bench, std::vector<uint64_t> writes_at_start) {
@@ -133,7 +141,8 @@ void test_reset_init(Bench& bench) {
   bench.wait_init_done(8000);
   int64_t init_cycles = bench.cycle - bench.release_cycle;
   metric("init_cycles", double(init_cycles));
-  expect(init_cycles >= kHomeRows, "INIT_DONE after only " + std::to_string(init_cycles));
+  expect(init_cycles >= kHomeRows && init_cycles <= 4200,
+         "INIT_DONE after " + std::to_string(init_cycles) + " cycles");
 
   // first cycle after the sweep is seen done
   read_word(bench, uint32_t(bench.random_below(kWords)));
@@ -152,7 +161,13 @@ void test_reset_mid_init(Bench& bench) {
   bench.ticks(3);
   watch_ready_against_sweep(bench, bank_writes(bench));
   bench.release_reset();
+
+  // a register write in the first cycle after release takes effect
   read_word(bench, uint32_t(bench.random_below(kWords)));
+  auto write = bench.apb(true, reg::kEccCtrl, 1, 0xF);
+  expect(!write.slverr && write.waits == 0, "APB write in the first cycle was not served");
+  expect_register(bench, reg::kEccCtrl, 1, "ECC_CTRL written in the first cycle");
+  bench.apb_write(reg::kEccCtrl, 0);
   bench.wait_init_done(8000);
   bench.drain();
   read_whole_memory(bench);
@@ -176,11 +191,16 @@ void test_init_hold(Bench& bench) {
   expect(bench.cells.total_writes() == writes_before, "SRAM written while the sweep was held");
   expect(bench.apb_read(reg::kInitCtrl) == 0, "INIT_CTRL not zero after reset");
 
+  // clearing GO after it was set does not stop the sweep
   watch_ready_against_sweep(bench, bank_writes(bench));
   bench.apb_write(reg::kInitCtrl, 1);
-  expect((bench.apb_read(reg::kInitCtrl) & 1) == 1, "INIT_CTRL.GO does not read back 1");
-  int64_t init_cycles = bench.wait_init_done(8000);
+  int64_t go_cycle = bench.cycle;
+  expect(bench.apb_read(reg::kInitCtrl) == 1, "INIT_CTRL.GO does not read back 1");
+  bench.apb_write(reg::kInitCtrl, 0);
+  bench.wait_init_done(8000);
+  int64_t init_cycles = bench.cycle - go_cycle;
   metric("init_cycles_after_go", double(init_cycles));
+  expect(init_cycles <= 4200, "sweep took " + std::to_string(init_cycles) + " cycles after GO");
   bench.drain();
 
   std::vector<uint32_t> sample = distinct_words(bench, 512);
@@ -211,9 +231,13 @@ void test_reset_mid_traffic(Bench& bench) {
       bench.tick();
     }
     if (bench.random_below(2)) bench.apb_write(reg::kEccCtrl, 1);
+    if (round == 1) {
+      bench.apb_port.start(true, reg::kEccCtrl, 1, 0xF);
+      bench.ticks(1 + int64_t(bench.random_below(2)));
+    }
 
     bench.assert_reset();
-    bench.ticks(2 + int64_t(bench.random_below(8)));
+    bench.ticks(1 + int64_t(bench.random_below(8)));
     watch_ready_against_sweep(bench, bank_writes(bench));
     bench.release_reset();
 
@@ -236,46 +260,42 @@ void test_reset_mid_traffic(Bench& bench) {
 // Registers
 // ============================================================================
 
+// One read-write bit at [0], other bits read zero, byte lanes honour PSTRB.
+void check_read_write_bit(Bench& bench, uint32_t address, const std::string& name) {
+  bench.apb_write(address, 0xFFFFFFFF);
+  expect_register(bench, address, 1, name + " after writing ones");
+  bench.apb_write(address, 0, 0xE);
+  expect_register(bench, address, 1, name + " after a write with lane 0 off");
+  bench.apb_write(address, 0, 0x0);
+  expect_register(bench, address, 1, name + " after a write with no lanes");
+  bench.apb_write(address, 0xFFFFFFFE, 0x1);
+  expect_register(bench, address, 0, name + " after a lane 0 write of zero");
+}
+
 void test_registers(Bench& bench) {
   init(bench);
 
-  auto expect_read = [&](uint32_t address, uint32_t mask, uint32_t value, const char* name) {
-    auto result = bench.apb(false, address);
-    expect(!result.slverr, std::string(name) + " read gave PSLVERR");
-    expect(result.waits == 0, std::string(name) + " read had wait states");
-    expect((result.data & mask) == value, std::string(name) + " read 0x" +
-                                              hex64(result.data).substr(8) + " expected 0x" +
-                                              hex64(value).substr(8));
-  };
+  expect_register(bench, reg::kId, reg::kIdValue, "ID");
+  expect_register(bench, reg::kVersion, reg::kVersionValue, "VERSION");
+  expect_register(bench, reg::kEccCtrl, 0, "ECC_CTRL");
+  expect_register(bench, reg::kStatus, 1, "STATUS");
+  expect_register(bench, reg::kHostCeCount, 0, "HOST_CE_COUNT");
+  expect_register(bench, reg::kHostUeCount, 0, "HOST_UE_COUNT");
+  expect_register(bench, reg::kInitCtrl, 0, "INIT_CTRL");
 
-  expect_read(reg::kId, 0xFFFFFFFF, reg::kIdValue, "ID");
-  expect_read(reg::kVersion, 0xFFFFFFFF, reg::kVersionValue, "VERSION");
-  expect_read(reg::kEccCtrl, 1, 0, "ECC_CTRL");
-  expect_read(reg::kStatus, 1, 1, "STATUS");
-  expect_read(reg::kHostCeCount, 0xFFFFFFFF, 0, "HOST_CE_COUNT");
-  expect_read(reg::kHostUeCount, 0xFFFFFFFF, 0, "HOST_UE_COUNT");
-  expect_read(reg::kInitCtrl, 1, 0, "INIT_CTRL");
-
-  // read-write field and byte strobes
-  bench.apb_write(reg::kEccCtrl, 1);
-  expect_read(reg::kEccCtrl, 1, 1, "ECC_CTRL after write");
-  bench.apb_write(reg::kEccCtrl, 0, 0xE);
-  expect_read(reg::kEccCtrl, 1, 1, "ECC_CTRL after a write with lane 0 off");
-  bench.apb_write(reg::kEccCtrl, 0, 0x0);
-  expect_read(reg::kEccCtrl, 1, 1, "ECC_CTRL after a write with no lanes");
-  bench.apb_write(reg::kEccCtrl, 0xFFFFFFFE, 0x1);
-  expect_read(reg::kEccCtrl, 1, 0, "ECC_CTRL after a lane 0 write");
+  check_read_write_bit(bench, reg::kEccCtrl, "ECC_CTRL");
 
   // read-only registers ignore writes
   bench.apb_write(reg::kId, 0);
   bench.apb_write(reg::kVersion, 0);
   bench.apb_write(reg::kStatus, 0);
-  expect_read(reg::kId, 0xFFFFFFFF, reg::kIdValue, "ID after write");
-  expect_read(reg::kVersion, 0xFFFFFFFF, reg::kVersionValue, "VERSION after write");
-  expect_read(reg::kStatus, 1, 1, "STATUS after write");
+  expect_register(bench, reg::kId, reg::kIdValue, "ID after write");
+  expect_register(bench, reg::kVersion, reg::kVersionValue, "VERSION after write");
+  expect_register(bench, reg::kStatus, 1, "STATUS after write");
 
   // unmapped addresses
-  const uint32_t unmapped[] = {0x01C, 0x020, 0x040, 0x100, 0x400, 0x800, 0xFFC};
+  const uint32_t unmapped[] = {0x01C, 0x020, 0x040, 0x100, 0x400, 0x800, 0xFFC,
+                               0x001, 0x002, 0x003, 0x00A, 0x013, 0x019};
   for (uint32_t address : unmapped) {
     auto read = bench.apb(false, address);
     expect(read.slverr, "no PSLVERR on read of 0x" + hex64(address).substr(13));
@@ -283,29 +303,36 @@ void test_registers(Bench& bench) {
     auto write = bench.apb(true, address, 0xFFFFFFFF, 0xF);
     expect(write.slverr, "no PSLVERR on write of 0x" + hex64(address).substr(13));
   }
-  expect_read(reg::kEccCtrl, 1, 0, "ECC_CTRL after unmapped writes");
-
-  // GO without the hold strap starts nothing
-  std::vector<uint32_t> words = distinct_words(bench, 32);
-  for (uint32_t word : words) write_word(bench, word, bench.random());
-  bench.drain();
-  uint64_t writes = bench.cells.total_writes();
-  bench.apb_write(reg::kInitCtrl, 1);
-  bench.ticks(5000);
-  expect(bench.cells.total_writes() == writes, "INIT_CTRL.GO restarted the sweep");
-  expect_read(reg::kStatus, 1, 1, "STATUS after GO");
-  bench.read_back(words);
+  expect_register(bench, reg::kEccCtrl, 0, "ECC_CTRL after unmapped writes");
+  expect_register(bench, reg::kInitCtrl, 0, "INIT_CTRL after unmapped writes");
 
   // registers under AXI traffic
   bench.axi.pacing = busy_pacing();
   TrafficMix mix;
   for (int burst = 0; burst < 40; ++burst) bench.submit(bench.random_txn(mix));
   for (int access = 0; access < 100; ++access) {
-    expect_read(reg::kId, 0xFFFFFFFF, reg::kIdValue, "ID under traffic");
+    expect_register(bench, reg::kId, reg::kIdValue, "ID under traffic");
   }
   bench.drain();
   expect(bench.top->irq_o == 0, "irq_o high");
   expect(bench.apb_port.max_seen_waits == 0, "APB wait states seen");
+}
+
+// GO is an ordinary read-write bit, and without the hold strap it starts nothing.
+void test_init_ctrl(Bench& bench) {
+  init(bench);
+  std::vector<uint32_t> words = distinct_words(bench, 32);
+  for (uint32_t word : words) write_word(bench, word, bench.random());
+  bench.drain();
+  uint64_t writes = bench.cells.total_writes();
+
+  bench.apb_write(reg::kInitCtrl, 1);
+  expect_register(bench, reg::kInitCtrl, 1, "INIT_CTRL after GO");
+  bench.ticks(5000);
+  expect(bench.cells.total_writes() == writes, "INIT_CTRL.GO restarted the sweep");
+  expect_register(bench, reg::kStatus, 1, "STATUS after GO");
+  bench.read_back(words);
+  check_read_write_bit(bench, reg::kInitCtrl, "INIT_CTRL");
 }
 
 // ============================================================================
@@ -339,6 +366,16 @@ void test_random_traffic(Bench& bench) {
   bench.axi.pacing.rready_pct   = 15;
   bench.axi.pacing.bready_pct   = 15;
   bench.run_traffic(mix, 700, 24);
+
+  // long stalls of R and B, so that every queue of the port fills
+  for (int stall = 0; stall < 30; ++stall) {
+    bench.axi.pacing.rready_pct = stall % 3 == 0 ? 100 : 0;
+    bench.axi.pacing.bready_pct = stall % 3 == 1 ? 100 : 0;
+    for (int count = 0; count < 12; ++count) bench.submit(bench.random_txn(mix));
+    bench.ticks(50 + int64_t(bench.random_below(250)));
+  }
+  bench.axi.pacing = AxiPacing{};
+  bench.drain();
   bench.check_counts("after random traffic");
   metric("random_traffic_cycles", double(bench.cycle));
 }
@@ -545,8 +582,13 @@ void test_lock_early_last(Bench& bench) {
   bench.read_back({word, word + 1, word + 2, word + 3});
 }
 
+// ============================================================================
+// Merging, addressing and stored codewords
+// ============================================================================
+
 // Byte writes that fill a word are merged into one full write, which needs
-// no read, so they succeed even on an uncorrectable word.
+// no read, so they succeed even on an uncorrectable word. The second half
+// spaces the W beats out, which must not change the merge.
 void test_narrow_merge(Bench& bench) {
   init(bench);
   std::vector<uint32_t> words = distinct_words(bench, 16);
@@ -555,6 +597,10 @@ void test_narrow_merge(Bench& bench) {
 
   for (size_t index = 0; index < words.size(); ++index) {
     uint32_t word = words[index];
+    if (index == words.size() / 2) {
+      bench.axi.pacing.w_gap_pct = 80;
+      bench.axi.pacing.max_gap   = 6;
+    }
     stick_opposite(bench, word, int(bench.random_below(36)));
     stick_opposite(bench, word, 36 + int(bench.random_below(36)));
     uint32_t size  = uint32_t(index % 3);
@@ -713,13 +759,20 @@ void test_detect_only(Bench& bench) {
   expect(bench.axi.b_errors > 0, "no partial write refused in detect-only mode");
   bench.check_counts("after detect-only test");
 
-  // mode changes under read traffic to faulty words
+  // mode changes under reads of faulty words and writes of clean ones
   bench.axi.pacing = busy_pacing();
   TrafficMix reads;
   reads.write_pct = 0;
   reads.hot_words = words;
+  TrafficMix writes;
+  writes.write_pct   = 100;
+  writes.max_beats   = 1;
+  writes.partial_pct = 50;
+  writes.hot_words.assign(words.begin() + 16, words.end());
   for (int change = 0; change < 8; ++change) {
-    for (int count = 0; count < 12; ++count) bench.submit(bench.random_txn(reads));
+    for (int count = 0; count < 12; ++count) {
+      bench.submit(bench.random_txn(count % 3 == 2 ? writes : reads));
+    }
     bench.ticks(int64_t(bench.random_below(20)));
     bench.set_detect_only(change % 2 == 0);
   }
@@ -752,10 +805,24 @@ void test_corrected_reads(Bench& bench) {
   bench.read_back(words);
   bench.check_counts("after partial writes to corrected words");
 
-  // counters clear on write
-  bench.apb_write(reg::kHostCeCount, 0);
+  // counters clear on any write
+  bench.apb_write(reg::kHostCeCount, 0x1234, 0x0);
   bench.model.expected_ce = 0;
   bench.check_counts("after clearing HOST_CE_COUNT");
+
+  // a count is visible to an APB read set up right after the R or B handshake
+  for (size_t index = 0; index < 16; ++index) {
+    bool     partial = index % 2 != 0;
+    uint64_t done    = partial ? bench.axi.b_count : bench.axi.r_beats;
+    if (partial) write_word(bench, words[index], bench.random(), 0x18);
+    else read_word(bench, words[index]);
+    while ((partial ? bench.axi.b_count : bench.axi.r_beats) == done) bench.tick();
+    uint32_t ce = bench.apb_read(reg::kHostCeCount);
+    expect(ce == bench.model.expected_ce,
+           "HOST_CE_COUNT " + std::to_string(ce) + " right after the response, expected " +
+               std::to_string(bench.model.expected_ce));
+    bench.drain();
+  }
 
   // two flips in one word are uncorrectable
   uint32_t word = words[40];
@@ -765,19 +832,68 @@ void test_corrected_reads(Bench& bench) {
   flip(bench, word, 70);
   bench.read_back({word});
   bench.check_counts("after a double flip");
-  bench.apb_write(reg::kHostUeCount, 0);
+  bench.apb_write(reg::kHostUeCount, 0xFFFFFFFF, 0xF);
   bench.model.expected_ue = 0;
   bench.check_counts("after clearing HOST_UE_COUNT");
+}
+
+// A clearing write races corrected reads. Only beats whose count may fall in
+// the cycle of the clear are free to be counted or lost.
+void test_counter_clear(Bench& bench) {
+  init(bench);
+  std::vector<uint32_t> words = distinct_words(bench, 32);
+  for (uint32_t word : words) write_word(bench, word, bench.random());
+  bench.drain();
+  for (uint32_t word : words) stick_opposite(bench, word, int(bench.random_below(72)));
+
+  bench.axi.pacing = busy_pacing();
+  bench.axi.record = true;
+  for (int round = 0; round < 12; ++round) {
+    bench.axi.done.clear();
+    int64_t stop  = bench.cycle + 200 + int64_t(bench.random_below(200));
+    int64_t clear = -1;
+    while (bench.cycle < stop || clear < 0) {
+      while (bench.axi.reads_pending() < 10) {
+        read_word(bench, words[bench.random_below(words.size())]);
+      }
+      if (clear < 0 && bench.cycle > stop - 150) {
+        bench.apb_write(reg::kHostCeCount, 0);
+        clear = bench.cycle - 1;
+      } else {
+        bench.tick();
+      }
+    }
+    bench.drain();
+
+    // a count lands between C of the beat and its R handshake
+    int64_t surely = 0;
+    int64_t maybe  = 0;
+    for (const auto& txn : bench.axi.done) {
+      if (txn->addr_cycle + 4 > clear) ++surely;
+      else if (txn->beat_cycles.back() >= clear) ++maybe;
+    }
+    for (const auto& txn : bench.axi.reads()) {
+      if (txn->addr_cycle >= 0) fail("read still open after drain");
+    }
+    int64_t count = bench.apb_read(reg::kHostCeCount);
+    expect(count >= surely && count <= surely + maybe,
+           "HOST_CE_COUNT " + std::to_string(count) + " after a racing clear, expected " +
+               std::to_string(surely) + " to " + std::to_string(surely + maybe));
+  }
 }
 
 void test_fault_random(Bench& bench) {
   init(bench);
   bench.axi.pacing = busy_pacing();
   TrafficMix mix;
-  mix.partial_pct = 30;
-  mix.narrow_pct  = 10;
-  mix.max_beats   = 4;
-  mix.hot_words   = distinct_words(bench, 256);
+  mix.partial_pct     = 30;
+  mix.narrow_pct      = 10;
+  mix.wrap_pct        = 10;
+  mix.max_beats       = 4;
+  mix.unsupported_pct = 3;
+  mix.early_last_pct  = 5;
+  mix.lock_pct        = 5;
+  mix.hot_words       = distinct_words(bench, 256);
 
   // at most one faulty cell in most words, two stuck cells in a few
   const FaultKind kinds[] = {FaultKind::StuckAt,     FaultKind::RiseFail,
@@ -823,6 +939,44 @@ void test_fault_random(Bench& bench) {
 // Latency and throughput
 // ============================================================================
 
+// With R and B held off, the port takes exactly its limits and then waits.
+// Unsupported bursts count toward them.
+void test_limits(Bench& bench) {
+  init(bench);
+  bench.axi.pacing            = AxiPacing{};
+  bench.axi.pacing.rready_pct = 0;
+  bench.axi.pacing.bready_pct = 0;
+  std::vector<uint32_t> words = distinct_words(bench, 40);
+  for (size_t index = 0; index < 12; ++index) {
+    uint32_t burst = index % 3 == 1 ? uint32_t(BurstFixed) : uint32_t(BurstIncr);
+    bench.submit(bench.make_read(bench.address_of(words[index]), 0, 3, burst));
+  }
+  for (size_t index = 12; index < 40; ++index) {
+    uint32_t burst = index % 4 == 1 ? uint32_t(BurstReserved) : uint32_t(BurstIncr);
+    bench.submit(bench.make_write(bench.address_of(words[index]), {bench.random()}, {0xFF}, 3,
+                                  burst));
+  }
+  bench.ticks(200);
+
+  size_t reads_open  = 0;
+  size_t writes_open = 0;
+  int    w_ahead     = 0;
+  for (const auto& txn : bench.axi.reads()) {
+    if (txn->addr_cycle >= 0) ++reads_open;
+  }
+  for (const auto& txn : bench.axi.writes()) {
+    if (txn->addr_cycle >= 0) ++writes_open;
+    else w_ahead += txn->beats_done;
+  }
+  expect(reads_open == kOutstanding, std::to_string(reads_open) + " reads accepted, expected 8");
+  expect(writes_open == kOutstanding, std::to_string(writes_open) + " writes accepted, expected 8");
+  expect(w_ahead == int(kOutstanding), std::to_string(w_ahead) + " W beats ahead, expected 8");
+
+  bench.axi.pacing = AxiPacing{};
+  bench.drain();
+  bench.read_back(words);
+}
+
 void test_latency(Bench& bench) {
   init(bench);
   bench.axi.record = true;
@@ -835,14 +989,15 @@ void test_latency(Bench& bench) {
 
   int64_t worst[2] = {0, 0};
   int64_t best[2]  = {1 << 30, 1 << 30};
-  for (size_t index = 0; index < words.size(); ++index) {
+  for (size_t index = 0; index < 2 * words.size(); ++index) {
+    if (index == words.size()) bench.set_detect_only(true);
     bench.axi.done.clear();
     uint32_t len = index % 2 ? 7 : 0;
-    bench.submit(bench.make_read(bench.address_of(words[index]), len));
+    bench.submit(bench.make_read(bench.address_of(words[index % words.size()]), len));
     bench.drain();
     bench.ticks(8);
     auto& txn = *bench.axi.done.at(0);
-    int   kind = index < 20 ? 0 : 1;
+    int   kind = index % words.size() < 20 ? 0 : 1;
     for (size_t beat = 0; beat < txn.beat_cycles.size(); ++beat) {
       int64_t arrival = beat == 0 ? txn.first_valid_cycle : txn.beat_cycles[beat];
       int64_t latency = arrival - txn.addr_cycle - int64_t(beat);
@@ -893,8 +1048,44 @@ void measure_throughput(Bench& bench, int write_pct, const char* name) {
   std::string prefix = std::string("throughput_") + name;
   if (write_pct < 100) metric(prefix + "_read_beats_per_cycle", read_rate);
   if (write_pct > 0) metric(prefix + "_write_beats_per_cycle", write_rate);
+  if (write_pct > 0 && write_pct < 100) metric(prefix + "_total_beats_per_cycle", read_rate + write_rate);
   if (write_pct < 100) expect(read_rate >= 0.9, prefix + " read rate " + std::to_string(read_rate));
   if (write_pct > 0) expect(write_rate >= 0.9, prefix + " write rate " + std::to_string(write_rate));
+}
+
+// Reads and writes that all want one bank share it in turn.
+void test_bank_share(Bench& bench) {
+  init(bench);
+  bench.axi.pacing = AxiPacing{};
+  TrafficMix reads;
+  reads.max_beats = 1;
+  reads.write_pct = 0;
+  for (int row = 0; row < 64; ++row) reads.hot_words.push_back(word_index(3, int(bench.random_below(kHomeRows))));
+  TrafficMix writes = reads;
+  writes.write_pct  = 100;
+  auto keep_busy = [&]() {
+    while (bench.axi.reads_pending() < 24) bench.submit(bench.random_txn(reads));
+    while (bench.axi.writes_pending() < 24) bench.submit(bench.random_txn(writes));
+  };
+  for (int warm = 0; warm < 300; ++warm) {
+    keep_busy();
+    bench.tick();
+  }
+  uint64_t read_beats  = bench.axi.r_beats;
+  uint64_t write_beats = bench.axi.w_beats;
+  const int64_t window = 10000;
+  for (int64_t step = 0; step < window; ++step) {
+    keep_busy();
+    bench.tick();
+  }
+  double read_rate  = double(bench.axi.r_beats - read_beats) / double(window);
+  double write_rate = double(bench.axi.w_beats - write_beats) / double(window);
+  bench.drain();
+  metric("one_bank_read_beats_per_cycle", read_rate);
+  metric("one_bank_write_beats_per_cycle", write_rate);
+  expect(read_rate >= 0.4 && write_rate >= 0.4,
+         "one bank shared unevenly: reads " + std::to_string(read_rate) + " writes " +
+             std::to_string(write_rate));
 }
 
 void test_throughput_read(Bench& bench) { measure_throughput(bench, 0, "read"); }
@@ -914,6 +1105,7 @@ const std::vector<TestCase>& test_list() {
       {"reset_mid_init",    200000,  test_reset_mid_init},
       {"reset_mid_traffic", 400000,  test_reset_mid_traffic},
       {"registers",         100000,  test_registers},
+      {"init_ctrl",         100000,  test_init_ctrl},
       {"random_traffic",    1500000, test_random_traffic},
       {"id_order",          600000,  test_id_order},
       {"partial_race",      600000,  test_partial_race},
@@ -928,8 +1120,11 @@ const std::vector<TestCase>& test_list() {
       {"address_edges",     100000,  test_address_edges},
       {"detect_only",       100000,  test_detect_only},
       {"corrected_reads",   100000,  test_corrected_reads},
+      {"counter_clear",     100000,  test_counter_clear},
       {"fault_random",      600000,  test_fault_random},
+      {"limits",            100000,  test_limits},
       {"latency",           100000,  test_latency},
+      {"bank_share",        100000,  test_bank_share},
       {"throughput_read",   100000,  test_throughput_read},
       {"throughput_write",  100000,  test_throughput_write},
       {"throughput_mixed",  100000,  test_throughput_mixed},

@@ -295,9 +295,11 @@ module tb_hf_axi_port;
   endtask
 
   function automatic string describe(axi_burst b);
-    return $sformatf("%s#%0d id=%0d addr=%05h len=%0d size=%0d burst=%0d%s", b.write ? "AW" : "AR",
-                     b.serial, b.id, b.addr, b.len, b.size, b.burst,
-                     b.supported ? "" : " unsupported");
+    string text;
+    text = $sformatf("%s#%0d id=%0d addr=%05h len=%0d size=%0d burst=%0d", b.write ? "AW" : "AR",
+                     b.serial, b.id, b.addr, b.len, b.size, b.burst);
+    if (!b.supported) text = {text, " unsupported"};
+    return text;
   endfunction
 
   // ==========================================================================

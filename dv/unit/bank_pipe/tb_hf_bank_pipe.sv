@@ -1,0 +1,1494 @@
+// ----------------------------------------------------------------------------
+// tb_hf_bank_pipe.sv : bank pipeline unit testbench with array model
+// ----------------------------------------------------------------------------
+
+module tb_hf_bank_pipe;
+
+  import hf_pkg::*;
+  import hf_tb_pkg::*;
+
+  localparam int unsigned CycleBudget = 200_000;
+  localparam int unsigned StallLimit  = 400;
+
+  // Requesters as the checker numbers them
+  localparam int SrcRead  = 0;
+  localparam int SrcWrite = 1;
+  localparam int SrcMnt   = 2;  // 2..5 are maintenance sources 0..3
+  localparam int NumReq   = 6;
+  localparam int SrcBack  = 6;  // RMW write-back, internal
+  localparam int SrcNone  = -1;
+
+  // Eligibility of a request in one cycle
+  localparam int No    = 0;
+  localparam int Yes   = 1;
+  localparam int Maybe = 2;
+
+  // ==========================================================================
+  // Clock, reset and device
+  // ==========================================================================
+
+  logic                           clk_i;
+  logic                           rst_ni;
+  logic                           detect_only;
+
+  logic                           host_rd_valid;
+  row_t                           host_rd_row;
+  logic                           host_rd_ready;
+  logic                           host_wr_valid;
+  row_t                           host_wr_row;
+  data_t                          host_wr_data;
+  strb_t                          host_wr_strb;
+  wr_tag_t                        host_wr_tag;
+  logic                           host_wr_ready;
+  logic                           host_rsp_valid;
+  host_rsp_t                      host_rsp;
+  logic                           rmw_rsp_valid;
+  rmw_rsp_t                       rmw_rsp;
+  logic         [NumMntSrc-1:0]   mnt_valid;
+  mnt_req_t     [NumMntSrc-1:0]   mnt_req;
+  logic         [NumMntSrc-1:0]   mnt_ready;
+  logic                           mnt_rsp_valid;
+  mnt_rsp_t                       mnt_rsp;
+  row_t                           lookup_row;
+  remap_hit_t                     lookup;
+  logic                           fault_set_valid;
+  fault_entry_t                   fault_set;
+  logic                           fault_clr_valid;
+  phys_row_t                      fault_clr_row;
+  logic                           fault_full;
+  logic                           event_valid;
+  bank_event_t                    event_out;
+  logic                           lock_valid;
+  row_t                           lock_row;
+  logic                           seq_open;
+  logic                           sram_req;
+  logic                           sram_we;
+  phys_row_t                      sram_addr;
+  code_t                          sram_wdata;
+  code_t                          sram_rdata;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  hf_bank_pipe #(
+    .BankId(3'd5)
+  ) u_dut (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .detect_only_i    (detect_only),
+    .host_rd_valid_i  (host_rd_valid),
+    .host_rd_row_i    (host_rd_row),
+    .host_rd_ready_o  (host_rd_ready),
+    .host_wr_valid_i  (host_wr_valid),
+    .host_wr_row_i    (host_wr_row),
+    .host_wr_data_i   (host_wr_data),
+    .host_wr_strb_i   (host_wr_strb),
+    .host_wr_tag_i    (host_wr_tag),
+    .host_wr_ready_o  (host_wr_ready),
+    .host_rsp_valid_o (host_rsp_valid),
+    .host_rsp_o       (host_rsp),
+    .rmw_rsp_valid_o  (rmw_rsp_valid),
+    .rmw_rsp_o        (rmw_rsp),
+    .mnt_valid_i      (mnt_valid),
+    .mnt_req_i        (mnt_req),
+    .mnt_ready_o      (mnt_ready),
+    .mnt_rsp_valid_o  (mnt_rsp_valid),
+    .mnt_rsp_o        (mnt_rsp),
+    .lookup_row_o     (lookup_row),
+    .lookup_i         (lookup),
+    .fault_set_valid_i(fault_set_valid),
+    .fault_set_i      (fault_set),
+    .fault_clr_valid_i(fault_clr_valid),
+    .fault_clr_row_i  (fault_clr_row),
+    .fault_full_o     (fault_full),
+    .event_valid_o    (event_valid),
+    .event_o          (event_out),
+    .lock_valid_o     (lock_valid),
+    .lock_row_o       (lock_row),
+    .seq_open_o       (seq_open),
+    .sram_req_o       (sram_req),
+    .sram_we_o        (sram_we),
+    .sram_addr_o      (sram_addr),
+    .sram_wdata_o     (sram_wdata),
+    .sram_rdata_i     (sram_rdata)
+  );
+
+  // ==========================================================================
+  // Test settings
+  // ==========================================================================
+
+  string       test_name;
+  int unsigned seed;
+  bit          verbose;
+  tb_rand      rng;
+
+  int          host_rd_pct;      // host read offered after a gap
+  int          host_wr_pct;
+  int          partial_pct;      // write beat with a partial strobe
+  int          mnt_pct[NumMntSrc];
+  int          seq_pct;          // maintenance job is a sequence
+  int          lock_pct;         // sequence takes the lock
+  int          phys_pct;         // maintenance access with a physical row
+  int          hot_rows;         // rows drawn from a small set
+  int          hot_pct;
+  int          flip_pct;         // soft flip per cycle, per mille
+  int          detect_toggle_pct;
+  int          remap_count;
+  bit          check_priority;   // order between eligible requests
+  int          fault_ops;        // fault table operations in quiet windows
+  int          host_gap_max;     // idle cycles after a host beat is taken
+  int          jobs_left;        // maintenance jobs still to start
+  int          host_left;        // host beats still to offer
+
+  // ==========================================================================
+  // Array, remap and fault models
+  // ==========================================================================
+
+  code_t       array_cells[int];
+  code_t       stuck_mask[int];
+  code_t       stuck_value[int];
+  bit          remap_hit[int];
+  int          remap_index[int];
+
+  typedef struct {
+    bit        valid;
+    phys_row_t row;
+    int        p;
+    int        q;
+  } fault_t;
+  fault_t      faults[FaultDepth];
+  int          fault_full_expect;  // cycle of a refused set, or -1
+  int          fault_full_seen;
+  int          fault_refused;
+
+  function automatic code_t cell_read(int row);
+    if (!array_cells.exists(row)) array_cells[row] = hsiao_encode({32'(row * 32'h0101_3571), 32'(~row)});
+    return array_cells[row];
+  endfunction
+
+  function automatic void cell_write(int row, code_t value);
+    if (stuck_mask.exists(row)) value = (value & ~stuck_mask[row]) | (stuck_value[row] & stuck_mask[row]);
+    array_cells[row] = value;
+  endfunction
+
+  function automatic int phys_of(int row);
+    if (remap_hit.exists(row) && remap_hit[row]) return HomeRows + remap_index[row];
+    return row;
+  endfunction
+
+  always_comb begin
+    lookup.hit = 1'b0;
+    lookup.index = '0;
+    if (remap_hit.exists(int'(lookup_row)) && remap_hit[int'(lookup_row)]) begin
+      lookup.hit = 1'b1;
+      lookup.index = spare_t'(remap_index[int'(lookup_row)]);
+    end
+  end
+
+  function automatic decode_t decode_row(int phys, code_t word);
+    for (int i = 0; i < FaultDepth; i++)
+      if (faults[i].valid && int'(faults[i].row) == phys)
+        return hsiao_decode(word, 1'b1, faults[i].p, faults[i].q);
+    return hsiao_decode(word, 1'b0, 0, 0);
+  endfunction
+
+  // ==========================================================================
+  // Requests and scheduled results
+  // ==========================================================================
+
+  typedef struct {
+    bit       write;
+    bit       phys;
+    int       row;
+    code_t    wdata;
+    bit       first;
+    bit       last;
+    bit       lock;
+    bit       watch;
+    bit       cond;
+    int       gap;
+  } mnt_step_t;
+
+  mnt_step_t   mnt_script[NumMntSrc][$];
+  int          mnt_wait[NumMntSrc];
+  int          mnt_age[NumMntSrc];
+  int          host_rd_wait;
+  int          host_wr_wait;
+  longint      host_rd_since;    // first cycle of the current read offer
+  longint      host_wr_since;
+
+  typedef enum int {
+    KindHostRead,
+    KindRmwRead,
+    KindMntRead,
+    KindMntWrite
+  } kind_e;
+
+  typedef struct {
+    longint  due;
+    kind_e   kind;
+    int      src;
+    int      row;
+    int      phys;
+    code_t   raw;
+    decode_t result;
+    bit      detect;
+    int      tag;
+    data_t   data;
+    strb_t   strb;
+    bit      dropped;
+    int      entry;
+  } result_t;
+
+  result_t     pending_results[$];
+
+  // In-flight write table as the model sees it
+  typedef struct {
+    bit     valid;
+    int     row;
+    longint free_cycle;  // first cycle the row may be used again
+    bit     unsure;      // dropped write-back, release cycle not fixed
+  } wif_t;
+  wif_t        wif[WifDepth];
+
+  typedef struct {
+    int     row;
+    int     entry;
+    code_t  wdata;
+    longint ready;
+  } write_back_t;
+  write_back_t write_backs[$];
+
+  // Sequence, lock and watch
+  bit          seq_valid;
+  int          seq_owner;
+  longint      seq_start;
+  bit          lock_held;
+  int          lock_owner;
+  int          held_row;
+  longint      lock_taken;
+  bit          watch_armed;
+  int          watch_row;
+
+  // Arbitration history
+  int          last_host_grant;
+  bit          last_both_host;
+  longint      rr_last_grant[NumMntSrc];
+  longint      rr_eligible_since[NumMntSrc];
+
+  // Bookkeeping
+  longint      cycle;
+  int unsigned errors;
+  string       first_error;
+  longint      progress_cycle;
+  int          count_grant[SrcBack+1];
+  int          count_pair;
+  int          count_corrected;
+  int          count_uncorr;
+  int          count_dropped;
+  int          count_full_wait;
+  int          count_lock_wait;
+  int          host_lock_wait_max;
+  int          count_aged;
+  bit          quiet;            // sources hold off for a fault table change
+
+  function automatic void error(string message);
+    errors++;
+    if (errors == 1) first_error = $sformatf("cycle %0d: %s", cycle, message);
+    if (verbose || errors <= 12) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  task automatic finish_test(string reason);
+    if (reason == "" && errors == 0) begin
+      $display("METRIC grants_read %0d", count_grant[SrcRead]);
+      $display("METRIC grants_write %0d", count_grant[SrcWrite]);
+      $display("METRIC grants_maint %0d", count_grant[2] + count_grant[3] + count_grant[4]
+               + count_grant[5]);
+      $display("METRIC write_backs %0d", count_grant[SrcBack]);
+      $display("METRIC corrected %0d", count_corrected);
+      $display("METRIC pair %0d", count_pair);
+      $display("METRIC uncorrectable %0d", count_uncorr);
+      $display("METRIC cond_dropped %0d", count_dropped);
+      $display("METRIC table_full_waits %0d", count_full_wait);
+      $display("METRIC lock_waits %0d", count_lock_wait);
+      $display("METRIC aged_grants %0d", count_aged);
+      $display("METRIC host_lock_wait_max %0d", host_lock_wait_max);
+      $display("METRIC fault_sets_refused %0d", fault_refused);
+      $display("PASS %s seed=%0d cycles=%0d", test_name, seed, cycle);
+      $finish;
+      return;
+    end
+    if (reason == "") reason = $sformatf("%0d errors, first: %s", errors, first_error);
+    $display("FAIL %s seed=%0d: %s", test_name, seed, reason);
+    $fatal(1);
+  endtask
+
+  function automatic string source_name(int src);
+    case (src)
+      SrcRead:  return "host read";
+      SrcWrite: return "host write";
+      SrcBack:  return "write-back";
+      SrcNone:  return "none";
+      default:  return $sformatf("maintenance %0d", src - SrcMnt);
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Eligibility and priority
+  // ==========================================================================
+
+  function automatic bit offered(int src);
+    if (src == SrcRead) return host_rd_valid;
+    if (src == SrcWrite) return host_wr_valid;
+    return mnt_valid[src-SrcMnt];
+  endfunction
+
+  function automatic bit logical(int src);
+    if (src < SrcMnt) return 1'b1;
+    return !mnt_req[src-SrcMnt].phys;
+  endfunction
+
+  function automatic int row_of(int src);
+    if (src == SrcRead) return int'(host_rd_row);
+    if (src == SrcWrite) return int'(host_wr_row);
+    if (mnt_req[src-SrcMnt].phys) return int'(mnt_req[src-SrcMnt].row);
+    return int'(mnt_req[src-SrcMnt].row[RowW-1:0]);
+  endfunction
+
+  // Table state of a row this cycle: No entry, Yes an entry, Maybe released
+  function automatic int wif_state(int row, longint now);
+    int state;
+    state = No;
+    for (int i = 0; i < WifDepth; i++) begin
+      if (!wif[i].valid || wif[i].row != row) continue;
+      if (now < wif[i].free_cycle) return Yes;
+      state = Maybe;
+    end
+    return state;
+  endfunction
+
+  function automatic int wif_used(longint now, output bit unsure);
+    int used;
+    used = 0;
+    unsure = 1'b0;
+    for (int i = 0; i < WifDepth; i++) begin
+      if (!wif[i].valid) continue;
+      if (now < wif[i].free_cycle) used++;
+      else unsure = 1'b1;
+    end
+    return used;
+  endfunction
+
+  function automatic int eligible(int src, longint now);
+    int       row;
+    int       result;
+    int       table_state;
+    int       used;
+    bit       unsure;
+    mnt_req_t req;
+    if (!offered(src)) return No;
+    result = Yes;
+    row = row_of(src);
+    if (src >= SrcMnt) begin
+      req = mnt_req[src-SrcMnt];
+      if (seq_valid && seq_owner != src && req.first) return No;
+      if (req.phys) return Yes;
+      if (req.first && req.lock
+          && ((host_rd_valid && int'(host_rd_row) == row)
+              || (host_wr_valid && int'(host_wr_row) == row)))
+        return No;
+    end
+    if (lock_held && lock_owner != src && held_row == row) return No;
+    table_state = wif_state(row, now);
+    if (table_state == Yes) return No;
+    if (table_state == Maybe) result = Maybe;
+    if (src == SrcWrite && host_wr_strb != '1) begin
+      used = wif_used(now, unsure);
+      if (used >= WifDepth) return No;
+      if (used == WifDepth - 1 && unsure) result = Maybe;
+    end
+    return result;
+  endfunction
+
+  function automatic int level_of(int src);
+    if (src == SrcBack) return 2;
+    if (src < SrcMnt) return 4;
+    if (seq_valid && seq_owner == src) return 1;
+    if ((src - SrcMnt == int'(MntRemap) && mnt_req[src-SrcMnt].first)
+        || mnt_age[src-SrcMnt] >= AgeLimit)
+      return 3;
+    return 5;
+  endfunction
+
+  // ==========================================================================
+  // Cycle checks
+  // ==========================================================================
+
+  int          prev_elig[SrcBack+1];
+
+  function automatic void check_grant(longint now, int grant, int elig[SrcBack+1]);
+    int best;
+    bit both_host;
+    best = 9;
+    for (int src = 0; src <= SrcBack; src++)
+      if (elig[src] == Yes && level_of(src) < best) best = level_of(src);
+
+    if (!check_priority) begin
+      prev_elig = elig;
+      if (grant != SrcNone && elig[grant] == No)
+        error($sformatf("%s passed L while it had to wait (row %0d)", source_name(grant),
+                        grant == SrcBack ? -1 : row_of(grant)));
+      return;
+    end
+
+    if (grant == SrcNone) begin
+      if (best < 9) begin
+        string names;
+        names = "";
+        for (int src = 0; src <= SrcBack; src++)
+          if (elig[src] == Yes) names = {names, " ", source_name(src)};
+        for (int src = 0; src <= SrcBack; src++)
+          if (prev_elig[src] == Yes && elig[src] == No)
+            names = {names, ", waiting since last cycle: ", source_name(src)};
+        error($sformatf("idle L slot while eligible:%s", names));
+      end
+    end else begin
+      if (elig[grant] == No)
+        error($sformatf("%s passed L while it had to wait (row %0d)", source_name(grant),
+                        grant == SrcBack ? -1 : row_of(grant)));
+      else if (level_of(grant) > best) begin
+        string names;
+        names = "";
+        for (int src = 0; src <= SrcBack; src++)
+          if (elig[src] == Yes && level_of(src) == best)
+            names = {names, " ", source_name(src), prev_elig[src] == Yes ? "" : " (new this cycle)"};
+        error($sformatf("%s (priority %0d) passed L over priority %0d:%s", source_name(grant),
+                        level_of(grant), best, names));
+      end
+    end
+
+    prev_elig = elig;
+
+    // Host alternation when both want the bank
+    both_host = elig[SrcRead] == Yes && elig[SrcWrite] == Yes;
+    if (both_host && (grant == SrcRead || grant == SrcWrite)) begin
+      if (last_both_host && last_host_grant == grant)
+        error($sformatf("%s won twice in a row over the other host beat", source_name(grant)));
+      last_both_host = 1'b1;
+      last_host_grant = grant;
+    end else begin
+      last_both_host = 1'b0;
+    end
+
+    // Round robin among plain maintenance requests
+    for (int s = 0; s < NumMntSrc; s++) begin
+      if (elig[SrcMnt+s] == No || grant == SrcMnt + s) rr_eligible_since[s] = -1;
+      else if (rr_eligible_since[s] < 0) rr_eligible_since[s] = now;
+    end
+    if (grant >= SrcMnt && grant < SrcBack && level_of(grant) == 5) begin
+      int s;
+      s = grant - SrcMnt;
+      for (int other = 0; other < NumMntSrc; other++) begin
+        if (other == s || rr_last_grant[s] < 0 || rr_eligible_since[other] < 0) continue;
+        if (rr_eligible_since[other] <= rr_last_grant[s])
+          error($sformatf("round robin gave maintenance %0d two slots while %0d waited", s, other));
+      end
+      rr_last_grant[s] = now;
+    end
+  endfunction
+
+  // Array pins in the L slot of the granted access
+  function automatic void check_array(int grant, longint now);
+    int    phys;
+    code_t expected;
+    if (grant == SrcNone) begin
+      if (sram_req && sram_we) error($sformatf("array write to row %0d with no access in L", sram_addr));
+      return;
+    end
+    if (grant == SrcBack) return;
+    if (logical(grant) && int'(lookup_row) != row_of(grant))
+      error($sformatf("%s lookup row %0d, expected %0d", source_name(grant), lookup_row,
+                      row_of(grant)));
+    phys = logical(grant) ? phys_of(row_of(grant)) : row_of(grant);
+    if (grant == SrcRead || (grant == SrcWrite && host_wr_strb != '1)
+        || (grant >= SrcMnt && !mnt_req[grant-SrcMnt].write)) begin
+      if (!sram_req || sram_we || int'(sram_addr) != phys)
+        error($sformatf("%s: array req=%0d we=%0d row=%0d, expected a read of row %0d",
+                        source_name(grant), sram_req, sram_we, sram_addr, phys));
+      return;
+    end
+    if (grant == SrcWrite) expected = hsiao_encode(host_wr_data);
+    else expected = mnt_req[grant-SrcMnt].wdata;
+    if (grant >= SrcMnt && mnt_req[grant-SrcMnt].cond
+        && !(watch_armed && watch_row == row_of(grant))) begin
+      if (sram_req && sram_we)
+        error($sformatf("%s: dropped conditional write reached the array", source_name(grant)));
+      return;
+    end
+    if (!sram_req || !sram_we || int'(sram_addr) != phys || sram_wdata !== expected)
+      error($sformatf("%s: array req=%0d we=%0d row=%0d data=%018h, expected a write of %018h to row %0d",
+                      source_name(grant), sram_req, sram_we, sram_addr, sram_wdata, expected, phys));
+  endfunction
+
+  // Model state after the access in L
+  function automatic void apply_grant(int grant, longint now);
+    result_t  item;
+    mnt_req_t req;
+    int       row;
+    int       phys;
+    int       free;
+    if (grant == SrcNone) return;
+    count_grant[grant]++;
+    progress_cycle = now;
+
+    if (grant == SrcBack) begin
+      write_back_t back;
+      back = write_backs.pop_front();
+      wif[back.entry].valid = 1'b0;
+      return;
+    end
+
+    row = row_of(grant);
+    phys = logical(grant) ? phys_of(row) : row;
+    item.due = now + 3;
+    item.src = grant;
+    item.row = row;
+    item.phys = phys;
+    item.raw = cell_read(phys);
+    item.result = decode_row(phys, item.raw);
+    item.detect = detect_only;
+    item.dropped = 1'b0;
+    item.entry = -1;
+
+    if (grant == SrcRead) begin
+      item.kind = KindHostRead;
+      pending_results.push_back(item);
+      return;
+    end
+
+    if (grant == SrcWrite) begin
+      if (watch_armed && watch_row == row) watch_armed = 1'b0;
+      if (host_wr_strb == '1) return;
+      free = -1;
+      for (int i = WifDepth - 1; i >= 0; i--) if (!wif[i].valid) free = i;
+      if (free < 0) begin
+        error("model table overflow");
+        return;
+      end
+      wif[free].valid = 1'b1;
+      wif[free].row = row;
+      wif[free].free_cycle = 64'h7FFF_FFFF_FFFF;
+      wif[free].unsure = 1'b0;
+      item.kind = KindRmwRead;
+      item.tag = int'(host_wr_tag);
+      item.data = host_wr_data;
+      item.strb = host_wr_strb;
+      item.entry = free;
+      pending_results.push_back(item);
+      return;
+    end
+
+    // Maintenance
+    req = mnt_req[grant-SrcMnt];
+    if (req.first && !req.last) begin
+      seq_valid = 1'b1;
+      seq_owner = grant;
+      seq_start = now;
+    end
+    if (req.first && req.lock && !req.phys) begin
+      lock_held = 1'b1;
+      lock_owner = grant;
+      held_row = row;
+      lock_taken = now;
+      if (watch_armed && watch_row == row) watch_armed = 1'b0;
+    end
+    if (req.last) begin
+      if (seq_valid && seq_owner == grant) seq_valid = 1'b0;
+      if (lock_held && lock_owner == grant) lock_held = 1'b0;
+    end
+    if (req.write) begin
+      item.kind = KindMntWrite;
+      if (req.cond && !(watch_armed && watch_row == row)) item.dropped = 1'b1;
+      if (req.cond) watch_armed = 1'b0;
+      if (item.dropped) count_dropped++;
+    end else begin
+      item.kind = KindMntRead;
+      if (req.watch && !req.phys) begin
+        watch_armed = 1'b1;
+        watch_row = row;
+      end
+    end
+    pending_results.push_back(item);
+  endfunction
+
+  // Results in C
+  function automatic void check_results(longint now);
+    result_t item;
+    bit      want_host;
+    bit      want_rmw;
+    bit      want_mnt;
+    bit      want_event;
+    bit      maint_read;
+    result_t host_item;
+    result_t rmw_item;
+    result_t mnt_item;
+    want_host = 0;
+    want_rmw = 0;
+    want_mnt = 0;
+    want_event = 0;
+    maint_read = 0;
+    while (pending_results.size() > 0 && pending_results[0].due == now) begin
+      item = pending_results.pop_front();
+      case (item.kind)
+        KindHostRead: begin
+          want_host = 1;
+          host_item = item;
+        end
+        KindRmwRead: begin
+          want_rmw = 1;
+          rmw_item = item;
+        end
+        default: begin
+          want_mnt = 1;
+          mnt_item = item;
+          maint_read = item.kind == KindMntRead;
+        end
+      endcase
+    end
+
+    if (host_rsp_valid !== want_host) error($sformatf("host_rsp_valid %0d, expected %0d", host_rsp_valid, want_host));
+    if (rmw_rsp_valid !== want_rmw) error($sformatf("rmw_rsp_valid %0d, expected %0d", rmw_rsp_valid, want_rmw));
+    if (mnt_rsp_valid !== want_mnt) error($sformatf("mnt_rsp_valid %0d, expected %0d", mnt_rsp_valid, want_mnt));
+
+    if (want_host && host_rsp_valid) begin
+      bit    fail;
+      data_t data;
+      fail = host_item.result.status == StUncorr
+          || (host_item.detect && host_item.result.status != StClean);
+      data = fail ? '0 : host_item.result.code[63:0];
+      count_status(host_item.result.status);
+      if (host_rsp.error !== fail || host_rsp.data !== data
+          || host_rsp.status !== ecc_status_e'(host_item.result.status))
+        error($sformatf("host read row %0d (phys %0d, raw %018h, detect %0d): data=%016h status=%0d error=%0d, expected data=%016h status=%0d error=%0d",
+                        host_item.row, host_item.phys, host_item.raw, host_item.detect,
+                        host_rsp.data, host_rsp.status, host_rsp.error, data,
+                        host_item.result.status, fail));
+      if (host_item.result.status != StClean) begin
+        want_event = 1;
+        check_event(EvHostRead, host_item);
+      end
+    end
+
+    if (want_rmw && rmw_rsp_valid) begin
+      bit          fail;
+      data_t       merged;
+      write_back_t back;
+      fail = rmw_item.result.status == StUncorr
+          || (rmw_item.detect && rmw_item.result.status != StClean);
+      count_status(rmw_item.result.status);
+      if (rmw_rsp.error !== fail || int'(rmw_rsp.tag) != rmw_item.tag)
+        error($sformatf("RMW row %0d tag %0d: rsp tag=%0d error=%0d, expected error=%0d",
+                        rmw_item.row, rmw_item.tag, rmw_rsp.tag, rmw_rsp.error, fail));
+      if (rmw_item.result.status != StClean) begin
+        want_event = 1;
+        check_event(EvHostRmw, rmw_item);
+      end
+      if (fail) begin
+        // The write-back slot is skipped, so the entry frees in the next
+        // cycle or the one after.
+        wif[rmw_item.entry].free_cycle = now + 1;
+        wif[rmw_item.entry].unsure = 1'b1;
+      end else begin
+        merged = rmw_item.result.code[63:0];
+        for (int lane = 0; lane < 8; lane++)
+          if (rmw_item.strb[lane]) merged[lane*8+:8] = rmw_item.data[lane*8+:8];
+        back.row = rmw_item.row;
+        back.entry = rmw_item.entry;
+        back.wdata = hsiao_encode(merged);
+        back.ready = now + 1;
+        write_backs.push_back(back);
+      end
+    end
+
+    if (want_mnt && mnt_rsp_valid) begin
+      if (mnt_rsp.src !== mnt_src_e'(mnt_item.src - SrcMnt))
+        error($sformatf("mnt_rsp src %0d, expected %0d", mnt_rsp.src, mnt_item.src - SrcMnt));
+      if (mnt_item.kind == KindMntWrite) begin
+        if (mnt_rsp.dropped !== mnt_item.dropped)
+          error($sformatf("maintenance %0d write row %0d: dropped=%0d, expected %0d",
+                          mnt_item.src - SrcMnt, mnt_item.row, mnt_rsp.dropped, mnt_item.dropped));
+      end else begin
+        code_t fixed;
+        fixed = mnt_item.result.status == StUncorr ? mnt_item.raw : mnt_item.result.code;
+        count_status(mnt_item.result.status);
+        if (int'(mnt_rsp.row) != mnt_item.phys || mnt_rsp.raw !== mnt_item.raw
+            || mnt_rsp.fixed !== fixed || mnt_rsp.syndrome !== hsiao_syndrome(mnt_item.raw)
+            || mnt_rsp.status !== ecc_status_e'(mnt_item.result.status)
+            || (mnt_item.result.status == StCorrected && int'(mnt_rsp.bitpos) != mnt_item.result.bitpos))
+          error($sformatf("maintenance %0d read phys %0d: row=%0d raw=%018h fixed=%018h syn=%02h status=%0d bit=%0d, expected raw=%018h fixed=%018h syn=%02h status=%0d bit=%0d",
+                          mnt_item.src - SrcMnt, mnt_item.phys, mnt_rsp.row, mnt_rsp.raw,
+                          mnt_rsp.fixed, mnt_rsp.syndrome, mnt_rsp.status, mnt_rsp.bitpos,
+                          mnt_item.raw, fixed, hsiao_syndrome(mnt_item.raw),
+                          mnt_item.result.status, mnt_item.result.bitpos));
+      end
+    end
+
+    // Events: host and RMW reads must report, maintenance reads may
+    if (want_event && !event_valid) error("no event for a host read that was not clean");
+    if (!want_event && event_valid) begin
+      if (!maint_read || event_out.origin != EvMaint)
+        error($sformatf("unexpected event origin %0d row %0d", event_out.origin, event_out.row));
+    end
+  endfunction
+
+  function automatic void count_status(logic [1:0] status);
+    if (status == StCorrected) count_corrected++;
+    if (status == StPair) count_pair++;
+    if (status == StUncorr) count_uncorr++;
+  endfunction
+
+  function automatic void check_event(ev_origin_e origin, result_t item);
+    if (!event_valid) return;
+    if (event_out.origin !== origin || int'(event_out.row) != item.row
+        || int'(event_out.phys) != item.phys
+        || event_out.status !== ecc_status_e'(item.result.status)
+        || event_out.syndrome !== hsiao_syndrome(item.raw)
+        || (item.result.status == StCorrected && int'(event_out.bitpos) != item.result.bitpos))
+      error($sformatf("event origin=%0d row=%0d phys=%0d status=%0d syn=%02h bit=%0d, expected origin=%0d row=%0d phys=%0d status=%0d syn=%02h bit=%0d",
+                      event_out.origin, event_out.row, event_out.phys, event_out.status,
+                      event_out.syndrome, event_out.bitpos, origin, item.row, item.phys,
+                      item.result.status, hsiao_syndrome(item.raw), item.result.bitpos));
+  endfunction
+
+  // Status outputs follow the model one cycle after the L slot
+  bit          model_lock_q;
+  int          model_lock_row_q;
+  bit          model_seq_q;
+
+  function automatic void check_status_outputs();
+    if (lock_valid !== model_lock_q || (model_lock_q && int'(lock_row) != model_lock_row_q))
+      error($sformatf("lock_valid=%0d row=%0d, expected %0d row %0d", lock_valid, lock_row,
+                      model_lock_q, model_lock_row_q));
+    if (seq_open !== model_seq_q) error($sformatf("seq_open=%0d, expected %0d", seq_open, model_seq_q));
+  endfunction
+
+  // ==========================================================================
+  // Cycle process
+  // ==========================================================================
+
+  code_t       read_data_q;
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (cycle > CycleBudget) finish_test($sformatf("watchdog after %0d cycles", cycle));
+    if (!rst_ni) begin
+      if (host_rd_ready || host_wr_ready || mnt_ready != 0 || host_rsp_valid || rmw_rsp_valid
+          || mnt_rsp_valid || event_valid || sram_req)
+        error($sformatf("in reset: rd_ready=%0d wr_ready=%0d mnt_ready=%b host_rsp=%0d rmw_rsp=%0d mnt_rsp=%0d event=%0d sram_req=%0d we=%0d",
+                        host_rd_ready, host_wr_ready, mnt_ready, host_rsp_valid, rmw_rsp_valid,
+                        mnt_rsp_valid, event_valid, sram_req, sram_we));
+      sram_rdata <= code_t'({rng.next(), rng.next()});
+    end else begin
+      cycle_checks(cycle);
+      drive_cycle(cycle);
+    end
+  end
+
+  task automatic cycle_checks(longint now);
+    int grant;
+    int handshakes;
+    int elig[SrcBack+1];
+
+    check_status_outputs();
+    check_results(now);
+    for (int i = 0; i < WifDepth; i++)
+      if (wif[i].valid && wif[i].unsure && now > wif[i].free_cycle) wif[i].valid = 1'b0;
+
+    // Eligibility before this cycle's updates
+    for (int src = 0; src < NumReq; src++) elig[src] = eligible(src, now);
+    elig[SrcBack] = (write_backs.size() > 0 && write_backs[0].ready <= now) ? Yes : No;
+
+    // Which access passed L
+    grant = SrcNone;
+    handshakes = 0;
+    if (host_rd_valid && host_rd_ready) begin
+      grant = SrcRead;
+      handshakes++;
+    end
+    if (host_wr_valid && host_wr_ready) begin
+      grant = SrcWrite;
+      handshakes++;
+    end
+    for (int s = 0; s < NumMntSrc; s++) begin
+      if (mnt_valid[s] && mnt_ready[s]) begin
+        grant = SrcMnt + s;
+        handshakes++;
+      end
+    end
+    if (handshakes > 1) error($sformatf("%0d accesses accepted in one cycle", handshakes));
+    if (handshakes == 0 && sram_req && sram_we) begin
+      if (write_backs.size() == 0) begin
+        error($sformatf("array write of row %0d with no access and no write-back due", sram_addr));
+      end else begin
+        // Write-backs of different rows may go in any order
+        int match;
+        grant = SrcBack;
+        match = -1;
+        foreach (write_backs[i])
+          if (match < 0 && write_backs[i].ready <= now && int'(sram_addr) == phys_of(write_backs[i].row))
+            match = i;
+        if (match < 0) begin
+          error($sformatf("write-back to row %0d, none due there (first due row %0d)", sram_addr,
+                          phys_of(write_backs[0].row)));
+        end else begin
+          if (sram_wdata !== write_backs[match].wdata)
+            error($sformatf("write-back row %0d data %018h, expected %018h", sram_addr, sram_wdata,
+                            write_backs[match].wdata));
+          if (match != 0) begin
+            write_back_t back;
+            back = write_backs[match];
+            write_backs.delete(match);
+            write_backs.push_front(back);
+          end
+        end
+      end
+    end
+
+    // Counters of waits
+    if (host_wr_valid && !host_wr_ready && host_wr_strb != '1) begin
+      bit unsure;
+      if (wif_used(now, unsure) >= WifDepth) count_full_wait++;
+    end
+    if (host_rd_valid && !host_rd_ready && lock_held && held_row == int'(host_rd_row))
+      count_lock_wait++;
+    if (host_wr_valid && !host_wr_ready && lock_held && held_row == int'(host_wr_row))
+      count_lock_wait++;
+    if (grant >= SrcMnt && grant < SrcBack && level_of(grant) == 3) count_aged++;
+
+    if (verbose) trace_cycle(now, grant, elig);
+    check_grant(now, grant, elig);
+    check_array(grant, now);
+
+    // Array model
+    if (sram_req && !sram_we) read_data_q = cell_read(int'(sram_addr));
+    else read_data_q = code_t'({rng.next(), rng.next()});
+
+    // Host wait on a locked row
+    if (grant == SrcRead && host_rd_since >= 0) note_host_wait(now - host_rd_since);
+    if (grant == SrcWrite && host_wr_since >= 0) note_host_wait(now - host_wr_since);
+
+    apply_grant(grant, now);
+    if (sram_req && sram_we) cell_write(int'(sram_addr), sram_wdata);
+
+    // Ages of waiting maintenance requests
+    for (int s = 0; s < NumMntSrc; s++) begin
+      if (mnt_valid[s] && !(grant == SrcMnt + s)) mnt_age[s]++;
+      else mnt_age[s] = 0;
+    end
+
+    // Fault table full pulse, in the set cycle or the next
+    if (fault_full) begin
+      fault_full_seen++;
+      if (fault_full_expect < 0 || now > fault_full_expect + 1)
+        error("fault_full pulse without a refused set");
+    end
+    if (fault_full_expect >= 0 && now == fault_full_expect + 1) begin
+      if (fault_full_seen != 1) error($sformatf("refused fault set gave %0d full pulses", fault_full_seen));
+      fault_full_expect = -1;
+    end
+
+    model_lock_q = lock_held;
+    model_lock_row_q = held_row;
+    model_seq_q = seq_valid;
+
+    if (seq_valid && now - seq_start > MaxSeqLen) error("model sequence longer than the limit");
+  endtask
+
+  function automatic void trace_cycle(longint now, int grant, int elig[SrcBack+1]);
+    string line;
+    line = $sformatf("TRACE %0d grant=%s seq=%0d/%0d lock=%0d/%0d watch=%0d/%0d dut_lock=%0d/%0d dut_seq=%0d wif:",
+                     now, source_name(grant), seq_valid, seq_owner - SrcMnt, lock_held, held_row,
+                     watch_armed, watch_row, lock_valid, lock_row, seq_open);
+    for (int i = 0; i < WifDepth; i++)
+      if (wif[i].valid) line = {line, $sformatf(" %0d%s", wif[i].row, wif[i].unsure ? "?" : "")};
+    if (host_wr_valid) line = {line, $sformatf(" wstrb=%02h", host_wr_strb)};
+    for (int src = 0; src <= SrcBack; src++) begin
+      if (src < NumReq && !offered(src)) continue;
+      if (src == SrcBack && write_backs.size() == 0) continue;
+      line = {line, $sformatf(" | %s", source_name(src))};
+      if (src < NumReq) line = {line, $sformatf(" row=%0d", row_of(src))};
+      if (src >= SrcMnt && src < NumReq)
+        line = {line, $sformatf(" f%0d l%0d k%0d w%0d p%0d age=%0d", mnt_req[src-SrcMnt].first,
+                                mnt_req[src-SrcMnt].last, mnt_req[src-SrcMnt].lock,
+                                mnt_req[src-SrcMnt].write, mnt_req[src-SrcMnt].phys,
+                                mnt_age[src-SrcMnt])};
+      line = {line, $sformatf(" elig=%0d lvl=%0d", elig[src], level_of(src))};
+    end
+    $display("%s", line);
+  endfunction
+
+  function automatic void note_host_wait(longint wait_cycles);
+    if (wait_cycles > host_lock_wait_max) host_lock_wait_max = int'(wait_cycles);
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int          hot_set[16];
+
+  function automatic int draw_row();
+    if (hot_rows > 0 && rng.chance(hot_pct)) return hot_set[rng.below(hot_rows)];
+    return rng.below(HomeRows);
+  endfunction
+
+  function automatic code_t draw_code();
+    code_t value;
+    value = hsiao_encode(rng.next());
+    if (rng.chance(5)) value[rng.below(CodeW)] ^= 1'b1;
+    return value;
+  endfunction
+
+  function automatic mnt_step_t plain_step(bit write, int row);
+    mnt_step_t step;
+    step.write = write;
+    step.phys  = 1'b0;
+    step.row   = row;
+    step.wdata = draw_code();
+    step.first = 1'b1;
+    step.last  = 1'b1;
+    step.lock  = 1'b0;
+    step.watch = 1'b0;
+    step.cond  = 1'b0;
+    step.gap   = rng.below(4);
+    return step;
+  endfunction
+
+  // One maintenance job for a source: a single access or a short sequence
+  function automatic void new_job(int s);
+    mnt_step_t step;
+    int        row;
+    int        steps;
+    bit        physical;
+    row = draw_row();
+    physical = rng.chance(phys_pct);
+
+    // Scrub slot: watched read, then a conditional write of the word
+    if (s == int'(MntScrub) && rng.chance(70)) begin
+      step = plain_step(1'b0, row);
+      step.watch = 1'b1;
+      step.last = rng.chance(50) ? 1'b0 : 1'b1;
+      mnt_script[s].push_back(step);
+      step = plain_step(1'b1, row);
+      step.first = !mnt_script[s][$].last ? 1'b0 : 1'b1;
+      step.last = 1'b1;
+      step.cond = 1'b1;
+      step.gap = rng.below(3);
+      mnt_script[s].push_back(step);
+      return;
+    end
+
+    if (!rng.chance(seq_pct)) begin
+      step = plain_step(rng.chance(40), row);
+      if (physical) begin
+        step.phys = 1'b1;
+        step.row = rng.chance(50) ? HomeRows + rng.below(NumSpares) : row;
+      end
+      step.lock = rng.chance(lock_pct);
+      mnt_script[s].push_back(step);
+      return;
+    end
+
+    // Sequence on one row within the length limit
+    steps = rng.range(2, 6);
+    for (int k = 0; k < steps; k++) begin
+      step = plain_step(k > 0 && rng.chance(50), row);
+      step.gap = k == 0 ? rng.below(4) : rng.below(2);
+      step.first = k == 0;
+      step.last = k == steps - 1;
+      // A logical sequence takes the lock, so no RMW entry can stall its steps
+      if (physical) begin
+        step.phys = 1'b1;
+        step.row = HomeRows + (row % NumSpares);
+      end else begin
+        step.lock = 1'b1;
+      end
+      mnt_script[s].push_back(step);
+    end
+  endfunction
+
+  task automatic drive_cycle(longint now);
+    // Host read, held until taken
+    if (host_rd_valid && host_rd_ready) begin
+      host_rd_since = -1;
+      host_rd_wait = rng.below(host_gap_max + 1);
+    end
+    if (!(host_rd_valid && !host_rd_ready)) begin
+      host_rd_valid <= 1'b0;
+      if (host_rd_wait > 0) host_rd_wait--;
+      else if (!quiet && host_left > 0 && rng.chance(host_rd_pct)) begin
+        host_rd_valid <= 1'b1;
+        host_rd_row <= row_t'(draw_row());
+        host_rd_since = now + 1;
+        host_left--;
+      end
+    end
+
+    // Host write
+    if (host_wr_valid && host_wr_ready) begin
+      host_wr_since = -1;
+      host_wr_wait = rng.below(host_gap_max + 1);
+    end
+    if (!(host_wr_valid && !host_wr_ready)) begin
+      host_wr_valid <= 1'b0;
+      if (host_wr_wait > 0) host_wr_wait--;
+      else if (!quiet && host_left > 0 && rng.chance(host_wr_pct)) begin
+        host_wr_valid <= 1'b1;
+        host_wr_row <= row_t'(draw_row());
+        host_wr_data <= rng.next();
+        host_wr_strb <= rng.chance(partial_pct) ? strb_t'(rng.next()) : '1;
+        host_wr_tag <= wr_tag_t'(rng.next());
+        host_wr_since = now + 1;
+        host_left--;
+      end
+    end
+
+    // Maintenance sources hold each step until it is taken
+    for (int s = 0; s < NumMntSrc; s++) begin
+      if (mnt_valid[s] && mnt_ready[s]) begin
+        void'(mnt_script[s].pop_front());
+        if (mnt_script[s].size() > 0) mnt_wait[s] = mnt_script[s][0].gap;
+      end
+      if (mnt_valid[s] && !mnt_ready[s]) continue;
+      mnt_valid[s] <= 1'b0;
+      if (mnt_script[s].size() == 0 && !quiet && jobs_left > 0 && rng.chance(mnt_pct[s])) begin
+        new_job(s);
+        jobs_left--;
+        mnt_wait[s] = mnt_script[s][0].gap;
+      end
+      if (mnt_script[s].size() == 0) continue;
+      if (mnt_wait[s] > 0) begin
+        mnt_wait[s]--;
+      end else if (!quiet || !mnt_script[s][0].first) begin
+        mnt_step_t step;
+        step = mnt_script[s][0];
+        mnt_valid[s] <= 1'b1;
+        mnt_req[s].write <= step.write;
+        mnt_req[s].phys <= step.phys;
+        mnt_req[s].row <= phys_row_t'(step.row);
+        mnt_req[s].wdata <= step.wdata;
+        mnt_req[s].first <= step.first;
+        mnt_req[s].last <= step.last;
+        mnt_req[s].lock <= step.lock;
+        mnt_req[s].watch <= step.watch;
+        mnt_req[s].cond <= step.cond;
+      end
+    end
+
+    // Detect-only and soft flips
+    if (rng.chance(detect_toggle_pct)) detect_only <= !detect_only;
+    if (rng.below(1000) < flip_pct) begin
+      int row;
+      row = phys_of(draw_row());
+      array_cells[row] = cell_read(row) ^ (code_t'(1) << rng.below(CodeW))
+                       ^ (rng.chance(25) ? (code_t'(1) << rng.below(CodeW)) : '0);
+    end
+
+    sram_rdata <= read_data_q;
+    fault_set_valid <= 1'b0;
+    fault_clr_valid <= 1'b0;
+
+    if (traffic_pending() && now - progress_cycle > StallLimit)
+      finish_test($sformatf("no access passed L for %0d cycles", StallLimit));
+  endtask
+
+  function automatic bit pipeline_busy();
+    bit busy;
+    busy = host_rd_valid || host_wr_valid || mnt_valid != 0 || write_backs.size() > 0
+        || pending_results.size() > 0 || seq_valid;
+    for (int s = 0; s < NumMntSrc; s++)
+      if (mnt_script[s].size() > 0 && !mnt_script[s][0].first) busy = 1'b1;
+    return busy;
+  endfunction
+
+  function automatic bit traffic_pending();
+    bit busy;
+    busy = host_rd_valid || host_wr_valid || mnt_valid != 0 || write_backs.size() > 0
+        || pending_results.size() > 0;
+    for (int s = 0; s < NumMntSrc; s++) if (mnt_script[s].size() > 0) busy = 1'b1;
+    return busy;
+  endfunction
+
+  // ==========================================================================
+  // Fault table operations
+  // ==========================================================================
+
+  // Sources pause and the pipeline drains before the table changes.
+  task automatic drain();
+    quiet = 1'b1;
+    while (pipeline_busy()) @(posedge clk_i);
+    repeat (2) @(posedge clk_i);
+  endtask
+
+  task automatic fault_operation();
+    int        row;
+    int        p;
+    int        q;
+    int        slot;
+    int        used;
+    bit        clear;
+    drain();
+    clear = rng.chance(30);
+    row = phys_of(hot_rows > 0 ? hot_set[rng.below(hot_rows)] : rng.below(HomeRows));
+    @(negedge clk_i);
+    if (clear) begin
+      fault_clr_valid = 1'b1;
+      fault_clr_row = phys_row_t'(row);
+      for (int i = 0; i < FaultDepth; i++) if (faults[i].valid && int'(faults[i].row) == row) faults[i].valid = 1'b0;
+    end else begin
+      p = rng.below(CodeW);
+      do q = rng.below(CodeW); while (q == p);
+      fault_set_valid = 1'b1;
+      fault_set.row = phys_row_t'(row);
+      fault_set.bit_p = bitpos_t'(p);
+      fault_set.bit_q = bitpos_t'(q);
+      slot = -1;
+      used = 0;
+      for (int i = 0; i < FaultDepth; i++) begin
+        if (faults[i].valid) used++;
+        if (faults[i].valid && int'(faults[i].row) == row) slot = i;
+      end
+      if (slot < 0)
+        for (int i = FaultDepth - 1; i >= 0; i--) if (!faults[i].valid) slot = i;
+      if (slot < 0) begin
+        fault_refused++;
+        fault_full_expect = int'(cycle) + 1;
+        fault_full_seen = 0;
+      end else begin
+        faults[slot].valid = 1'b1;
+        faults[slot].row = phys_row_t'(row);
+        faults[slot].p = p;
+        faults[slot].q = q;
+      end
+      // Stick both bits opposite to the stored word so reads see the pair
+      stuck_mask[row] = (code_t'(1) << p) | (code_t'(1) << q);
+      stuck_value[row] = ~cell_read(row);
+      cell_write(row, cell_read(row));
+    end
+    @(posedge clk_i);
+    @(negedge clk_i);
+    fault_set_valid = 1'b0;
+    fault_clr_valid = 1'b0;
+    repeat (2) @(posedge clk_i);
+    quiet = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Test sequences
+  // ==========================================================================
+
+  task automatic set_defaults();
+    host_rd_pct = 50;
+    host_wr_pct = 50;
+    partial_pct = 40;
+    for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 10;
+    seq_pct = 40;
+    lock_pct = 50;
+    phys_pct = 15;
+    hot_rows = 6;
+    hot_pct = 60;
+    flip_pct = 20;
+    detect_toggle_pct = 0;
+    remap_count = 12;
+    check_priority = 1'b0;
+    host_gap_max = 2;
+    fault_ops = 0;
+    jobs_left = 300;
+    host_left = 1500;
+  endtask
+
+  task automatic set_remaps();
+    for (int i = 0; i < remap_count; i++) begin
+      int row;
+      row = i < hot_rows && rng.chance(50) ? hot_set[i] : rng.below(HomeRows);
+      if (remap_hit.exists(row)) continue;
+      remap_hit[row] = 1'b1;
+      remap_index[row] = rng.below(NumSpares);
+    end
+  endtask
+
+  task automatic run_traffic();
+    while (host_left > 0 || jobs_left > 0) begin
+      @(posedge clk_i);
+      if (fault_ops > 0 && rng.chance(1)) begin
+        fault_operation();
+        fault_ops--;
+      end
+    end
+    drain();
+    quiet = 1'b0;
+  endtask
+
+  // Lock held by a sequence while a host beat waits on its row
+  task automatic test_lock();
+    for (int n = 0; n < 40; n++) begin
+      int        row;
+      int        steps;
+      mnt_step_t step;
+      drain();
+      quiet = 1'b0;
+      row = hot_set[rng.below(hot_rows)];
+      steps = rng.range(4, 8);
+      for (int k = 0; k < steps; k++) begin
+        step = plain_step(k > 0 && rng.chance(50), row);
+        step.gap = 0;
+        step.first = k == 0;
+        step.last = k == steps - 1;
+        step.lock = 1'b1;
+        mnt_script[MntMarch].push_back(step);
+      end
+      mnt_wait[MntMarch] = 0;
+      // Host beat to the row while the lock is held, and a second lock
+      // request from another source that must let the host pass first
+      repeat (rng.range(2, 4)) @(posedge clk_i);
+      @(negedge clk_i);
+      if (rng.chance(50)) begin
+        host_rd_valid = 1'b1;
+        host_rd_row = row_t'(row);
+        host_rd_since = cycle + 1;
+      end else begin
+        host_wr_valid = 1'b1;
+        host_wr_row = row_t'(row);
+        host_wr_data = rng.next();
+        host_wr_strb = rng.chance(50) ? '1 : strb_t'(rng.next());
+        host_wr_tag = wr_tag_t'(rng.next());
+        host_wr_since = cycle + 1;
+      end
+      if (rng.chance(60)) begin
+        step = plain_step(1'b0, row);
+        step.first = 1'b1;
+        step.last = 1'b0;
+        step.lock = 1'b1;
+        step.gap = 0;
+        mnt_script[MntRemap].push_back(step);
+        step.first = 1'b0;
+        step.last = 1'b1;
+        mnt_script[MntRemap].push_back(step);
+        mnt_wait[MntRemap] = 0;
+      end
+      repeat (20) @(posedge clk_i);
+    end
+    drain();
+    if (host_lock_wait_max > MaxSeqLen)
+      error($sformatf("host waited %0d cycles on a locked row", host_lock_wait_max));
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
+    rng = new(longint'(seed) + 64'h4241_4E4B);
+    cycle = 0;
+    errors = 0;
+    progress_cycle = 0;
+    quiet = 1'b0;
+    fault_full_expect = -1;
+    fault_full_seen = 0;
+    fault_refused = 0;
+    host_lock_wait_max = 0;
+    count_pair = 0;
+    count_corrected = 0;
+    count_uncorr = 0;
+    count_dropped = 0;
+    count_full_wait = 0;
+    count_lock_wait = 0;
+    count_aged = 0;
+    foreach (count_grant[i]) count_grant[i] = 0;
+    set_defaults();
+    reset_model();
+    for (int i = 0; i < 16; i++) hot_set[i] = rng.below(HomeRows);
+
+    rst_ni = 1'b1;
+    detect_only = 1'b0;
+    host_rd_valid = 1'b0;
+    host_wr_valid = 1'b0;
+    mnt_valid = '0;
+    fault_set_valid = 1'b0;
+    fault_clr_valid = 1'b0;
+    #1 rst_ni = 1'b0;
+    repeat (4) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    case (test_name)
+      "basic": begin
+        check_priority = 1'b1;
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
+        jobs_left = 0;
+        partial_pct = 0;
+        flip_pct = 0;
+        remap_count = 0;
+        host_left = 600;
+        run_traffic();
+      end
+      "rmw": begin
+        check_priority = 1'b1;
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
+        jobs_left = 0;
+        partial_pct = 80;
+        hot_pct = 80;
+        host_rd_pct = 60;
+        host_wr_pct = 80;
+        set_remaps();
+        run_traffic();
+      end
+      "table_full": begin
+        // Long locked sequences delay write-backs while partial writes arrive
+        check_priority = 1'b1;
+        partial_pct = 100;
+        host_wr_pct = 100;
+        host_rd_pct = 0;
+        host_gap_max = 0;
+        hot_pct = 10;
+        mnt_pct[MntMarch] = 60;
+        seq_pct = 100;
+        lock_pct = 100;
+        phys_pct = 0;
+        run_traffic();
+        if (count_full_wait == 0) error("table never filled");
+      end
+      "priority": begin
+        check_priority = 1'b1;
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 40;
+        host_rd_pct = 70;
+        host_wr_pct = 70;
+        jobs_left = 600;
+        set_remaps();
+        run_traffic();
+        if (count_aged == 0) error("no aged maintenance grant");
+      end
+      "lock": begin
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
+        jobs_left = 0;
+        host_left = 0;
+        test_lock();
+      end
+      "scrub": begin
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
+        mnt_pct[MntScrub] = 60;
+        mnt_pct[MntMarch] = 15;
+        hot_rows = 3;
+        hot_pct = 90;
+        jobs_left = 400;
+        run_traffic();
+        if (count_dropped == 0) error("no conditional write was dropped");
+      end
+      "fault": begin
+        flip_pct = 0;
+        hot_rows = 8;
+        hot_pct = 90;
+        fault_ops = 40;
+        set_remaps();
+        run_traffic();
+        while (fault_ops > 0) begin
+          fault_operation();
+          fault_ops--;
+          host_left += 20;
+          jobs_left += 4;
+          repeat (60) @(posedge clk_i);
+        end
+        drain();
+        if (count_pair == 0) error("no pair correction seen");
+        if (fault_refused == 0) error("no fault set was refused");
+      end
+      "detect": begin
+        detect_toggle_pct = 5;
+        flip_pct = 150;
+        set_remaps();
+        run_traffic();
+      end
+      "remap": begin
+        remap_count = 40;
+        phys_pct = 40;
+        set_remaps();
+        run_traffic();
+      end
+      "reset": begin
+        set_remaps();
+        for (int round = 0; round < 4; round++) begin
+          repeat (rng.range(50, 400)) @(posedge clk_i);
+          @(negedge clk_i);
+          rst_ni = 1'b0;
+          #1;
+          if (host_rd_ready || host_wr_ready || mnt_ready != 0 || host_rsp_valid || rmw_rsp_valid
+              || mnt_rsp_valid || event_valid || sram_req)
+            error($sformatf("right after reset assertion: rd_ready=%0d wr_ready=%0d mnt_ready=%b host_rsp=%0d rmw_rsp=%0d mnt_rsp=%0d event=%0d sram_req=%0d we=%0d",
+                            host_rd_ready, host_wr_ready, mnt_ready, host_rsp_valid,
+                            rmw_rsp_valid, mnt_rsp_valid, event_valid, sram_req, sram_we));
+          // Requests stay offered through the reset and must not be taken
+          reset_model();
+          repeat (rng.range(1, 3)) @(posedge clk_i);
+          @(negedge clk_i);
+          host_wr_valid = 1'b0;
+          mnt_valid = '0;
+          // An access offered in the first cycle after release
+          host_rd_valid = 1'b1;
+          host_rd_row = row_t'(draw_row());
+          host_rd_since = -1;
+          rst_ni = 1'b1;
+          progress_cycle = cycle;
+        end
+        run_traffic();
+      end
+      "random": begin
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = rng.range(0, 40);
+        host_rd_pct = rng.range(10, 90);
+        host_wr_pct = rng.range(10, 90);
+        partial_pct = rng.range(0, 90);
+        detect_toggle_pct = rng.chance(30) ? 3 : 0;
+        fault_ops = 10;
+        set_remaps();
+        run_traffic();
+      end
+      default: finish_test($sformatf("unknown test %s", test_name));
+    endcase
+    repeat (8) @(posedge clk_i);
+    finish_test("");
+  end
+
+  function automatic void reset_model();
+    pending_results.delete();
+    write_backs.delete();
+    for (int i = 0; i < WifDepth; i++) wif[i].valid = 1'b0;
+    for (int i = 0; i < FaultDepth; i++) faults[i].valid = 1'b0;
+    for (int s = 0; s < NumMntSrc; s++) begin
+      mnt_script[s].delete();
+      mnt_wait[s] = 0;
+      mnt_age[s] = 0;
+      rr_last_grant[s] = -1;
+      rr_eligible_since[s] = -1;
+    end
+    stuck_mask.delete();
+    stuck_value.delete();
+    seq_valid = 1'b0;
+    lock_held = 1'b0;
+    watch_armed = 1'b0;
+    last_both_host = 1'b0;
+    last_host_grant = SrcNone;
+    model_lock_q = 1'b0;
+    model_lock_row_q = 0;
+    model_seq_q = 1'b0;
+    host_rd_wait = 0;
+    host_wr_wait = 0;
+    host_rd_since = -1;
+    host_wr_since = -1;
+    fault_full_expect = -1;
+  endfunction
+
+endmodule : tb_hf_bank_pipe
