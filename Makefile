@@ -1,0 +1,307 @@
+# ----------------------------------------------------------------------------
+# Makefile : checks, tests and synthesis of the block
+# ----------------------------------------------------------------------------
+
+include tools/tools.mk
+
+# ============================================================================
+# Design
+# ============================================================================
+
+BUILD           ?= build
+TOP             := hf_bisr
+SYNTH_FILES     := rtl/hf_bisr.f
+SIM_FILES       := dv/hf_bisr_sim.f
+INCLUDE_DIR     := rtl/include
+SDC             := syn/hf_bisr.sdc
+MACRO_LIST      := syn/macros.txt
+MACRO_NAMES     := $(shell sed -e 's/\#.*//' $(MACRO_LIST))
+MACRO_MODELS    := $(addprefix dv/macros/,$(addsuffix .sv,$(MACRO_NAMES)))
+MACROS_EXPECTED := 56
+
+LINT_WAIVERS    := lint/waivers.vlt
+LINT_SLANG_ARGS := lint/slang.f
+TEST_TIMEOUT    ?= 1200
+COVERAGE_MIN    ?= 90
+MUTANT_TIMEOUT  ?= 600
+PYTHON          ?= python3
+
+.PHONY: all check-tools lint test test-one list-tests coverage elab synth pnr mutants model clean FORCE
+
+all: lint test elab
+
+check-tools:
+	@for command in $(TOOL_COMMANDS); do \
+	  command -v $$command > /dev/null || { echo "$$command is not on PATH"; exit 1; }; \
+	done
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+# Both shipped builds: the synthesis build reads the macro models as
+# libraries, the simulation build has the behavioral RAM wrapper.
+LINT_BUILDS          := synth sim
+LINT_FILES_synth     := $(SYNTH_FILES)
+LINT_FILES_sim       := $(SIM_FILES)
+LINT_LIBRARIES_synth := $(addprefix -v ,$(MACRO_MODELS))
+LINT_LIBRARIES_sim   :=
+
+lint: $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
+
+lint-verilator-%: FORCE
+	@echo "lint   verilator $*"
+	@$(LINT_VERILATOR) --Mdir $(BUILD)/lint/$* $(LINT_WAIVERS) -I$(INCLUDE_DIR) \
+	  --top-module $(TOP) -f $(LINT_FILES_$*) $(LINT_LIBRARIES_$*)
+
+lint-slang-%: FORCE
+	@echo "lint   slang $*"
+	@$(LINT_SLANG) -f $(LINT_SLANG_ARGS) -I $(INCLUDE_DIR) \
+	  --top $(TOP) -f $(LINT_FILES_$*) $(LINT_LIBRARIES_$*)
+
+# ============================================================================
+# Testbenches
+# ============================================================================
+
+# Every dv/unit/<unit>/unit.mk and dv/tb/top.mk describes one testbench. A
+# unit fragment names its variables after the folder in capitals
+# (AXI_PORT_TOP); where it uses another prefix, the one new *_TOP variable
+# gives it.
+upper          = $(shell echo '$(1)' | tr 'a-z-' 'A-Z_')
+UNIT_MAKEFILES := $(sort $(wildcard dv/unit/*/unit.mk))
+UNIT_NAMES     := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MAKEFILES))
+
+define read_unit
+VARIABLES_BEFORE := $$(.VARIABLES)
+include dv/unit/$(1)/unit.mk
+NEW_TOPS := $$(filter %_TOP,$$(filter-out $$(VARIABLES_BEFORE) VARIABLES_BEFORE,$$(.VARIABLES)))
+PREFIX_$(1) := $$(if $$(filter $(call upper,$(1))_TOP,$$(.VARIABLES)),$(call upper,$(1)),$$(patsubst %_TOP,%,$$(firstword $$(NEW_TOPS))))
+endef
+
+$(foreach unit,$(UNIT_NAMES),$(eval $(call read_unit,$(unit))))
+-include dv/tb/top.mk
+
+# $(call add_bench,NAME,TOP,FILES,CPP,TESTS,KNOWN_FAIL,KIND)
+define add_bench
+BENCHES            += $(1)
+BENCH_TOP_$(1)     := $(2)
+BENCH_FILES_$(1)   := $(3)
+BENCH_CPP_$(1)     := $(4)
+BENCH_TESTS_$(1)   := $(5)
+BENCH_KNOWN_$(1)   := $(6)
+BENCH_OPTIONS_$(1) := $(if $(filter sv,$(7)),$(SIM_SV_OPTIONS),$(SIM_CPP_OPTIONS))
+endef
+
+$(foreach unit,$(UNIT_NAMES),$(eval $(call add_bench,$(unit),$($(PREFIX_$(unit))_TOP),$($(PREFIX_$(unit))_FILES),$($(PREFIX_$(unit))_CPP),$($(PREFIX_$(unit))_TESTS),$($(PREFIX_$(unit))_KNOWN_FAIL),$(or $($(PREFIX_$(unit))_KIND),cpp))))
+
+ifneq ($(TOP_TB_TOP),)
+$(eval $(call add_bench,top,$(TOP_TB_TOP),$(TOP_TB_FILES),$(TOP_TB_CPP),$(TOP_TESTS),$(TOP_KNOWN_FAIL),$(or $(TOP_TB_KIND),cpp)))
+endif
+
+# Build: a failed build leaves no stamp, and its tests then report it.
+define bench_rules
+$(BUILD)/test/$(1)/built: FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@echo "build  $(1)"
+	@if $(SIM_VERILATE) $$(BENCH_OPTIONS_$(1)) -I$(INCLUDE_DIR) \
+	    --top-module $$(BENCH_TOP_$(1)) -f $$(BENCH_FILES_$(1)) $$(BENCH_CPP_$(1)) \
+	    $$(call SIM_OUT_OPTIONS,$(BUILD)/test/$(1)/obj) > $$(@D)/build.log 2>&1; then \
+	  touch $$@; \
+	else \
+	  echo "build  $(1) failed, see $$(@D)/build.log"; \
+	  tail -n 20 $$(@D)/build.log; \
+	fi
+endef
+
+$(foreach bench,$(BENCHES),$(eval $(call bench_rules,$(bench))))
+
+# Run: one result line a test (status, bench, test, seed, reason). A test in
+# the known-failure list is reported as such and does not fail the target.
+test_name  = $(word 1,$(subst :, ,$(1)))
+test_seed  = $(or $(word 2,$(subst :, ,$(1))),1)
+test_known = $(filter $(1) $(call test_name,$(1)),$(BENCH_KNOWN_$(2)))
+
+define test_rule
+$(BUILD)/test/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).result: $(BUILD)/test/$(1)/built
+	@log=$$(basename $$@).log; \
+	if [ ! -f $(BUILD)/test/$(1)/built ]; then \
+	  rc=2; reason="testbench did not build"; \
+	else \
+	  timeout $(TEST_TIMEOUT) $$(call SIM_BINARY,$(BUILD)/test/$(1)/obj) \
+	    +test=$(call test_name,$(2)) +seed=$(call test_seed,$(2)) \
+	    $$(call sim_seed_args,$(call test_seed,$(2))) > $$$$log 2>&1; \
+	  rc=$$$$?; \
+	  reason=$$$$(grep -m1 '^FAIL ' $$$$log | sed 's/^FAIL [^:]*: *//'); \
+	  if [ $$$$rc -eq 124 ]; then reason="wall-clock time-out after $(TEST_TIMEOUT) s"; fi; \
+	  if [ $$$$rc -eq 0 ] && ! grep -q '^PASS ' $$$$log; then rc=3; reason="no PASS line"; fi; \
+	  if [ $$$$rc -ne 0 ] && [ -z "$$$$reason" ]; then reason="exit code $$$$rc"; fi; \
+	fi; \
+	if [ $$$$rc -eq 0 ]; then \
+	  status=$(if $(call test_known,$(2),$(1)),FIXED,PASS); \
+	else \
+	  status=$(if $(call test_known,$(2),$(1)),KNOWN,FAIL); \
+	fi; \
+	printf '%s\t%s\t%s\t%s\t%s\n' $$$$status $(1) $(call test_name,$(2)) \
+	  $(call test_seed,$(2)) "$$$$reason" > $$@; \
+	printf '%-6s %-10s %s seed=%s %s\n' $$$$status $(1) $(call test_name,$(2)) \
+	  $(call test_seed,$(2)) "$$$$reason"
+
+TEST_RESULTS += $(BUILD)/test/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).result
+endef
+
+$(foreach bench,$(BENCHES),$(foreach test,$(BENCH_TESTS_$(bench)),$(eval $(call test_rule,$(bench),$(test)))))
+
+test: $(TEST_RESULTS)
+	@mkdir -p $(BUILD)/test
+	@if [ -z "$(TEST_RESULTS)" ]; then \
+	  echo "no testbench found (dv/unit/*/unit.mk, dv/tb/top.mk)"; \
+	  echo "0 passed, 1 failed" | tee $(BUILD)/test/summary.txt; exit 1; \
+	fi
+	@for result in $(TEST_RESULTS); do \
+	  log=$${result%.result}.log; \
+	  test -f $$log && grep -h '^METRIC ' $$log | sed "s|\$$| ($$(basename $${result%.result}))|"; \
+	done > $(BUILD)/test/metrics.txt; \
+	cat $(BUILD)/test/metrics.txt
+	@cat $(TEST_RESULTS) | awk -F '\t' ' \
+	  $$1 == "PASS" || $$1 == "FIXED" { passed++ } \
+	  $$1 == "FAIL" { failed++; print "failed: " $$2 " " $$3 " seed=" $$4 ": " $$5 } \
+	  $$1 == "KNOWN" { known++; print "known failure: " $$2 " " $$3 " seed=" $$4 ": " $$5 } \
+	  $$1 == "FIXED" { print "passes, remove from the known failures: " $$2 " " $$3 } \
+	  END { \
+	    if (known) print known " known failures"; \
+	    printf "%d passed, %d failed\n", passed, failed; \
+	    exit (failed > 0) \
+	  }' > $(BUILD)/test/summary.txt; \
+	status=$$?; cat $(BUILD)/test/summary.txt; exit $$status
+
+# One test alone, as the mutant runner uses it: make test-one BENCH=b TEST=name:seed
+test-one: $(BUILD)/test/$(BENCH)/$(call test_name,$(TEST))-$(call test_seed,$(TEST)).result
+	@grep -q '^PASS' $<
+
+# Each testbench and its tests, one line a testbench
+list-tests:
+	@$(foreach bench,$(BENCHES),echo "$(bench) $(BENCH_TESTS_$(bench))";)
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+# The same testbenches under Verilator, since the simulator counts no
+# coverage. Line and branch figures cover rtl/ only.
+define cov_rules
+$(BUILD)/cov/$(1)/built: FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@echo "build  $(1) for coverage"
+	@if $(COV_VERILATE) $$(BENCH_OPTIONS_$(1)) $(COV_OPTIONS) -I$(INCLUDE_DIR) \
+	    --top-module $$(BENCH_TOP_$(1)) -f $$(BENCH_FILES_$(1)) $$(BENCH_CPP_$(1)) \
+	    $$(call SIM_OUT_OPTIONS,$(BUILD)/cov/$(1)/obj) > $$(@D)/build.log 2>&1; then \
+	  touch $$@; \
+	else \
+	  echo "build  $(1) for coverage failed, see $$(@D)/build.log"; \
+	fi
+endef
+
+define cov_run_rule
+$(BUILD)/cov/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).dat: $(BUILD)/cov/$(1)/built
+	@test -f $(BUILD)/cov/$(1)/built || { echo "no coverage build of $(1)"; exit 1; }
+	@timeout $(TEST_TIMEOUT) $$(call SIM_BINARY,$(BUILD)/cov/$(1)/obj) \
+	  +test=$(call test_name,$(2)) +seed=$(call test_seed,$(2)) \
+	  $$(call sim_seed_args,$(call test_seed,$(2))) $$(call cov_file_args,$$@) \
+	  > $$(basename $$@).log 2>&1 || echo "coverage run $(1) $(2) failed"
+
+COVERAGE_DATA += $(BUILD)/cov/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).dat
+endef
+
+$(foreach bench,$(BENCHES),$(eval $(call cov_rules,$(bench))))
+$(foreach bench,$(BENCHES),$(foreach test,$(BENCH_TESTS_$(bench)),$(eval $(call cov_run_rule,$(bench),$(test)))))
+
+coverage: $(COVERAGE_DATA)
+	@$(COV_MERGE) $(BUILD)/cov/coverage.info $(wildcard $(COVERAGE_DATA))
+	@awk -F '[:,]' -v minimum=$(COVERAGE_MIN) ' \
+	  /^SF:/ { keep = ($$2 ~ /^rtl\//); file = $$2 } \
+	  keep && /^DA:/ { lines[file]++; total_lines++; if ($$3 > 0) { hit[file]++; total_hit++ } } \
+	  keep && /^BRDA:/ { branches++; if ($$5 > 0) branches_hit++ } \
+	  END { \
+	    for (name in lines) printf "%6.1f%%  %s\n", 100 * hit[name] / lines[name], name; \
+	    line_share = total_lines ? 100 * total_hit / total_lines : 0; \
+	    branch_share = branches ? 100 * branches_hit / branches : 0; \
+	    printf "lines %.1f%% (%d of %d), branches %.1f%% (%d of %d)\n", \
+	      line_share, total_hit, total_lines, branch_share, branches_hit, branches; \
+	    exit (line_share < minimum || branch_share < minimum) \
+	  }' $(BUILD)/cov/coverage.info > $(BUILD)/cov/summary.txt; \
+	status=$$?; cat $(BUILD)/cov/summary.txt; exit $$status
+
+# ============================================================================
+# Structural check
+# ============================================================================
+
+elab: FORCE
+	@echo "elab   $(TOP)"
+	@$(ELAB_CHECK) --top $(TOP) -I $(INCLUDE_DIR) $(call elab_macros,$(MACRO_MODELS)) \
+	  -f $(SYNTH_FILES)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+synth: FORCE
+	@rm -rf $(BUILD)/synth
+	@mkdir -p $(BUILD)/synth
+	@echo "synth  $(TOP) at the period of $(SDC)"
+	@$(call synth_run,$(TOP),$(SYNTH_FILES),$(SDC),$(MACRO_LIST),$(BUILD)/synth)
+	@cat $(BUILD)/synth/summary.txt
+	@macros=$$(awk '$$1 == "macros" { print $$2 }' $(BUILD)/synth/summary.txt); \
+	if [ "$$macros" != "$(MACROS_EXPECTED)" ]; then \
+	  echo "expected $(MACROS_EXPECTED) macros, found $$macros"; exit 1; \
+	fi
+
+# ============================================================================
+# Place and route
+# ============================================================================
+
+PNR_DIR     = $(abspath $(BUILD))/pnr
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(TOP)/base
+
+# Both corners must close setup and hold with no router DRC violation.
+pnr: synth
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr    $(TOP) from $(BUILD)/synth/$(TOP).v"
+	@cd $(PNR_DIR) && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  SYNTH_NETLIST_FILES=$(abspath $(BUILD))/synth/$(TOP).v NUM_CORES=$(NPROC) \
+	  > flow.log 2>&1 || { tail -n 30 flow.log; exit 1; }
+	@grep -h -E '^(worst slack|tns|clk period_min|.* violation count)' \
+	  $(PNR_REPORTS)/6_finish.rpt | tee $(PNR_DIR)/summary.txt
+	@drc=$$(grep -c -i violation $(PNR_REPORTS)/5_route_drc.rpt); \
+	echo "route drc violations $$drc" | tee -a $(PNR_DIR)/summary.txt; \
+	test "$$drc" = 0 && ! grep -E 'violation count [1-9]' $(PNR_DIR)/summary.txt
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+mutants: FORCE
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD) --timeout $(MUTANT_TIMEOUT)
+
+# ============================================================================
+# Protocol models
+# ============================================================================
+
+-include dv/model/model.mk
+
+model: FORCE
+	@test -f dv/model/model.mk || { echo "dv/model/model.mk is missing"; exit 1; }
+	@command -v rumur > /dev/null || { echo "rumur is not installed"; exit 1; }
+	@test -n "$(MODEL_TARGETS)" || { echo "dv/model/model.mk lists no MODEL_TARGETS"; exit 1; }
+	@$(MAKE) --no-print-directory $(MODEL_TARGETS)
+
+# ============================================================================
+# Housekeeping
+# ============================================================================
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,53 @@
+# ----------------------------------------------------------------------------
+# config.mk : place-and-route settings for OpenROAD-flow-scripts
+# ----------------------------------------------------------------------------
+
+SYN_DIR     := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_DIR := $(abspath $(SYN_DIR)/..)
+
+# ============================================================================
+# Design
+# ============================================================================
+
+export DESIGN_NAME          = hf_bisr
+export DESIGN_NICKNAME      = hf_bisr
+export PLATFORM             = asap7
+
+# $(call file_list,LIST): the sources of a .f list, with nested -f lists
+file_list = $(foreach word,$(shell sed -e 's|//.*||' -e 's|^-f  *|@|' -e '/^[+-]/d' $(1)),$(if $(filter @%,$(word)),$(call file_list,$(PROJECT_DIR)/$(patsubst @%,%,$(word))),$(PROJECT_DIR)/$(word)))
+
+export VERILOG_FILES        = $(call file_list,$(PROJECT_DIR)/rtl/hf_bisr.f)
+export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/include
+export SDC_FILE             = $(SYN_DIR)/hf_bisr.sdc
+
+# The reset tree exists from placement on, so its paths are timed there.
+export RESET_PATHS_TIMED    = 1
+
+# ============================================================================
+# Macros
+# ============================================================================
+
+MACROS                      = $(shell sed -e 's/\#.*//' $(SYN_DIR)/macros.txt)
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS      = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO     = 2 2
+
+# The fakeram macros have no GDS view.
+export GDS_ALLOW_EMPTY      = fake.*
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION     = 40
+export PLACE_DENSITY        = 0.60
