@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# run.py : run the enabled mutants against their tests
+# ----------------------------------------------------------------------------
+
+"""Apply each enabled mutant to a copy of the tree and run its test.
+
+A mutant is killed when its test fails through a check or the cycle
+watchdog. A build error drops the row, and a wall-clock time-out counts
+as a survivor. The design itself holds no switch for any of this.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+HERE = os.path.join(ROOT, "dv", "mutants")
+TABLE = os.path.join(HERE, "mutants.tsv")
+ENABLED = os.path.join(HERE, "enabled.txt")
+WAIVERS = os.path.join(HERE, "waivers.txt")
+MAX_WAIVERS = 2
+
+# Folders of the tree that a test build reads
+COPIED = ["Makefile", "rtl", "dv", "tools", "lint", "syn"]
+
+
+def read_list(path):
+    entries = []
+    if not os.path.exists(path):
+        return entries
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                entries.append(line)
+    return entries
+
+
+def read_table(path):
+    rows = []
+    columns = None
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if columns is None:
+                columns = fields
+                continue
+            rows.append(dict(zip(columns, fields)))
+    return rows
+
+
+def read_waivers():
+    waivers = {}
+    for entry in read_list(WAIVERS):
+        parts = entry.split(None, 1)
+        if len(parts) < 2:
+            sys.exit(f"waiver without a reason: {entry}")
+        waivers[parts[0]] = parts[1]
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waivers
+
+
+def code_part(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+# ============================================================================
+# One mutant
+# ============================================================================
+
+def copy_tree(target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    os.makedirs(target)
+    for name in COPIED:
+        source = os.path.join(ROOT, name)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(target, name),
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        elif os.path.exists(source):
+            shutil.copy2(source, target)
+
+
+def locate(lines, row):
+    """Line index of the row's old text: at its number, else where it moved."""
+    number = int(row["line"]) - 1
+    if 0 <= number < len(lines) and code_part(lines[number]).strip() == row["old"]:
+        return number
+    matches = [index for index, line in enumerate(lines)
+               if code_part(line).strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def run_test(tree, bench, test, timeout, build):
+    result = os.path.join(tree, build, "test", bench)
+    name, _, seed = test.partition(":")
+    seed = seed or "1"
+    subprocess.run(["make", "-C", tree, "--no-print-directory", "-s", "test-one",
+                    f"BENCH={bench}", f"TEST={test}", f"BUILD={build}",
+                    f"TEST_TIMEOUT={timeout}"],
+                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    path = os.path.join(result, f"{name}-{seed}.result")
+    if not os.path.exists(path):
+        return "FAIL", "no result"
+    with open(path) as handle:
+        fields = handle.read().rstrip("\n").split("\t")
+    return fields[0], fields[4] if len(fields) > 4 else ""
+
+
+def bench_tests(tree, bench):
+    output = subprocess.run(["make", "-C", tree, "-s", "--no-print-directory", "list-tests"],
+                            capture_output=True, text=True).stdout
+    for line in output.split("\n"):
+        words = line.split()
+        if words and words[0] == bench:
+            return words[1:]
+    return []
+
+
+def run_mutant(row, work, timeout, find_test=False):
+    tree = os.path.join(work, row["id"])
+    copy_tree(tree)
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return row, "dropped", "file is gone"
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = locate(lines, row)
+    if index is None:
+        return row, "dropped", "line is gone"
+    line = lines[index]
+    indent = line[:len(line) - len(line.lstrip())]
+    comment = line[len(code_part(line)):]
+    lines[index] = indent + row["new"] + comment
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+    status, reason = run_test(tree, row["bench"], row["test"], timeout, "build")
+    if status == "PASS" and find_test:
+        for test in bench_tests(tree, row["bench"]):
+            if test == row["test"]:
+                continue
+            other, other_reason = run_test(tree, row["bench"], test, timeout, "build")
+            if other != "PASS" and not other_reason.startswith(("testbench did not build",
+                                                                "wall-clock time-out")):
+                return row, "survived", f"test passed, {test} kills it: {other_reason}"
+    if status == "PASS":
+        return row, "survived", "test passed"
+    if reason.startswith("testbench did not build"):
+        return row, "dropped", "does not build"
+    if reason.startswith("wall-clock time-out"):
+        return row, "survived", reason
+    shutil.rmtree(tree, ignore_errors=True)
+    return row, "killed", reason
+
+
+def run_baseline(bench, test, work, timeout):
+    tree = os.path.join(work, "baseline")
+    return run_test(tree, bench, test, timeout, f"build-{bench}")
+
+
+# ============================================================================
+# Main
+# ============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int,
+                        default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int,
+                        default=int(os.environ.get("MUTANT_TIMEOUT", "600")))
+    parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
+    parser.add_argument("--table", default=TABLE)
+    parser.add_argument("--units", help="units to run, in place of enabled.txt")
+    parser.add_argument("--find-test", action="store_true",
+                        help="try the other tests of the bench on a survivor")
+    parser.add_argument("ids", nargs="*", help="run only these rows")
+    options = parser.parse_args()
+
+    enabled = set(options.units.split(",") if options.units else read_list(ENABLED))
+    waivers = read_waivers()
+    if not os.path.exists(options.table):
+        print("mutants: no table drawn yet")
+        return 1 if enabled else 0
+    rows = [row for row in read_table(options.table)
+            if row["unit"] in enabled and (not options.ids or row["id"] in options.ids)]
+    print(f"mutants: units enabled: {' '.join(sorted(enabled)) or 'none'}")
+    if not rows:
+        print("mutants: no enabled rows")
+        return 0
+
+    work = os.path.join(ROOT, options.build, "mutants")
+    os.makedirs(work, exist_ok=True)
+
+    # Unmutated tests first, so that a kill means the fault was seen.
+    copy_tree(os.path.join(work, "baseline"))
+    for bench, test in sorted({(row["bench"], row["test"]) for row in rows}):
+        status, reason = run_baseline(bench, test, work, options.timeout)
+        if status != "PASS":
+            print(f"mutants: {bench} {test} fails without a mutant: {reason}")
+            return 1
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_mutant, row, work, options.timeout, options.find_test) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, reason = future.result()
+            if outcome == "survived" and row["id"] in waivers:
+                outcome, reason = "waived", waivers[row["id"]]
+            results.append((row, outcome, reason))
+            print(f"{outcome:8} {row['id']} {row['unit']:10} {row['file']}:{row['line']} "
+                  f"{row['operator']} ({row['bench']} {row['test']}) {reason}")
+
+    counts = {}
+    for _, outcome, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    with open(os.path.join(work, "results.tsv"), "w") as handle:
+        for row, outcome, reason in sorted(results, key=lambda item: item[0]["id"]):
+            handle.write(f"{row['id']}\t{outcome}\t{reason}\n")
+    dropped = [row["id"] for row, outcome, _ in results if outcome == "dropped"]
+    if dropped:
+        print(f"mutants: rows to take out of the table: {' '.join(sorted(dropped))}")
+    print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name}"
+                                   for name in ("killed", "survived", "waived", "dropped")))
+    return 1 if counts.get("survived", 0) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
