@@ -65,8 +65,8 @@ module hf_sram_wrap
     end
   end
 
-  // Read source for the next cycle. The array has no reset, and rdata_o is
-  // only defined in the cycle after a read.
+  // Read source, kept until the next read so that rdata_o holds the last
+  // read word as the macros do. The array has no reset.
   always_ff @(posedge clk_i) begin
     if (req_i && !we_i) begin
       region_q <= region_d;

@@ -53,6 +53,8 @@ module tb_hf_sram_wrap;
   bit          written     [PhysRows];
   bit          expect_read;
   phys_row_t   expect_row;
+  bit          held_valid;
+  code_t       held_word;
 
   always @(posedge clk_i) begin
     cycles <= cycles + 1;
@@ -95,6 +97,7 @@ module tb_hf_sram_wrap;
     expect_read = !write;
     expect_row  = row;
     check_read();
+    if (write) check_held();
   endtask
 
   task automatic idle();
@@ -105,13 +108,26 @@ module tb_hf_sram_wrap;
     @(posedge clk_i);
     #1;
     expect_read = 1'b0;
+    check_held();
   endtask
 
   function automatic void check_read();
-    if (!expect_read || !written[expect_row]) return;
+    if (!expect_read) return;
+    held_valid = written[expect_row];
+    held_word  = shadow[expect_row];
+    if (!written[expect_row]) return;
     checks++;
     if (rdata !== shadow[expect_row]) begin
       error($sformatf("row %0d read %h expected %h", expect_row, rdata, shadow[expect_row]));
+    end
+  endfunction
+
+  // Read data holds through idle and write cycles until the next read
+  function automatic void check_held();
+    if (!held_valid) return;
+    checks++;
+    if (rdata !== held_word) begin
+      error($sformatf("read data %h did not hold %h", rdata, held_word));
     end
   endfunction
 
@@ -175,6 +191,7 @@ module tb_hf_sram_wrap;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng         = new(seed);
     expect_read = 1'b0;
+    held_valid  = 1'b0;
     req         = 1'b0;
     we          = 1'b0;
     addr        = '0;
