@@ -1,0 +1,88 @@
+# ----------------------------------------------------------------------------
+# model.mk : build and check the Murphi protocol models
+# ----------------------------------------------------------------------------
+
+# ============================================================================
+# Settings
+# ============================================================================
+
+MODEL_DIR      ?= build/model
+MODEL_SRC      := dv/model
+MODEL_RUMUR    ?= rumur
+MODEL_CC       ?= gcc
+MODEL_CFLAGS   := -O2 -mcx16
+MODEL_TIMEOUT  := 300
+
+# ============================================================================
+# Cases
+# ============================================================================
+
+# Each case is a model with some options overridden. A case with an expected
+# message must fail with it, which replays a counterexample of a rule the
+# specification replaced. Those run on one thread so that the trace is the
+# shortest one.
+MODEL_CASES := own pipe own_raw own_element own_cancel own_rehome own_restore pipe_held
+
+model_own_SRC             := hf_ownership.m
+model_pipe_SRC            := hf_bank_pipe.m
+
+model_own_raw_SRC         := hf_ownership.m
+model_own_raw_SET         := MIGRATE_UE_RULE=0
+model_own_raw_EXPECT      := maintenance degraded a word
+
+model_own_element_SRC     := hf_ownership.m
+model_own_element_SET     := MIGRATE_UE_RULE=1
+model_own_element_EXPECT  := no silent data error
+
+model_own_cancel_SRC      := hf_ownership.m
+model_own_cancel_SET      := CANCEL_KEEPS_UE=false
+model_own_cancel_EXPECT   := no silent data error
+
+model_own_rehome_SRC      := hf_ownership.m
+model_own_rehome_SET      := REHOME_PROVEN_ONLY=false
+model_own_rehome_EXPECT   := spare without a faulty cell retired
+
+model_own_restore_SRC     := hf_ownership.m
+model_own_restore_SET     := RESTORE_CORRECTED=false
+model_own_restore_EXPECT  := maintenance degraded a word
+
+model_pipe_held_SRC       := hf_bank_pipe.m
+model_pipe_held_SET       := HELD_FIRST=false
+model_pipe_held_EXPECT    := held on a locked word
+
+model_option = -e 's/^\(  $(word 1,$(subst =, ,$(1))) *:\) [^;]*;/\1 $(word 2,$(subst =, ,$(1)));/'
+
+# ============================================================================
+# Targets
+# ============================================================================
+
+.PHONY: model model-tools
+
+model: $(foreach c,$(MODEL_CASES),$(MODEL_DIR)/$(c).result)
+	@cat $^
+
+model-tools:
+	@command -v $(MODEL_RUMUR) > /dev/null || { echo "FAIL model: $(MODEL_RUMUR) not found (apt package rumur)"; exit 1; }
+	@command -v $(MODEL_CC) > /dev/null || { echo "FAIL model: $(MODEL_CC) not found"; exit 1; }
+
+$(MODEL_DIR)/%.result: $(MODEL_SRC)/hf_ownership.m $(MODEL_SRC)/hf_bank_pipe.m | model-tools
+	@mkdir -p $(MODEL_DIR)
+	@rm -f $@
+	sed -e '' $(foreach s,$(model_$*_SET),$(call model_option,$(s))) $(MODEL_SRC)/$(model_$*_SRC) > $(MODEL_DIR)/$*.m
+	@$(foreach s,$(model_$*_SET),grep -q '^  $(word 1,$(subst =, ,$(s))) *: $(word 2,$(subst =, ,$(s)));' $(MODEL_DIR)/$*.m || { echo "FAIL model $*: option $(s) not applied"; exit 1; };)
+	$(MODEL_RUMUR) --quiet --deadlock-detection stuck $(if $(model_$*_EXPECT),--threads 1) -o $(MODEL_DIR)/$*.c $(MODEL_DIR)/$*.m
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread
+	@start=$$(date +%s); \
+	timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$* > $(MODEL_DIR)/$*.log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	states=$$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' $(MODEL_DIR)/$*.log | tail -n 1); \
+	expect='$(model_$*_EXPECT)'; \
+	if [ $$rc -eq 124 ]; then \
+	  echo "FAIL model $*: ran past $(MODEL_TIMEOUT) s"; exit 1; \
+	elif [ -z "$$expect" ] && [ $$rc -eq 0 ] && grep -q 'No error found' $(MODEL_DIR)/$*.log; then \
+	  echo "PASS model $* states=$$states seconds=$$seconds" > $@; \
+	elif [ -n "$$expect" ] && [ $$rc -ne 0 ] && grep -q "$$expect" $(MODEL_DIR)/$*.log; then \
+	  echo "PASS model $* counterexample \"$$expect\" states=$$states seconds=$$seconds" > $@; \
+	else \
+	  echo "FAIL model $*: see $(MODEL_DIR)/$*.log"; grep -m 3 'failed\|error' $(MODEL_DIR)/$*.log; exit 1; \
+	fi
