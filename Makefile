@@ -289,13 +289,13 @@ mutants: FORCE
 # Protocol models
 # ============================================================================
 
+# The model target and its checks live in the model's own make file.
 -include dv/model/model.mk
 
+ifeq ($(wildcard dv/model/model.mk),)
 model: FORCE
-	@test -f dv/model/model.mk || { echo "dv/model/model.mk is missing"; exit 1; }
-	@command -v rumur > /dev/null || { echo "rumur is not installed"; exit 1; }
-	@test -n "$(MODEL_TARGETS)" || { echo "dv/model/model.mk lists no MODEL_TARGETS"; exit 1; }
-	@$(MAKE) --no-print-directory $(MODEL_TARGETS)
+	@echo "dv/model/model.mk is missing"; exit 1
+endif
 
 # ============================================================================
 # Housekeeping
