@@ -103,6 +103,7 @@ package hf_pkg;
     logic      lock;    // the sequence holds the word lock
     logic      watch;   // arm the scrub watch on this read
     logic      cond;    // write only while the scrub watch is still armed
+    logic      repair;  // the access opens a repair sequence, priority 3
   } mnt_req_t;
 
   // Result of a maintenance read, in stage C
@@ -191,5 +192,29 @@ package hf_pkg;
   localparam logic [ApbAddrW-1:0] RegHostCeCount = 12'h010;
   localparam logic [ApbAddrW-1:0] RegHostUeCount = 12'h014;
   localparam logic [ApbAddrW-1:0] RegInitCtrl    = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegRepairCtrl  = 12'h01C;
+  localparam logic [ApbAddrW-1:0] RegMarchCtrl   = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegMarchStatus = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegRemapIndex  = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegRemapEntry  = 12'h02C;
+  localparam logic [ApbAddrW-1:0] RegRemapChange = 12'h030;
+  localparam logic [ApbAddrW-1:0] RegRemapAlloc  = 12'h034;
+  localparam logic [ApbAddrW-1:0] RegRepairCount = 12'h038;
+  localparam logic [ApbAddrW-1:0] RegUnrepCount  = 12'h03C;
+  localparam logic [ApbAddrW-1:0] RegMarchFails  = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegDiagLast    = 12'h044;
+
+  // Repair policy
+  typedef enum logic {
+    PolicyUeOnly         = 1'b0,
+    PolicySpareWhileLast = 1'b1
+  } policy_e;
+
+  // Software allocation request, for remap restore
+  typedef struct packed {
+    bank_t bank;
+    row_t  row;
+    logic  multi;
+  } alloc_req_t;
 
 endpackage : hf_pkg
