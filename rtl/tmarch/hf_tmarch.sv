@@ -1,48 +1,92 @@
 // ----------------------------------------------------------------------------
-// hf_tmarch.sv : test scheduler and initialization sweep
+// hf_tmarch.sv : boot March, initialization sweep and pass scheduler
 // ----------------------------------------------------------------------------
 
 `include "hf_assert.svh"
 
 module hf_tmarch
   import hf_pkg::*;
+  import hf_march_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // Assertion disable clauses sample the asynchronous reset
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
 
-  // Straps, sampled in the first cycle after reset
-  input  logic                    boot_march_en_i,
-  input  logic                    init_hold_i,
-  input  logic                    init_go_i,
+    // Straps, sampled in the first cycle after reset, and the sweep start
+    input logic boot_march_en_i,
+    input logic init_hold_i,
+    input logic init_go_i,
 
-  // MntInit port of every bank
-  output logic     [NumBanks-1:0] mnt_valid_o,
-  output mnt_req_t                mnt_req_o,
-  input  logic     [NumBanks-1:0] mnt_ready_i,
-  input  logic     [NumBanks-1:0] mnt_rsp_valid_i,
-  input  mnt_rsp_t [NumBanks-1:0] mnt_rsp_i,
+    // MntInit port of every bank
+    output logic     [NumBanks-1:0] mnt_valid_o,
+    output mnt_req_t                mnt_req_o,
+    input  logic     [NumBanks-1:0] mnt_ready_i,
+    input  logic     [NumBanks-1:0] mnt_rsp_valid_i,
+    input  mnt_rsp_t [NumBanks-1:0] mnt_rsp_i,
+    output logic                    init_done_o,
 
-  output logic                    init_done_o
+    // Transparent March controls
+    input logic      march_enable_i,
+    input interval_t march_interval_i,
+
+    // Element engines
+    output logic      [NumBanks-1:0] elem_valid_o,
+    output elem_cmd_t                elem_o,
+    input  logic      [NumBanks-1:0] elem_ready_i,
+    input  logic      [NumBanks-1:0] elem_rpt_valid_i,
+    input  elem_rpt_t [NumBanks-1:0] elem_rpt_i,
+    output logic      [NumBanks-1:0] elem_rpt_ready_o,
+
+    // Remap units
+    output logic   [NumBanks-1:0] retire_valid_o,
+    output spare_t [NumBanks-1:0] retire_index_o,
+    output logic                  remap_hold_o,
+    output logic                  pass_start_o,
+
+    // Diagnosis
+    input  logic         diag_req_valid_i,
+    input  diag_req_t    diag_req_i,
+    output logic         diag_req_ready_o,
+    output logic         event_valid_o,
+    output march_event_t event_o,
+    input  logic         event_ready_i,
+
+    // Status
+    output logic        boot_done_o,
+    output logic        boot_ran_o,
+    output pass_count_t pass_count_o,
+    output logic        fail_count_o,
+    output march_last_t last_o
 );
+
+  localparam int unsigned RrW = $clog2(NumBanks);
+
+  typedef logic [RrW-1:0] rr_t;
 
   // ==========================================================================
   // Phase control
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    PhaseStrap = 2'd0,
-    PhaseHold  = 2'd1,
-    PhaseSweep = 2'd2,
-    PhaseDone  = 2'd3
+  typedef enum logic [2:0] {
+    PhaseStrap = 3'd0,
+    PhaseBoot  = 3'd1,
+    PhaseHold  = 3'd2,
+    PhaseSweep = 3'd3,
+    PhaseDone  = 3'd4
   } phase_e;
 
-  phase_e               phase_d, phase_q;
-  row_t                 row_d, row_q;
-  logic  [NumBanks-1:0] pending_d, pending_q;
-  logic  [NumBanks-1:0] pending_left;
-  logic                 row_complete;
-  logic                 last_row;
-  logic                 boot_march_q;
+  phase_e phase_d, phase_q;
+  row_t row_d, row_q;
+  logic [NumBanks-1:0] pending_d, pending_q;
+  logic [NumBanks-1:0] pending_left;
+  logic                row_complete;
+  logic                last_row;
+  logic                init_hold_q;
+  logic                boot_march_q;
+  logic                boot_spare_done;
+  logic                boot_done;
 
   assign pending_left = pending_q & ~mnt_ready_i;
   assign row_complete = (phase_q == PhaseSweep) && (pending_left == '0);
@@ -55,8 +99,17 @@ module hf_tmarch
 
     unique case (phase_q)
       PhaseStrap: begin
-        phase_d   = init_hold_i ? PhaseHold : PhaseSweep;
-        pending_d = '1;
+        if (boot_march_en_i) begin
+          phase_d = PhaseBoot;
+        end else begin
+          phase_d = init_hold_i ? PhaseHold : PhaseSweep;
+        end
+      end
+
+      PhaseBoot: begin
+        if (boot_done) begin
+          phase_d = init_hold_q ? PhaseHold : PhaseSweep;
+        end
       end
 
       PhaseHold: begin
@@ -86,6 +139,11 @@ module hf_tmarch
         phase_d = PhaseDone;
       end
     endcase
+
+    // Every bank gets the first row as the sweep starts
+    if ((phase_d == PhaseSweep) && (phase_q != PhaseSweep)) begin
+      pending_d = '1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,48 +158,432 @@ module hf_tmarch
     end
   end
 
-  // Boot March strap, held for the boot sequence
+  // Straps, held for the boot sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       boot_march_q <= 1'b0;
+      init_hold_q  <= 1'b0;
     end else if (phase_q == PhaseStrap) begin
       boot_march_q <= boot_march_en_i;
+      init_hold_q  <= init_hold_i;
+    end
+  end
+
+  // The remap hold fans out to every bank, so it leaves a register. It may
+  // fall one cycle after the spare rows are done.
+  logic remap_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remap_hold_q <= 1'b1;
+    end else begin
+      remap_hold_q <= ((phase_q == PhaseStrap) && boot_march_en_i) ||
+                      ((phase_q == PhaseBoot) && !boot_spare_done);
+    end
+  end
+
+  assign init_done_o  = (phase_q == PhaseDone);
+  assign boot_done_o  = (phase_q != PhaseStrap) && (phase_q != PhaseBoot);
+  assign boot_ran_o   = boot_march_q;
+  assign remap_hold_o = remap_hold_q;
+
+  // ==========================================================================
+  // Boot March
+  // ==========================================================================
+
+  logic       [NumBanks-1:0] boot_valid;
+  mnt_req_t                  boot_req;
+  logic       [NumBanks-1:0] boot_ready;
+  logic       [NumBanks-1:0] boot_fail_valid;
+  boot_fail_t [NumBanks-1:0] boot_fail;
+  logic       [NumBanks-1:0] boot_fail_ready;
+
+  assign boot_ready = mnt_ready_i & boot_valid;
+
+  hf_boot_march u_boot (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        ((phase_q == PhaseStrap) && boot_march_en_i),
+      .spare_done_o   (boot_spare_done),
+      .done_o         (boot_done),
+      .mnt_valid_o    (boot_valid),
+      .mnt_req_o      (boot_req),
+      .mnt_ready_i    (boot_ready),
+      .mnt_rsp_valid_i(mnt_rsp_valid_i),
+      .mnt_rsp_i      (mnt_rsp_i),
+      .retire_valid_o (retire_valid_o),
+      .retire_index_o (retire_index_o),
+      .fail_valid_o   (boot_fail_valid),
+      .fail_o         (boot_fail),
+      .fail_ready_i   (boot_fail_ready)
+  );
+
+  // ==========================================================================
+  // MntInit requests
+  // ==========================================================================
+
+  // Zero data with zero check bits is a valid codeword, so the sweep writes
+  // the raw zero word without going through the encoder. Both requests leave
+  // registers and are zero when idle, so an OR merges them without a select
+  // on the wide request.
+  mnt_req_t sweep_req_d, sweep_req_q;
+
+  always_comb begin
+    sweep_req_d = '0;
+    if (phase_d == PhaseSweep) begin
+      sweep_req_d.write = 1'b1;
+      sweep_req_d.row   = phys_row_t'(row_d);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_req_q <= '0;
+    end else begin
+      sweep_req_q <= sweep_req_d;
+    end
+  end
+
+  assign mnt_valid_o = pending_q | boot_valid;
+  assign mnt_req_o   = sweep_req_q | boot_req;
+
+  // ==========================================================================
+  // Pass timer
+  // ==========================================================================
+
+  interval_t limit_q;
+  interval_t timer_q;
+  logic      pass_on;
+  logic      pass_due;
+
+  assign pass_on  = init_done_o && march_enable_i;
+  assign pass_due = pass_on && (timer_q == '0);
+
+  // Elements start every interval cycles, and never closer than 16
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= interval_t'(MinInterval - 1);
+    end else if (march_interval_i < interval_t'(MinInterval)) begin
+      limit_q <= interval_t'(MinInterval - 1);
+    end else begin
+      limit_q <= march_interval_i - interval_t'(1);
     end
   end
 
   // ==========================================================================
-  // Sweep requests
+  // Element offer
   // ==========================================================================
 
-  // Zero data with zero check bits is a valid codeword, so the sweep writes
-  // the raw zero word without going through the encoder.
-  always_comb begin
-    mnt_req_o       = '0;
-    mnt_req_o.write = 1'b1;
-    mnt_req_o.phys  = 1'b0;
-    mnt_req_o.row   = phys_row_t'(row_q);
-    mnt_req_o.wdata = '0;
+  logic        offer_valid_q;
+  bank_t       offer_bank_q;
+  elem_cmd_t   offer_cmd_q;
+  logic        offer_pass_end_q;
+  logic        offer_take;
+  logic        load_diag;
+  logic        load_pass;
+  logic        diag_valid_q;
+  logic        diag_second_q;
+  diag_req_t   diag_q;
+  word_t       word_q;
+  logic        second_q;
+  logic        pass_start_q;
+  pass_count_t pass_count_q;
+
+  assign offer_take = offer_valid_q && elem_ready_i[offer_bank_q];
+  assign load_diag = !offer_valid_q && diag_valid_q;
+  assign load_pass = !offer_valid_q && !diag_valid_q && pass_due;
+
+  assign diag_req_ready_o = init_done_o && !diag_valid_q;
+
+  // Counts down from the interval loaded at each start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= interval_t'(MinInterval - 1);
+    end else if (!pass_on || load_pass) begin
+      timer_q <= limit_q;
+    end else if (timer_q != '0) begin
+      timer_q <= timer_q - interval_t'(1);
+    end
   end
 
-  assign mnt_valid_o = (phase_q == PhaseSweep) ? pending_q : '0;
-  assign init_done_o = (phase_q == PhaseDone);
+  // Diagnostic pair: both elements on one word, ahead of the pass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diag_valid_q  <= 1'b0;
+      diag_second_q <= 1'b0;
+      diag_q        <= '0;
+    end else if (diag_req_valid_i && diag_req_ready_o) begin
+      diag_valid_q  <= 1'b1;
+      diag_second_q <= 1'b0;
+      diag_q        <= diag_req_i;
+    end else if (load_diag) begin
+      diag_valid_q  <= !diag_second_q;
+      diag_second_q <= 1'b1;
+    end
+  end
+
+  // Word w lives in bank w mod 8 at row w div 8
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q    <= 1'b0;
+      offer_bank_q     <= '0;
+      offer_cmd_q      <= '0;
+      offer_pass_end_q <= 1'b0;
+      word_q           <= '0;
+      second_q         <= 1'b0;
+      pass_start_q     <= 1'b0;
+      pass_count_q     <= '0;
+    end else begin
+      pass_start_q <= load_pass && (word_q == '0) && !second_q;
+
+      if (offer_take) begin
+        offer_valid_q <= 1'b0;
+        if (offer_pass_end_q) begin
+          pass_count_q <= pass_count_q + pass_count_t'(1);
+        end
+      end
+
+      if (load_diag) begin
+        offer_valid_q    <= 1'b1;
+        offer_bank_q     <= diag_q.bank;
+        offer_cmd_q      <= '{row: diag_q.row, second: diag_second_q, diag: 1'b1};
+        offer_pass_end_q <= 1'b0;
+      end else if (load_pass) begin
+        offer_valid_q    <= 1'b1;
+        offer_bank_q     <= word_q[BankW-1:0];
+        offer_cmd_q      <= '{row: word_q[WordW-1:BankW], second: second_q, diag: 1'b0};
+        offer_pass_end_q <= (word_q == '1) && second_q;
+        second_q         <= !second_q;
+        if (second_q) begin
+          word_q <= word_q + word_t'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    elem_valid_o = '0;
+    elem_valid_o[offer_bank_q] = offer_valid_q;
+  end
+
+  assign elem_o       = offer_cmd_q;
+  assign pass_start_o = pass_start_q;
+  assign pass_count_o = pass_count_q;
+
+  // ==========================================================================
+  // Events to diagnosis
+  // ==========================================================================
+
+  // Lowest requester at or above the pointer, else the lowest of all
+  function automatic logic [NumBanks-1:0] rr_pick(logic [NumBanks-1:0] mask, rr_t ptr);
+    logic [NumBanks-1:0] upper;
+    logic [NumBanks-1:0] lowest_upper;
+    logic [NumBanks-1:0] lowest_all;
+    upper        = mask & ~((NumBanks'(1) << ptr) - NumBanks'(1));
+    lowest_upper = upper & (~upper + NumBanks'(1));
+    lowest_all   = mask & (~mask + NumBanks'(1));
+    return (upper != '0) ? lowest_upper : lowest_all;
+  endfunction
+
+  // Picked source, ahead of the count stage
+  typedef struct packed {
+    march_event_t event_raw;
+    logic         pattern;
+    logic         invert;
+  } staged_t;
+
+  logic       [NumBanks-1:0] source;
+  logic       [NumBanks-1:0] pick;
+  rr_t                       rr_q;
+  rr_t                       pick_index;
+  logic                      pick_boot;
+  boot_fail_t                fail_pick;
+  elem_rpt_t                 rpt_pick;
+  staged_t                   stage_d;
+  staged_t                   stage_q;
+  logic                      stage_valid_q;
+  logic                      stage_load;
+  logic                      stage_move;
+  logic                      event_valid_q;
+
+  assign source     = boot_fail_valid | elem_rpt_valid_i;
+  assign pick       = rr_pick(source, rr_q);
+  assign stage_move = stage_valid_q && (!event_valid_q || event_ready_i);
+  assign stage_load = (source != '0) && (!stage_valid_q || stage_move);
+
+  always_comb begin
+    pick_index = '0;
+    pick_boot  = 1'b0;
+    fail_pick  = '0;
+    rpt_pick   = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      pick_index = pick_index | (pick[b] ? rr_t'(b) : '0);
+      pick_boot  = pick_boot | (pick[b] && boot_fail_valid[b]);
+      fail_pick  = fail_pick | (pick[b] ? boot_fail[b] : '0);
+      rpt_pick   = rpt_pick | (pick[b] ? elem_rpt_i[b] : '0);
+    end
+  end
+
+  always_comb begin
+    stage_d                  = '0;
+    stage_d.event_raw.bank   = bank_t'(pick_index);
+    stage_d.event_raw.origin = pick_boot ? MarchBoot : MarchElement;
+    stage_d.event_raw.rpt    = rpt_pick;
+    if (pick_boot) begin
+      stage_d.event_raw.rpt           = '0;
+      stage_d.event_raw.rpt.row       = fail_pick.row;
+      stage_d.event_raw.rpt.phys      = phys_row_t'(fail_pick.row);
+      stage_d.event_raw.rpt.fail_mask = fail_pick.fail_mask;
+      stage_d.event_raw.rpt.r1_status = EccClean;
+      stage_d.pattern                 = fail_pick.pattern;
+      stage_d.invert                  = fail_pick.invert;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      rr_q          <= '0;
+    end else begin
+      if (stage_load) begin
+        stage_valid_q <= 1'b1;
+        rr_q          <= pick_index + rr_t'(1);
+      end else if (stage_move) begin
+        stage_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_load) begin
+      stage_q <= stage_d;
+    end
+  end
+
+  assign boot_fail_ready  = stage_load ? (pick & boot_fail_valid) : '0;
+  assign elem_rpt_ready_o = stage_load ? (pick & ~boot_fail_valid) : '0;
+
+  // Counts of a boot read, taken in a stage of their own to keep the adder
+  // trees off the arbiter
+  march_event_t event_d;
+  march_event_t event_q;
+  code_t        boot_mask;
+  code_t        boot_expected;
+
+  assign boot_mask     = stage_q.event_raw.rpt.fail_mask;
+  assign boot_expected = (stage_q.pattern ? Pattern55 : '0) ^ (stage_q.invert ? '1 : '0);
+
+  always_comb begin
+    event_d = stage_q.event_raw;
+    if (stage_q.event_raw.origin == MarchBoot) begin
+      event_d.rpt.fail_count = count_ones(boot_mask);
+      event_d.rpt.count0     = count_ones(boot_mask & ~boot_expected);
+      event_d.rpt.count1     = count_ones(boot_mask & boot_expected);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_valid_q <= 1'b0;
+    end else if (stage_move) begin
+      event_valid_q <= 1'b1;
+    end else if (event_ready_i) begin
+      event_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_move) begin
+      event_q <= event_d;
+    end
+  end
+
+  assign event_valid_o = event_valid_q;
+  assign event_o       = event_q;
+
+  // ==========================================================================
+  // Element statistics
+  // ==========================================================================
+
+  logic         element_taken;
+  logic         fail_pulse_q;
+  march_last_t  last_q;
+  march_class_e last_class;
+
+  assign element_taken = event_valid_q && event_ready_i && (event_q.origin == MarchElement);
+
+  always_comb begin
+    if (event_q.rpt.fail_count >= fail_count_t'(2)) begin
+      last_class = ClassMulti;
+    end else if (event_q.rpt.r1_status == EccUncorr) begin
+      last_class = ClassUncorr;
+    end else if (event_q.rpt.fail_count != '0) begin
+      last_class = ClassSingle;
+    end else begin
+      last_class = ClassNone;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_pulse_q <= 1'b0;
+      last_q       <= '0;
+    end else begin
+      fail_pulse_q <= element_taken && (event_q.rpt.fail_count != '0);
+      if (element_taken) begin
+        last_q <= '{
+            cls: last_class,
+            count: event_q.rpt.fail_count,
+            row: event_q.rpt.row,
+            bank: event_q.bank
+        };
+      end
+    end
+  end
+
+  assign fail_count_o = fail_pulse_q;
+  assign last_o       = last_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `HF_ASSERT(ReadyOnlyWhenOffered, (mnt_ready_i & ~mnt_valid_o) == '0)
-  `HF_ASSERT(DoneIsFinal, init_done_o |=> init_done_o)
-  `HF_ASSERT(SweepWritesOnly, (mnt_valid_o != '0) |-> mnt_req_o.write && !mnt_req_o.phys)
+  `HF_ASSERT(ReadyOnlyWhenOffered_A, (mnt_ready_i & ~mnt_valid_o) == '0)
+  `HF_ASSERT(DoneIsFinal_A, init_done_o |=> init_done_o)
+  `HF_ASSERT(SweepWritesOnly_A,
+             (phase_q == PhaseSweep) && (mnt_valid_o != '0) |-> mnt_req_o.write && !mnt_req_o.phys)
+  `HF_ASSERT(BootPhysOnly_A, (phase_q == PhaseBoot) && (mnt_valid_o != '0) |-> mnt_req_o.phys)
+  `HF_ASSERT(BootOnlyByStrap_A, phase_q == PhaseBoot |-> boot_march_q)
+  `HF_ASSERT(OneInitSource_A, (pending_q == '0) || (boot_valid == '0))
+  `HF_ASSERT(SweepOnlyInPhase_A, (pending_q != '0) |-> phase_q == PhaseSweep)
+  `HF_ASSERT(SweepRequest_A, phase_q == PhaseSweep |-> mnt_req_o == sweep_req_q)
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_rsp_check
-    `HF_ASSERT(InitWriteNeverDropped,
+    `HF_ASSERT(InitWriteNeverDropped_A,
                mnt_rsp_valid_i[b] && (mnt_rsp_i[b].src == MntInit) |-> !mnt_rsp_i[b].dropped)
+    `HF_ASSERT(RptHold_A,
+               elem_rpt_valid_i[b] && !elem_rpt_ready_o[b] |=> elem_rpt_valid_i[b] && $stable(
+                   elem_rpt_i[b]
+               ))
   end
 
-  // The boot March joins this unit with the repair loop; until then the strap
-  // is only sampled.
-  logic unused_boot_march;
-  assign unused_boot_march = boot_march_q;
+  // Handshakes
+  `HF_ASSERT(ElemOneBank_A, $onehot0(elem_valid_o))
+  `HF_ASSERT(ElemHold_A, (elem_valid_o & ~elem_ready_i) != '0 |=> $stable(elem_valid_o) && $stable
+                         (elem_o))
+  `HF_ASSERT(ElemAfterInit_A, (elem_valid_o != '0) |-> init_done_o)
+  `HF_ASSERT(DiagReqHold_A, diag_req_valid_i && !diag_req_ready_o |=> diag_req_valid_i && $stable
+                            (diag_req_i))
+  `HF_ASSERT(EventHold_A, event_valid_o && !event_ready_i |=> event_valid_o && $stable(event_o))
+  `HF_ASSERT(OneEventSource_A, $onehot0(boot_fail_ready | elem_rpt_ready_o))
+  `HF_ASSERT(PassSpacing_A, load_pass |=> !load_pass [* MinInterval - 1])
+  `HF_ASSERT(HoldWhileSpares_A, (retire_valid_o != '0) |-> remap_hold_o)
+  `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, elem_valid_o, event_valid_o, diag_req_ready_o,
+                                  elem_rpt_ready_o, pass_start_o})
+
+  `HF_COVER(DiagPair_C, load_diag && diag_second_q)
+  `HF_COVER(PassWrap_C, offer_take && offer_pass_end_q)
+  `HF_COVER(BootEvent_C, event_valid_o && event_ready_i && (event_o.origin == MarchBoot))
+  `HF_COVER(EventStall_C, event_valid_o && !event_ready_i && (source != '0))
 
 endmodule : hf_tmarch
