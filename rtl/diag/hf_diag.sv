@@ -1,0 +1,249 @@
+// ----------------------------------------------------------------------------
+// hf_diag.sv : fault diagnosis, repair policy and dispatch
+// ----------------------------------------------------------------------------
+
+`include "hf_assert.svh"
+
+module hf_diag
+  import hf_pkg::*;
+  import hf_remap_pkg::*;
+  import hf_march_pkg::*;
+  import hf_diag_pkg::*;
+(
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // Assertion disable clauses sample the reset
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Controls
+    input policy_e policy_i,
+    input logic    boot_done_i,
+
+    // Bank event FIFOs
+    input  logic        [NumBanks-1:0] bank_event_valid_i,
+    input  bank_event_t [NumBanks-1:0] bank_event_i,
+    output logic        [NumBanks-1:0] bank_event_ready_o,
+
+    // Element reports and boot events
+    input  logic         march_event_valid_i,
+    input  march_event_t march_event_i,
+    output logic         march_event_ready_o,
+
+    // Diagnostic element pair
+    output logic      diag_req_valid_o,
+    output diag_req_t diag_req_o,
+    input  logic      diag_req_ready_i,
+
+    // Software allocation
+    input  logic       alloc_valid_i,
+    input  alloc_req_t alloc_i,
+    output logic       alloc_ready_o,
+
+    // Repair commands and completions
+    output logic      [NumBanks-1:0] rep_valid_o,
+    output rep_req_t  [NumBanks-1:0] rep_o,
+    input  logic      [NumBanks-1:0] rep_ready_i,
+    input  logic      [NumBanks-1:0] rep_done_valid_i,
+    input  rep_done_t [NumBanks-1:0] rep_done_i,
+    output logic      [NumBanks-1:0] rep_done_ready_o,
+
+    // Home row of a mapped word found multi-fault
+    output logic [NumBanks-1:0] home_multi_valid_o,
+    output row_t                home_multi_row_o,
+
+    // Fault-table set
+    output logic         [NumBanks-1:0] fault_set_valid_o,
+    output fault_entry_t                fault_set_o,
+
+    // Results
+    output logic  repair_done_o,
+    output logic  unrepaired_o,
+    output bank_t unrepaired_bank_o,
+    output row_t  unrepaired_row_o
+);
+
+  // ==========================================================================
+  // Intake
+  // ==========================================================================
+
+  logic        event_valid;
+  diag_event_t event_data;
+  logic        room;
+  logic        march_room;
+
+  hf_diag_intake u_intake (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .bank_event_valid_i (bank_event_valid_i),
+      .bank_event_i       (bank_event_i),
+      .bank_event_ready_o (bank_event_ready_o),
+      .march_event_valid_i(march_event_valid_i),
+      .march_event_i      (march_event_i),
+      .march_event_ready_o(march_event_ready_o),
+      .rep_done_valid_i   (rep_done_valid_i),
+      .rep_done_i         (rep_done_i),
+      .rep_done_ready_o   (rep_done_ready_o),
+      .alloc_valid_i      (alloc_valid_i),
+      .alloc_i            (alloc_i),
+      .alloc_ready_o      (alloc_ready_o),
+      .room_i             (room),
+      .march_room_i       (march_room),
+      .event_valid_o      (event_valid),
+      .event_o            (event_data)
+  );
+
+  // ==========================================================================
+  // CAM
+  // ==========================================================================
+
+  entry_vec_t                   pending;
+  entry_vec_t                   multi;
+  entry_vec_t                   forced;
+  entry_vec_t                   spare;
+  entry_vec_t                   diag_want;
+  bank_t      [DiagEntries-1:0] entry_bank;
+  row_t       [DiagEntries-1:0] entry_row;
+  entry_vec_t [DiagEntries-1:0] older_than;
+  entry_vec_t                   hold;
+  logic                         single_hold;
+  logic       [   NumBanks-1:0] bank_hold;
+  entry_vec_t                   dispatch;
+  entry_vec_t                   diag_pick;
+  logic                         done_valid;
+  bank_t                        done_bank;
+  logic                         repaired;
+  logic                         unrepaired;
+  bank_t                        unrepaired_bank;
+  row_t                         unrepaired_row;
+  logic                         home_multi;
+  bank_t                        home_multi_bank;
+  row_t                         home_multi_row;
+  logic                         fault_set;
+  bank_t                        fault_set_bank_id;
+  phys_row_t                    fault_set_row;
+  code_t                        fault_set_mask;
+
+  hf_diag_cam u_cam (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .event_valid_i    (event_valid),
+      .event_i          (event_data),
+      .pending_o        (pending),
+      .multi_o          (multi),
+      .forced_o         (forced),
+      .spare_o          (spare),
+      .diag_want_o      (diag_want),
+      .entry_bank_o     (entry_bank),
+      .entry_row_o      (entry_row),
+      .older_than_o     (older_than),
+      .hold_o           (hold),
+      .single_hold_o    (single_hold),
+      .room_o           (room),
+      .march_room_o     (march_room),
+      .dispatch_i       (dispatch),
+      .diag_pick_i      (diag_pick),
+      .done_valid_o     (done_valid),
+      .done_bank_o      (done_bank),
+      .repaired_o       (repaired),
+      .unrepaired_o     (unrepaired),
+      .unrepaired_bank_o(unrepaired_bank),
+      .unrepaired_row_o (unrepaired_row),
+      .home_multi_o     (home_multi),
+      .home_multi_bank_o(home_multi_bank),
+      .home_multi_row_o (home_multi_row),
+      .fault_set_o      (fault_set),
+      .fault_set_bank_o (fault_set_bank_id),
+      .fault_set_row_o  (fault_set_row),
+      .fault_set_mask_o (fault_set_mask)
+  );
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  hf_diag_dispatch u_dispatch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .policy_i        (policy_i),
+      .boot_done_i     (boot_done_i),
+      .pending_i       (pending),
+      .multi_i         (multi),
+      .forced_i        (forced),
+      .spare_i         (spare),
+      .diag_want_i     (diag_want),
+      .entry_bank_i    (entry_bank),
+      .entry_row_i     (entry_row),
+      .older_than_i    (older_than),
+      .hold_i          (hold),
+      .single_hold_i   (single_hold),
+      .bank_hold_i     (bank_hold),
+      .done_valid_i    (done_valid),
+      .done_bank_i     (done_bank),
+      .dispatch_o      (dispatch),
+      .diag_pick_o     (diag_pick),
+      .rep_valid_o     (rep_valid_o),
+      .rep_o           (rep_o),
+      .rep_ready_i     (rep_ready_i),
+      .diag_req_valid_o(diag_req_valid_o),
+      .diag_req_o      (diag_req_o),
+      .diag_req_ready_i(diag_req_ready_i)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  // The pair is the two lowest proven bits, p below q
+  code_t                       fault_rest_mask;
+  logic         [NumBanks-1:0] fault_set_valid_q;
+  fault_entry_t                fault_set_q;
+  logic         [NumBanks-1:0] fault_set_bank;
+  logic         [NumBanks-1:0] home_multi_bank_hot;
+
+  assign fault_rest_mask = fault_set_mask & (fault_set_mask - 1'b1);
+
+  always_comb begin
+    fault_set_bank                       = '0;
+    fault_set_bank[fault_set_bank_id]    = fault_set;
+    home_multi_bank_hot                  = '0;
+    home_multi_bank_hot[home_multi_bank] = home_multi;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_set_valid_q <= '0;
+    end else begin
+      fault_set_valid_q <= fault_set_bank;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fault_set) begin
+      fault_set_q.row   <= fault_set_row;
+      fault_set_q.bit_p <= lowest_bit(fault_set_mask);
+      fault_set_q.bit_q <= lowest_bit(fault_rest_mask);
+    end
+  end
+
+  assign bank_hold          = fault_set_bank | fault_set_valid_q;
+  assign fault_set_valid_o  = fault_set_valid_q;
+  assign fault_set_o        = fault_set_q;
+  assign home_multi_valid_o = home_multi_bank_hot;
+  assign home_multi_row_o   = home_multi_row;
+
+  assign repair_done_o      = repaired;
+  assign unrepaired_o       = unrepaired;
+  assign unrepaired_bank_o  = unrepaired_bank;
+  assign unrepaired_row_o   = unrepaired_row;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HF_ASSERT(FaultPairOrdered_A, |fault_set_valid_o |-> fault_set_o.bit_p < fault_set_o.bit_q)
+  `HF_ASSERT_KNOWN(FaultSetKnown_A, fault_set_valid_o)
+  `HF_ASSERT_KNOWN(HomeMultiKnown_A, home_multi_valid_o)
+  `HF_ASSERT_KNOWN(ResultKnown_A, {repair_done_o, unrepaired_o})
+
+endmodule : hf_diag

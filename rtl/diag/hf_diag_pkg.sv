@@ -1,0 +1,160 @@
+// ----------------------------------------------------------------------------
+// hf_diag_pkg.sv : diagnosis CAM, event and policy types
+// ----------------------------------------------------------------------------
+
+package hf_diag_pkg;
+
+  import hf_pkg::*;
+  import hf_remap_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned DiagEntries = 32;
+
+  // Intake requesters: bank FIFOs, hf_tmarch, remap completions, software
+  localparam int unsigned SrcMarch = NumBanks;
+  localparam int unsigned SrcDoneBase = NumBanks + 1;
+  localparam int unsigned SrcAlloc = 2 * NumBanks + 1;
+  localparam int unsigned NumSources = 2 * NumBanks + 2;
+
+  typedef logic [DiagEntries-1:0] entry_vec_t;
+
+  // ==========================================================================
+  // Intake event
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    EvReadable = 3'd0,  // host read corrected, or element report without bits
+    EvUncorr   = 3'd1,  // host or RMW read uncorrectable
+    EvElement  = 3'd2,  // transparent element with a failing bit
+    EvDiag     = 3'd3,  // first diagnostic element of a pair
+    EvDiagLast = 3'd4,  // second diagnostic element of a pair
+    EvBoot     = 3'd5,  // failing boot read of a home row
+    EvDone     = 3'd6,  // remap completion
+    EvAlloc    = 3'd7   // software allocation
+  } event_kind_e;
+
+  typedef struct packed {
+    event_kind_e  kind;
+    bank_t        bank;
+    row_t         row;
+    phys_row_t    phys;
+    code_t        mask;      // failing bits of this report
+    logic         multi;     // two or more bits in mask, or a multi allocation
+    logic         pair_set;  // the element wrote the fault table itself
+    logic         readable;  // the word read clean or correctable
+    rep_outcome_e outcome;
+  } diag_event_t;
+
+  // ==========================================================================
+  // CAM entry
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    DiagHardSingle = 2'd0,
+    DiagHardMulti  = 2'd1,
+    DiagUncorr     = 2'd2,  // read uncorrectable, fewer than two bits proven
+    DiagUnrepaired = 2'd3   // multi-fault word the remap could not take
+  } diag_class_e;
+
+  typedef enum logic [2:0] {
+    StIdle     = 3'd0,  // nothing to do, first choice for replacement
+    StDiagWant = 3'd1,  // diagnostic element pair to request
+    StDiagWait = 3'd2,  // diagnostic pair running
+    StPending  = 3'd3,  // repair to dispatch
+    StBusy     = 3'd4,  // repair dispatched, completion awaited
+    StHeld     = 3'd5   // repair waits until the word reads correctable
+  } diag_state_e;
+
+  // Control part, reset
+  typedef struct packed {
+    logic        valid;
+    diag_class_e cls;
+    diag_state_e state;
+    logic        forced;      // software allocation, dispatched whatever the policy
+    logic        sent_multi;  // class of the request that is out
+  } entry_ctl_t;
+
+  // Data part, written on allocation
+  typedef struct packed {
+    bank_t     bank;
+    row_t      row;
+    phys_row_t phys;  // row the mask was found on
+    code_t     mask;  // distinct failing bits proven on phys
+  } entry_data_t;
+
+  // ==========================================================================
+  // Functions
+  // ==========================================================================
+
+  localparam int unsigned MaskLeaves = 128;
+
+  // Balanced tree: at least two bits of the codeword set
+  function automatic logic at_least_two(code_t bits);
+    logic [MaskLeaves-1:0] any_set;
+    logic [MaskLeaves-1:0] two_set;
+    any_set = MaskLeaves'(bits);
+    two_set = '0;
+    for (int span = MaskLeaves >> 1; span >= 1; span = span >> 1) begin
+      for (int i = 0; i < span; i++) begin
+        two_set[i] = two_set[2*i] | two_set[2*i+1] | (any_set[2*i] & any_set[2*i+1]);
+        any_set[i] = any_set[2*i] | any_set[2*i+1];
+      end
+    end
+    return two_set[0];
+  endfunction
+
+  // Balanced tree: position of the lowest set bit of the codeword
+  function automatic bitpos_t lowest_bit(code_t bits);
+    logic    [MaskLeaves-1:0] any_set;
+    bitpos_t                  position[MaskLeaves];
+    any_set = MaskLeaves'(bits);
+    for (int i = 0; i < MaskLeaves; i++) begin
+      position[i] = bitpos_t'(i);
+    end
+    for (int span = MaskLeaves >> 1; span >= 1; span = span >> 1) begin
+      for (int i = 0; i < span; i++) begin
+        position[i] = any_set[2*i] ? position[2*i] : position[2*i+1];
+        any_set[i]  = any_set[2*i] | any_set[2*i+1];
+      end
+    end
+    return position[0];
+  endfunction
+
+  // One-hot of the oldest member of a set; older_than[i] lists the entries
+  // older than entry i
+  function automatic entry_vec_t oldest_of(entry_vec_t members,
+                                           entry_vec_t [DiagEntries-1:0] older_than);
+    entry_vec_t oldest;
+    for (int i = 0; i < DiagEntries; i++) begin
+      oldest[i] = members[i] & ~|(members & older_than[i]);
+    end
+    return oldest;
+  endfunction
+
+  localparam int unsigned EntryCountW = $clog2(DiagEntries + 1);
+
+  typedef logic [EntryCountW-1:0] entry_count_t;
+
+  // Adder tree: members of a set
+  function automatic entry_count_t count_members(entry_vec_t members);
+    entry_count_t node[DiagEntries];
+    for (int i = 0; i < DiagEntries; i++) begin
+      node[i] = entry_count_t'(members[i]);
+    end
+    for (int span = DiagEntries >> 1; span >= 1; span = span >> 1) begin
+      for (int i = 0; i < span; i++) begin
+        node[i] = node[2*i] + node[2*i+1];
+      end
+    end
+    return node[0];
+  endfunction
+
+  // One-hot of the lowest member of a set
+  function automatic entry_vec_t lowest_of(entry_vec_t members);
+    return members & (~members + 1'b1);
+  endfunction
+
+endpackage : hf_diag_pkg
