@@ -9,7 +9,8 @@ module hf_bank_arb
 (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
-    // Assertion disable clauses sample the asynchronous reset
+    // The reset also holds every grant low, and assertion disable clauses
+    // sample it
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
@@ -27,9 +28,11 @@ module hf_bank_arb
     input mnt_req_t [NumMntSrc-1:0] mnt_req_i,
     input logic     [NumMntSrc-1:0] mnt_wif_hit_i,
     input logic     [NumMntSrc-1:0] mnt_wif_next_hit_i,
+    input logic     [NumMntSrc-1:0] mnt_close_i,
 
     // In-flight write table
     input logic wif_full_i,
+    input logic event_room_i,
     input logic wb_pending_i,
 
     // Grants
@@ -38,8 +41,6 @@ module hf_bank_arb
     output logic                 grant_wb_o,
     output logic [NumMntSrc-1:0] grant_mnt_o,
     output logic                 lock_take_o,
-    output logic [NumMntSrc-1:0] mnt_pick_o,
-    output logic                 seq_win_o,
 
     // Sequence and lock state
     output logic lock_valid_o,
@@ -77,9 +78,10 @@ module hf_bank_arb
   assign rd_lock_hit = lock_valid_q && (host_rd_row_i == lock_row_q);
   assign wr_lock_hit = lock_valid_q && (host_wr_row_i == lock_row_q);
 
-  assign rd_ok = host_rd_valid_i && !rd_lock_hit && !host_rd_wif_hit_i;
+  // Reads that can raise an event also need room in the event queue
+  assign rd_ok = host_rd_valid_i && !rd_lock_hit && !host_rd_wif_hit_i && event_room_i;
   assign wr_ok = host_wr_valid_i && !wr_lock_hit && !host_wr_wif_hit_i &&
-                 !(host_wr_partial_i && wif_full_i);
+                 !(host_wr_partial_i && (wif_full_i || !event_room_i));
 
   // ==========================================================================
   // Maintenance eligibility
@@ -91,7 +93,7 @@ module hf_bank_arb
   logic [NumMntSrc-1:0] host_same_row;
   logic [NumMntSrc-1:0] takes_lock;
   logic [NumMntSrc-1:0] seq_busy;
-  logic [NumMntSrc-1:0] remap_start;
+  logic [NumMntSrc-1:0] repair_start;
   logic [NumMntSrc-1:0] aged;
   logic [NumMntSrc-1:0] mnt_ok;
   row_t [NumMntSrc-1:0] mnt_row;
@@ -104,7 +106,7 @@ module hf_bank_arb
       lock_hit[i] = lock_valid_q && (mnt_row[i] == lock_row_q) && !owner[i];
       takes_lock[i] = mnt_req_i[i].first && mnt_req_i[i].lock && logical[i];
       seq_busy[i] = mnt_req_i[i].first && seq_open_q && !owner[i];
-      remap_start[i] = mnt_req_i[i].first && (mnt_src_e'(i) == MntRemap);
+      repair_start[i] = mnt_req_i[i].first && mnt_req_i[i].repair;
       aged[i] = (wait_age_q[i] >= AgeW'(AgeLimit));
 
       // A waiting host beat passes before a new lock on its row
@@ -137,11 +139,12 @@ module hf_bank_arb
     return pick;
   endfunction
 
-  // The host accept must not wait on the maintenance compares, so the classes
-  // above the host claim the slot with a blocked flag worked out one cycle
-  // ahead against the next lock, sequence and table state. It is exact for a
-  // request that keeps waiting. A new request that is blocked on arrival, or
-  // a new host beat to the row of a waiting lock request, costs one slot.
+  // The host accept must not wait on the maintenance compares, so the
+  // classes above the host claim the slot with a blocked flag worked out one
+  // cycle ahead against the next lock, sequence and table state. The flag is
+  // exact for a request that keeps waiting. A claim whose request is blocked
+  // on arrival, or by a new host beat to the row of its lock, holds the host
+  // off for that cycle and leaves the slot to the round robin.
   logic [NumMntSrc-1:0] mnt_blocked_d, mnt_blocked_q;
   logic [NumMntSrc-1:0] claim;
   logic [NumMntSrc-1:0] claim_seq;
@@ -150,8 +153,39 @@ module hf_bank_arb
 
   assign claim        = mnt_valid_i & ~mnt_blocked_q & ~seq_busy;
   assign claim_seq    = claim & owner;
-  assign claim_urgent = claim & ~owner & (remap_start | aged);
-  assign host_go      = !wb_pending_i && (claim_seq == '0) && (claim_urgent == '0);
+  assign claim_urgent = claim & ~owner & (repair_start | aged);
+  assign host_go      = rst_ni && !wb_pending_i && (claim_seq == '0) && (claim_urgent == '0);
+
+  // A host beat that waited on a lock ranks just below the running
+  // sequence, so that one sequence and the steps of another bound its wait.
+  // The read goes first when both beats waited.
+  logic rd_waiter_d, rd_waiter_q;
+  logic wr_waiter_d, wr_waiter_q;
+  logic waiter_go;
+  logic rd_waiter_ok;
+  logic wr_waiter_ok;
+
+  assign waiter_go    = rst_ni && (claim_seq == '0);
+  assign rd_waiter_ok = rd_waiter_q && rd_ok;
+  assign wr_waiter_ok = wr_waiter_q && wr_ok;
+
+  assign rd_waiter_d = host_rd_valid_i && !grant_host_rd_o && (rd_waiter_q || rd_lock_hit);
+  assign wr_waiter_d = host_wr_valid_i && !grant_host_wr_o && (wr_waiter_q || wr_lock_hit);
+
+  // Otherwise read and write take turns when both may go
+  always_comb begin
+    if (waiter_go && (rd_waiter_ok || wr_waiter_ok)) begin
+      grant_host_rd_o = rd_waiter_ok;
+      grant_host_wr_o = wr_waiter_ok && !rd_waiter_ok;
+    end else begin
+      grant_host_rd_o = host_go && rd_ok && (host_last_wr_q || !wr_ok);
+      grant_host_wr_o = host_go && wr_ok && (!host_last_wr_q || !rd_ok);
+    end
+  end
+
+  logic waiter_grant;
+
+  assign waiter_grant = (grant_host_rd_o && rd_waiter_q) || (grant_host_wr_o && wr_waiter_q);
 
   logic [NumMntSrc-1:0] prio_seq;
   logic [NumMntSrc-1:0] prio_urgent;
@@ -160,31 +194,26 @@ module hf_bank_arb
   assign prio_seq    = mnt_ok & claim_seq;
   assign prio_urgent = mnt_ok & claim_urgent;
 
-  // Read and write take turns when both may go
-  assign grant_host_rd_o = host_go && rd_ok && (host_last_wr_q || !wr_ok);
-  assign grant_host_wr_o = host_go && wr_ok && (!host_last_wr_q || !rd_ok);
-
-  // Maintenance winner, found without the host and write-back terms so that
-  // the row and address muxes can select on it early
-  logic mnt_win;
-
   always_comb begin
-    mnt_pick_o = '0;
-    if (prio_seq != '0) begin
-      mnt_pick_o = prio_seq;
+    grant_wb_o  = 1'b0;
+    grant_mnt_o = '0;
+    grant_rr    = 1'b0;
+    if (!rst_ni) begin
+      grant_mnt_o = '0;
+    end else if (prio_seq != '0) begin
+      grant_mnt_o = prio_seq;
+    end else if (waiter_grant) begin
+      grant_mnt_o = '0;
+    end else if (wb_pending_i) begin
+      grant_wb_o = 1'b1;
     end else if (prio_urgent != '0) begin
-      mnt_pick_o = rr_pick(prio_urgent, rr_q);
-    end else begin
-      mnt_pick_o = rr_pick(mnt_ok, rr_q);
+      grant_mnt_o = rr_pick(prio_urgent, rr_q);
+      grant_rr    = 1'b1;
+    end else if (!grant_host_rd_o && !grant_host_wr_o && (mnt_ok != '0)) begin
+      grant_mnt_o = rr_pick(mnt_ok, rr_q);
+      grant_rr    = 1'b1;
     end
   end
-
-  assign seq_win_o = (prio_seq != '0);
-  assign mnt_win   = seq_win_o ||
-                     (!wb_pending_i && ((prio_urgent != '0) || (!grant_host_rd_o && !grant_host_wr_o)));
-  assign grant_mnt_o = mnt_win ? mnt_pick_o : '0;
-  assign grant_wb_o = wb_pending_i && !seq_win_o;
-  assign grant_rr = (grant_mnt_o != '0) && !seq_win_o;
 
   // ==========================================================================
   // Granted maintenance request
@@ -253,6 +282,12 @@ module hf_bank_arb
       lock_valid_d = 1'b0;
     end
 
+    // A close pulse takes effect after the owner's access of the same cycle
+    if (seq_open_d && mnt_close_i[seq_src_d]) begin
+      seq_open_d   = 1'b0;
+      lock_valid_d = 1'b0;
+    end
+
     if (grant_rr) begin
       rr_d = grant_idx + 1'b1;
     end
@@ -302,6 +337,8 @@ module hf_bank_arb
       rr_q           <= '0;
       host_last_wr_q <= 1'b0;
       mnt_blocked_q  <= '0;
+      rd_waiter_q    <= 1'b0;
+      wr_waiter_q    <= 1'b0;
     end else begin
       seq_open_q     <= seq_open_d;
       seq_src_q      <= seq_src_d;
@@ -312,6 +349,8 @@ module hf_bank_arb
       rr_q           <= rr_d;
       host_last_wr_q <= host_last_wr_d;
       mnt_blocked_q  <= mnt_blocked_d;
+      rd_waiter_q    <= rd_waiter_d;
+      wr_waiter_q    <= wr_waiter_d;
     end
   end
 
@@ -328,13 +367,16 @@ module hf_bank_arb
   `HF_ASSERT(GrantWrValid_A, grant_host_wr_o |-> host_wr_valid_i)
   `HF_ASSERT(GrantWbValid_A, grant_wb_o |-> wb_pending_i)
   `HF_ASSERT(GrantMntValid_A, (grant_mnt_o & ~mnt_valid_i) == '0)
-  `HF_ASSERT(PickOneHot_A, $onehot0(mnt_pick_o))
-  `HF_ASSERT(PickFollowsGrant_A, grant_mnt_o != '0 |-> grant_mnt_o == mnt_pick_o)
+  `HF_ASSERT(GrantedIsOk_A, (grant_mnt_o & ~mnt_ok) == '0)
   `HF_ASSERT(SeqFirst_A, prio_seq != '0 |-> grant_mnt_o == prio_seq)
-  `HF_ASSERT(HostBelowClaims_A,
-             grant_host_rd_o || grant_host_wr_o |-> prio_seq == '0 && prio_urgent == '0)
-  `HF_ASSERT(WbBeforeHost_A, wb_pending_i |-> !(grant_host_rd_o || grant_host_wr_o))
+  `HF_ASSERT(
+      HostBelowClaims_A,
+      grant_host_rd_o || grant_host_wr_o |-> prio_seq == '0 && (waiter_grant || prio_urgent == '0))
+  `HF_ASSERT(WbBeforeHost_A,
+             wb_pending_i && !waiter_grant |-> !(grant_host_rd_o || grant_host_wr_o))
+  `HF_ASSERT(WaiterReadFirst_A, rd_waiter_ok && waiter_go |-> !grant_host_wr_o)
   `HF_ASSERT(PartialNeedsEntry_A, grant_host_wr_o && host_wr_partial_i |-> !wif_full_i)
+  `HF_ASSERT(CloseByOwner_A, (mnt_close_i & ~owner & ~(grant_first ? grant_mnt_o : '0)) == '0)
   `HF_ASSERT(LockInSeq_A, lock_valid_q |-> seq_open_q)
   `HF_ASSERT(SeqLength_A, seq_open_q |-> seq_age_q < SeqAgeW'(MaxSeqLen))
   `HF_ASSERT(OwnerNoReopen_A, seq_open_q && mnt_valid_i[seq_src_q] |-> !mnt_req_i[seq_src_q].first)
@@ -346,11 +388,37 @@ module hf_bank_arb
   `HF_ASSERT(OneSequence_A, grant_any_mnt && grant_first |-> !seq_open_q || owner_step)
   `HF_ASSERT_KNOWN(GrantKnown_A, {grant_host_rd_o, grant_host_wr_o, grant_wb_o, grant_mnt_o})
 
+  // Cycles a host beat has been held since a lock first stopped it. One
+  // sequence holds the lock and the steps of at most one more can pass first.
+  logic [5:0] rd_held_q, wr_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_held_q <= '0;
+      wr_held_q <= '0;
+    end else begin
+      rd_held_q <= rd_waiter_d ? rd_held_q + 1'b1 : '0;
+      wr_held_q <= wr_waiter_d ? wr_held_q + 1'b1 : '0;
+    end
+  end
+
+  `HF_ASSERT(LockWaitRead_A, rd_held_q < 6'(2 * MaxSeqLen))
+  `HF_ASSERT(LockWaitWrite_A, wr_held_q < 6'(2 * MaxSeqLen))
+  `HF_ASSERT(WaiterBeforeWriteBack_A, waiter_grant |-> !grant_wb_o && prio_seq == '0)
+
+  // Requests left waiting in the last cycle, for the blocked-flag check
+  logic [NumMntSrc-1:0] waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= mnt_valid_i & ~grant_mnt_o;
+    end
+  end
+
   for (genvar i = 0; i < NumMntSrc; i++) begin : g_blocked_sva
-    `HF_ASSERT(BlockedExact_A,
-               $past(
-                   mnt_valid_i[i] && !grant_mnt_o[i]
-               ) && !takes_lock[i] |-> mnt_blocked_q[i] == !mnt_ok[i])
+    `HF_ASSERT(BlockedExact_A, waiting_q[i] && !takes_lock[i] |-> mnt_blocked_q[i] == !mnt_ok[i])
   end
 
   `HF_COVER(LockTaken_C, lock_take_o && !grant_last)

@@ -50,7 +50,6 @@ module hf_bank_fault
   phys_row_t [FaultDepth-1:0] row_q;
   bitpos_t   [FaultDepth-1:0] bit_p_q;
   bitpos_t   [FaultDepth-1:0] bit_q_q;
-  syndrome_t [FaultDepth-1:0] syndrome_q;
   logic full_d, full_q;
 
   logic [FaultDepth-1:0] set_hit;
@@ -105,10 +104,9 @@ module hf_bank_fault
 
   always_ff @(posedge clk_i) begin
     if (write_en) begin
-      row_q[write_index]      <= set_i.row;
-      bit_p_q[write_index]    <= set_i.bit_p;
-      bit_q_q[write_index]    <= set_i.bit_q;
-      syndrome_q[write_index] <= column_of(set_i.bit_p) ^ column_of(set_i.bit_q);
+      row_q[write_index]   <= set_i.row;
+      bit_p_q[write_index] <= set_i.bit_p;
+      bit_q_q[write_index] <= set_i.bit_q;
     end
   end
 
@@ -118,20 +116,22 @@ module hf_bank_fault
   // Match
   // ==========================================================================
 
+  // The pair syndrome is formed after the match, which keeps the column
+  // table off the set path from the element engine
   always_comb begin
-    pair_valid_o    = 1'b0;
-    pair_syndrome_o = '0;
-    pair_p_o        = '0;
-    pair_q_o        = '0;
+    pair_valid_o = 1'b0;
+    pair_p_o     = '0;
+    pair_q_o     = '0;
     for (int e = 0; e < FaultDepth; e++) begin
       if (valid_q[e] && (row_q[e] == query_row_i)) begin
-        pair_valid_o    = 1'b1;
-        pair_syndrome_o = syndrome_q[e];
-        pair_p_o        = bit_p_q[e];
-        pair_q_o        = bit_q_q[e];
+        pair_valid_o = 1'b1;
+        pair_p_o     = bit_p_q[e];
+        pair_q_o     = bit_q_q[e];
       end
     end
   end
+
+  assign pair_syndrome_o = column_of(pair_p_o) ^ column_of(pair_q_o);
 
   // ==========================================================================
   // Assertions

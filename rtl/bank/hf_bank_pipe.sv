@@ -9,8 +9,11 @@ module hf_bank_pipe
 #(
     // verilator lint_off UNUSEDPARAM
     // Every bank runs the same logic; the number only names the instance
-    parameter bank_t BankId = '0
+    parameter bank_t BankId = '0,
     // verilator lint_on UNUSEDPARAM
+    // 1 looks up the granted row. 2 + NumMntSrc looks up the host read row,
+    // the host write row and every maintenance row in parallel.
+    parameter int unsigned NumLookup = 1
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -42,12 +45,13 @@ module hf_bank_pipe
     input  logic     [NumMntSrc-1:0] mnt_valid_i,
     input  mnt_req_t [NumMntSrc-1:0] mnt_req_i,
     output logic     [NumMntSrc-1:0] mnt_ready_o,
+    input  logic     [NumMntSrc-1:0] mnt_close_i = '0,
     output logic                     mnt_rsp_valid_o,
     output mnt_rsp_t                 mnt_rsp_o,
 
     // Remap lookup
-    output row_t       lookup_row_o,
-    input  remap_hit_t lookup_i,
+    output row_t       [NumLookup-1:0] lookup_row_o,
+    input  remap_hit_t [NumLookup-1:0] lookup_i,
 
     // Fault table
     input  logic         fault_set_valid_i,
@@ -56,14 +60,21 @@ module hf_bank_pipe
     input  phys_row_t    fault_clr_row_i,
     output logic         fault_full_o,
 
-    // Error events
-    output logic        event_valid_o,
-    output bank_event_t event_o,
+    // Error events, and the room the event queue has left
+    output logic              event_valid_o,
+    output bank_event_t       event_o,
+    output logic        [1:0] event_reads_o,
+    input  logic              event_room_i = 1'b1,
 
     // Sequence and lock status
     output logic lock_valid_o,
     output row_t lock_row_o,
     output logic seq_open_o,
+
+    // Stage S word for the March element engine
+    output logic     s_tap_valid_o,
+    output mnt_src_e s_tap_src_o,
+    output code_t    s_tap_raw_o,
 
     // Array
     output logic      sram_req_o,
@@ -126,8 +137,6 @@ module hf_bank_pipe
   logic                 grant_wb;
   logic [NumMntSrc-1:0] grant_mnt;
   logic                 lock_take;
-  logic [NumMntSrc-1:0] mnt_pick;
-  logic                 seq_win;
   logic                 wb_pending;
 
   hf_bank_arb u_arb (
@@ -144,15 +153,15 @@ module hf_bank_pipe
       .mnt_req_i         (mnt_req_i),
       .mnt_wif_hit_i     (query_hit[NumQuery-1:2]),
       .mnt_wif_next_hit_i(next_hit),
+      .mnt_close_i       (mnt_close_i),
       .wif_full_i        (wif_full),
+      .event_room_i      (event_room_i),
       .wb_pending_i      (wb_pending),
       .grant_host_rd_o   (grant_host_rd),
       .grant_host_wr_o   (grant_host_wr),
       .grant_wb_o        (grant_wb),
       .grant_mnt_o       (grant_mnt),
       .lock_take_o       (lock_take),
-      .mnt_pick_o        (mnt_pick),
-      .seq_win_o         (seq_win),
       .lock_valid_o      (lock_valid_o),
       .lock_row_o        (lock_row_o),
       .seq_open_o        (seq_open_o)
@@ -168,25 +177,26 @@ module hf_bank_pipe
 
   logic      grant_any_mnt;
   logic      grant_rmw;
-  logic      l_mnt_path;
   // verilator lint_off UNUSEDSIGNAL
   // The sequence flags of the granted request are decoded in the arbiter
   mnt_req_t  mnt_sel;
   // verilator lint_on UNUSEDSIGNAL
   mnt_src_e  mnt_src_sel;
   row_t      wb_row;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the parallel lookup takes the write-back row from the table
+  phys_row_t wb_phys;
+  // verilator lint_on UNUSEDSIGNAL
   data_t     wb_data;
   row_t      l_row;
   phys_row_t l_phys_mapped;
   phys_row_t l_phys;
 
-  // The muxes select on the maintenance winner and the host grants, both of
-  // which settle ahead of the full grant
   always_comb begin
     mnt_sel     = '0;
     mnt_src_sel = MntInit;
     for (int i = 0; i < NumMntSrc; i++) begin
-      if (mnt_pick[i]) begin
+      if (grant_mnt[i]) begin
         mnt_sel     = mnt_req_i[i];
         mnt_src_sel = mnt_src_e'(i);
       end
@@ -195,7 +205,6 @@ module hf_bank_pipe
 
   assign grant_any_mnt = (grant_mnt != '0);
   assign grant_rmw     = grant_host_wr && host_wr_partial;
-  assign l_mnt_path    = !grant_host_rd && !grant_host_wr && !(wb_pending && !seq_win);
 
   always_comb begin
     l_row = mnt_sel.row[RowW-1:0];
@@ -203,22 +212,55 @@ module hf_bank_pipe
       l_row = host_rd_row_i;
     end else if (grant_host_wr) begin
       l_row = host_wr_row_i;
-    end else if (!l_mnt_path) begin
+    end else if (grant_wb) begin
       l_row = wb_row;
     end
   end
 
-  // Remap lookup on the granted logical row
-  assign lookup_row_o = l_row;
+  // Remap lookup
+  function automatic phys_row_t mapped(row_t row, remap_hit_t hit);
+    return hit.hit ? (phys_row_t'(HomeRows) | phys_row_t'(hit.index)) : {1'b0, row};
+  endfunction
 
-  always_comb begin
-    l_phys_mapped = {1'b0, l_row};
-    if (lookup_i.hit) begin
-      l_phys_mapped = phys_row_t'(HomeRows) | phys_row_t'(lookup_i.index);
+  if (NumLookup == 1) begin : g_lookup_granted
+    assign lookup_row_o[0] = l_row;
+    assign l_phys_mapped   = mapped(l_row, lookup_i[0]);
+    assign l_phys          = (grant_any_mnt && mnt_sel.phys) ? mnt_sel.row : l_phys_mapped;
+  end else begin : g_lookup_parallel
+    // Every candidate row is looked up from its own flops, and the grant only
+    // picks among the answers. A write-back reuses the physical row of its
+    // read, because a row with a table entry cannot be remapped.
+    phys_row_t [NumMntSrc-1:0] mnt_phys;
+
+    assign lookup_row_o[0] = host_rd_row_i;
+    assign lookup_row_o[1] = host_wr_row_i;
+
+    for (genvar i = 0; i < NumMntSrc; i++) begin : g_mnt
+      assign lookup_row_o[2+i] = mnt_req_i[i].row[RowW-1:0];
+      assign mnt_phys[i] = mnt_req_i[i].phys ? mnt_req_i[i].row : mapped(
+          mnt_req_i[i].row[RowW-1:0], lookup_i[2+i]
+      );
     end
-  end
 
-  assign l_phys = (l_mnt_path && mnt_sel.phys) ? mnt_sel.row : l_phys_mapped;
+    always_comb begin
+      l_phys_mapped = '0;
+      if (grant_host_rd) begin
+        l_phys_mapped = mapped(host_rd_row_i, lookup_i[0]);
+      end else if (grant_host_wr) begin
+        l_phys_mapped = mapped(host_wr_row_i, lookup_i[1]);
+      end else if (grant_wb) begin
+        l_phys_mapped = wb_phys;
+      end else begin
+        for (int i = 0; i < NumMntSrc; i++) begin
+          if (grant_mnt[i]) begin
+            l_phys_mapped = mnt_phys[i];
+          end
+        end
+      end
+    end
+
+    assign l_phys = l_phys_mapped;
+  end
 
   // ==========================================================================
   // L: scrub watch
@@ -284,18 +326,21 @@ module hf_bank_pipe
   // L: encode and drive the array
   // ==========================================================================
 
-  data_t enc_data;
-  code_t enc_code;
+  code_t enc_host;
+  code_t enc_wb;
   logic  l_read;
   logic  l_write;
 
-  // A pending write-back always wins the slot over a host write, so its
-  // registered flag can steer the encoder ahead of the grant
-  assign enc_data = wb_pending ? wb_data : host_wr_data_i;
+  // Host data and write-back data are encoded side by side, so the grant only
+  // selects among finished codewords
+  hf_ecc_enc u_enc_host (
+      .data_i(host_wr_data_i),
+      .code_o(enc_host)
+  );
 
-  hf_ecc_enc u_enc (
-      .data_i(enc_data),
-      .code_o(enc_code)
+  hf_ecc_enc u_enc_wb (
+      .data_i(wb_data),
+      .code_o(enc_wb)
   );
 
   assign l_read = grant_host_rd || grant_rmw || (grant_any_mnt && !mnt_sel.write);
@@ -306,7 +351,14 @@ module hf_bank_pipe
   assign sram_req_o = grant_host_rd || grant_host_wr || grant_wb || grant_any_mnt;
   assign sram_we_o = l_write;
   assign sram_addr_o = l_phys;
-  assign sram_wdata_o = l_mnt_path ? mnt_sel.wdata : enc_code;
+  always_comb begin
+    sram_wdata_o = enc_host;
+    if (grant_any_mnt) begin
+      sram_wdata_o = mnt_sel.wdata;
+    end else if (grant_wb) begin
+      sram_wdata_o = enc_wb;
+    end
+  end
 
   // ==========================================================================
   // In-flight write table
@@ -332,6 +384,7 @@ module hf_bank_pipe
       .full_o       (wif_full),
       .alloc_i      (grant_rmw),
       .alloc_row_i  (host_wr_row_i),
+      .alloc_phys_i (l_phys),
       .alloc_data_i (host_wr_data_i),
       .alloc_strb_i (host_wr_strb_i),
       .alloc_tag_i  (host_wr_tag_i),
@@ -343,6 +396,7 @@ module hf_bank_pipe
       .merge_tag_o  (merge_tag),
       .wb_valid_o   (wb_pending),
       .wb_row_o     (wb_row),
+      .wb_phys_o    (wb_phys),
       .wb_data_o    (wb_data),
       .wb_take_i    (grant_wb)
   );
@@ -424,6 +478,10 @@ module hf_bank_pipe
     s_pair_q_q        <= pair_q;
   end
 
+  assign s_tap_valid_o = s_slot_q.valid && (s_slot_q.kind == AccMnt);
+  assign s_tap_src_o   = s_slot_q.src;
+  assign s_tap_raw_o   = s_raw_q;
+
   // ==========================================================================
   // S: syndrome
   // ==========================================================================
@@ -498,6 +556,17 @@ module hf_bank_pipe
   assign rmw_rsp_valid_o = c_host_rmw;
   assign mnt_rsp_valid_o = c_mnt;
   assign event_valid_o = (c_host_read || c_host_rmw) && (c_status != EccClean);
+
+  // Host and RMW reads in A, S or C next cycle
+  logic l_host_read;
+  logic a_host_read;
+  logic s_host_read;
+
+  assign l_host_read = grant_host_rd || grant_rmw;
+  assign a_host_read = a_slot_q.valid && (a_slot_q.kind != AccMnt);
+  assign s_host_read = s_slot_q.valid && (s_slot_q.kind != AccMnt);
+  assign event_reads_o = 2'(l_host_read) + 2'(a_host_read) + 2'(s_host_read);
+
   assign merge_valid = c_host_rmw;
   assign merge_drop = c_flagged;
 
@@ -549,9 +618,6 @@ module hf_bank_pipe
   `HF_ASSERT(LockWriteBack_A, grant_wb |-> !(lock_valid_o && (wb_row == lock_row_o)))
   `HF_ASSERT(WriteHasReq_A, sram_we_o |-> sram_req_o)
   `HF_ASSERT(ReqIsAccess_A, sram_req_o |-> l_read || l_write || cond_drop)
-  `HF_ASSERT(
-      SpareOnlyByLookup_A,
-      sram_req_o && !(grant_any_mnt && mnt_sel.phys) |-> sram_addr_o[PhysRowW-1] == lookup_i.hit)
   `HF_ASSERT(CondNeedsWatch_A,
              grant_any_mnt && mnt_sel.write && mnt_sel.cond && sram_we_o |-> watch_valid_q)
   `HF_ASSERT(ErrorNoData_A, host_rsp_valid_o && host_rsp_o.error |-> host_rsp_o.data == '0)

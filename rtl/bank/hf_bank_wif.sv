@@ -27,12 +27,13 @@ module hf_bank_wif
     output logic               full_o,
 
     // Allocation by the read of a partial write
-    input  logic                 alloc_i,
-    input  row_t                 alloc_row_i,
-    input  data_t                alloc_data_i,
-    input  strb_t                alloc_strb_i,
-    input  wr_tag_t              alloc_tag_i,
-    output logic    [IndexW-1:0] alloc_index_o,
+    input  logic                   alloc_i,
+    input  row_t                   alloc_row_i,
+    input  phys_row_t              alloc_phys_i,
+    input  data_t                  alloc_data_i,
+    input  strb_t                  alloc_strb_i,
+    input  wr_tag_t                alloc_tag_i,
+    output logic      [IndexW-1:0] alloc_index_o,
 
     // Merge with the corrected word in C
     input  logic                 merge_i,
@@ -42,16 +43,18 @@ module hf_bank_wif
     output wr_tag_t              merge_tag_o,
 
     // Write-back at priority 2
-    output logic  wb_valid_o,
-    output row_t  wb_row_o,
+    output logic wb_valid_o,
+    output row_t wb_row_o,
+    output phys_row_t wb_phys_o,
     output data_t wb_data_o,
-    input  logic  wb_take_i
+    input logic wb_take_i
 );
 
   typedef enum logic [1:0] {
     EntryFree  = 2'd0,
     EntryRead  = 2'd1,
-    EntryReady = 2'd2
+    EntryReady = 2'd2,
+    EntryDrop  = 2'd3
   } entry_state_e;
 
   // ==========================================================================
@@ -60,20 +63,27 @@ module hf_bank_wif
 
   entry_state_e [WifDepth-1:0] state_d, state_q;
   row_t    [WifDepth-1:0] row_q;
+  phys_row_t [WifDepth-1:0] phys_q;
   data_t   [WifDepth-1:0] data_q;
   strb_t   [WifDepth-1:0] strb_q;
   wr_tag_t [WifDepth-1:0] tag_q;
 
   logic [WifDepth-1:0] busy_d, busy;
+  logic [  IndexW-1:0] wb_index;
   logic                full_q;
   logic [WifDepth-1:0] ready;
 
   // Busy and full are kept in flops of their own because the host accept
-  // reads them through the row compares
+  // reads them through the row compares. A dropped write-back frees its
+  // entry one cycle after the merge, which keeps the decode result of C out
+  // of the next-cycle compares.
   always_comb begin
     for (int e = 0; e < WifDepth; e++) begin
-      busy_d[e] = (state_d[e] != EntryFree);
       ready[e]  = (state_q[e] == EntryReady);
+      busy_d[e] = busy[e] && (state_q[e] != EntryDrop) && !(wb_take_i && (wb_index == IndexW'(e)));
+      if (alloc_i && (alloc_index_o == IndexW'(e))) begin
+        busy_d[e] = 1'b1;
+      end
     end
   end
 
@@ -110,8 +120,6 @@ module hf_bank_wif
   // Free slot and write-back pick
   // ==========================================================================
 
-  logic [IndexW-1:0] wb_index;
-
   always_comb begin
     alloc_index_o = '0;
     for (int e = WifDepth - 1; e >= 0; e--) begin
@@ -132,6 +140,7 @@ module hf_bank_wif
 
   assign wb_valid_o  = (ready != '0);
   assign wb_row_o    = row_q[wb_index];
+  assign wb_phys_o   = phys_q[wb_index];
   assign wb_data_o   = data_q[wb_index];
   assign merge_tag_o = tag_q[merge_index_i];
 
@@ -154,11 +163,16 @@ module hf_bank_wif
 
   always_comb begin
     state_d = state_q;
+    for (int e = 0; e < WifDepth; e++) begin
+      if (state_q[e] == EntryDrop) begin
+        state_d[e] = EntryFree;
+      end
+    end
     if (alloc_i) begin
       state_d[alloc_index_o] = EntryRead;
     end
     if (merge_i) begin
-      state_d[merge_index_i] = merge_drop_i ? EntryFree : EntryReady;
+      state_d[merge_index_i] = merge_drop_i ? EntryDrop : EntryReady;
     end
     if (wb_take_i) begin
       state_d[wb_index] = EntryFree;
@@ -181,6 +195,7 @@ module hf_bank_wif
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       row_q[alloc_index_o]  <= alloc_row_i;
+      phys_q[alloc_index_o] <= alloc_phys_i;
       data_q[alloc_index_o] <= alloc_data_i;
       strb_q[alloc_index_o] <= alloc_strb_i;
       tag_q[alloc_index_o]  <= alloc_tag_i;
@@ -196,16 +211,13 @@ module hf_bank_wif
 
   logic duplicate_row;
   logic alloc_present;
-  logic illegal_state;
   logic [WifDepth-1:0] state_busy;
 
   always_comb begin
     duplicate_row = 1'b0;
     alloc_present = 1'b0;
-    illegal_state = 1'b0;
     for (int a = 0; a < WifDepth; a++) begin
       alloc_present |= busy[a] && (row_q[a] == alloc_row_i);
-      illegal_state |= !(state_q[a] inside {EntryFree, EntryRead, EntryReady});
       state_busy[a] = (state_q[a] != EntryFree);
       for (int b = a + 1; b < WifDepth; b++) begin
         duplicate_row |= busy[a] && busy[b] && (row_q[a] == row_q[b]);
@@ -219,7 +231,6 @@ module hf_bank_wif
   `HF_ASSERT(TakeReady_A, wb_take_i |-> wb_valid_o)
   `HF_ASSERT(OneUpdate_A, $onehot0({alloc_i, wb_take_i}))
   `HF_ASSERT(AllocNewRow_A, alloc_i |-> !alloc_present)
-  `HF_ASSERT(StateLegal_A, !illegal_state)
   `HF_ASSERT(BusyMatchesState_A, busy == state_busy && full_o == (busy == '1))
   `HF_ASSERT_KNOWN(StateKnown_A, state_q)
 
