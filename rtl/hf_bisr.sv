@@ -6,6 +6,8 @@
 
 module hf_bisr
   import hf_pkg::*;
+  import hf_remap_pkg::*;
+  import hf_march_pkg::*;
 (
   input  logic                  clk_i,
   input  logic                  rst_ni,
@@ -93,16 +95,73 @@ module hf_bisr
   logic                     init_done;
   logic      [NumBanks-1:0] host_ce;
   logic      [NumBanks-1:0] host_ue;
+  policy_e                  policy;
+  logic                     march_enable;
+  interval_t                march_interval;
+  logic                     boot_done;
+  logic                     boot_ran;
+  pass_count_t              pass_count;
+  logic                     march_fail;
+  march_last_t              march_last;
+  logic                     repair_done;
+  logic                     unrepaired;
+  bank_t                    unrepaired_bank;
+  row_t                     unrepaired_row;
 
   // ==========================================================================
-  // Maintenance
+  // Maintenance, repair and test
   // ==========================================================================
 
-  logic      [NumBanks-1:0] init_valid;
-  mnt_req_t                 init_req;
-  logic      [NumBanks-1:0] init_ready;
-  logic      [NumBanks-1:0] mnt_rsp_valid;
-  mnt_rsp_t  [NumBanks-1:0] mnt_rsp;
+  logic         [NumBanks-1:0] init_valid;
+  mnt_req_t                    init_req;
+  logic         [NumBanks-1:0] init_ready;
+  logic         [NumBanks-1:0] mnt_rsp_valid;
+  mnt_rsp_t     [NumBanks-1:0] mnt_rsp;
+
+  logic         [NumBanks-1:0] bank_event_valid;
+  bank_event_t  [NumBanks-1:0] bank_event;
+  logic         [NumBanks-1:0] bank_event_ready;
+
+  logic         [NumBanks-1:0] rep_valid;
+  rep_req_t     [NumBanks-1:0] rep;
+  logic         [NumBanks-1:0] rep_ready;
+  logic         [NumBanks-1:0] rep_done_valid;
+  rep_done_t    [NumBanks-1:0] rep_done;
+  logic         [NumBanks-1:0] rep_done_ready;
+  logic         [NumBanks-1:0] home_multi_valid;
+  row_t                        home_multi_row;
+  logic         [NumBanks-1:0] fault_set_valid;
+  fault_entry_t                fault_set;
+
+  logic         [NumBanks-1:0] elem_valid;
+  elem_cmd_t                   elem;
+  logic         [NumBanks-1:0] elem_ready;
+  logic         [NumBanks-1:0] elem_rpt_valid;
+  elem_rpt_t    [NumBanks-1:0] elem_rpt;
+  logic         [NumBanks-1:0] elem_rpt_ready;
+  logic         [NumBanks-1:0] retire_valid;
+  spare_t       [NumBanks-1:0] retire_index;
+  logic                        remap_hold;
+  logic                        pass_start;
+
+  logic                        diag_req_valid;
+  diag_req_t                   diag_req;
+  logic                        diag_req_ready;
+  logic                        march_event_valid;
+  march_event_t                march_event;
+  logic                        march_event_ready;
+
+  logic                        alloc_valid;
+  alloc_req_t                  alloc;
+  logic                        alloc_ready;
+
+  // Remap read-out
+  bank_t                          remap_bank;
+  spare_t                         remap_index;
+  remap_entry_t  [NumBanks-1:0]   table_entry;
+  ptr_t          [NumBanks-1:0]   rc2f;
+  ptr_t          [NumBanks-1:0]   rc1f;
+  change_count_t [NumBanks-1:0]   change_count;
 
   // ==========================================================================
   // AXI port
@@ -160,71 +219,87 @@ module hf_bisr
   // ==========================================================================
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic        [NumMntSrc-1:0] mnt_valid;
-    mnt_req_t    [NumMntSrc-1:0] mnt_req;
-    logic        [NumMntSrc-1:0] mnt_ready;
-    logic                        event_valid;
-    bank_event_t                 bank_event;
-    logic                        fault_full;
-    logic                        lock_valid;
-    row_t                        lock_row;
-    logic                        seq_open;
-
-    // Only the initialization sweep drives a maintenance port so far. The
-    // March engine, remap sequencer and scrub ports join with their units.
-    always_comb begin
-      mnt_valid          = '0;
-      mnt_req            = '0;
-      mnt_valid[MntInit] = init_valid[b];
-      mnt_req[MntInit]   = init_req;
-    end
-
-    assign init_ready[b] = mnt_ready[MntInit];
+    logic fault_full;
+    logic scrub_ready;
+    logic event_drop;
+    logic remap_busy;
+    logic march_busy;
+    logic lock_valid;
+    row_t lock_row;
+    logic seq_open;
 
     hf_bank #(
       .BankId (bank_t'(b))
     ) u_bank (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .detect_only_i     (detect_only),
-      .host_rd_valid_i   (host_rd_valid && (host_rd.bank == bank_t'(b))),
-      .host_rd_row_i     (host_rd.row),
-      .host_rd_ready_o   (host_rd_ready[b]),
-      .host_wr_valid_i   (host_wr_valid && (host_wr.bank == bank_t'(b))),
-      .host_wr_row_i     (host_wr.row),
-      .host_wr_data_i    (host_wr.data),
-      .host_wr_strb_i    (host_wr.strb),
-      .host_wr_tag_i     (host_wr.tag),
-      .host_wr_ready_o   (host_wr_ready[b]),
-      .host_rsp_valid_o  (host_rsp_valid[b]),
-      .host_rsp_o        (host_rsp[b]),
-      .rmw_rsp_valid_o   (rmw_rsp_valid[b]),
-      .rmw_rsp_o         (rmw_rsp[b]),
-      .mnt_valid_i       (mnt_valid),
-      .mnt_req_i         (mnt_req),
-      .mnt_ready_o       (mnt_ready),
-      .mnt_rsp_valid_o   (mnt_rsp_valid[b]),
-      .mnt_rsp_o         (mnt_rsp[b]),
-      .fault_set_valid_i (1'b0),
-      .fault_set_i       ('0),
-      .fault_clr_valid_i (1'b0),
-      .fault_clr_row_i   ('0),
-      .fault_full_o      (fault_full),
-      .event_valid_o     (event_valid),
-      .event_o           (bank_event),
-      .lock_valid_o      (lock_valid),
-      .lock_row_o        (lock_row),
-      .seq_open_o        (seq_open)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .detect_only_i      (detect_only),
+      .host_rd_valid_i    (host_rd_valid && (host_rd.bank == bank_t'(b))),
+      .host_rd_row_i      (host_rd.row),
+      .host_rd_ready_o    (host_rd_ready[b]),
+      .host_wr_valid_i    (host_wr_valid && (host_wr.bank == bank_t'(b))),
+      .host_wr_row_i      (host_wr.row),
+      .host_wr_data_i     (host_wr.data),
+      .host_wr_strb_i     (host_wr.strb),
+      .host_wr_tag_i      (host_wr.tag),
+      .host_wr_ready_o    (host_wr_ready[b]),
+      .host_rsp_valid_o   (host_rsp_valid[b]),
+      .host_rsp_o         (host_rsp[b]),
+      .rmw_rsp_valid_o    (rmw_rsp_valid[b]),
+      .rmw_rsp_o          (rmw_rsp[b]),
+      .host_ce_o          (host_ce[b]),
+      .host_ue_o          (host_ue[b]),
+      .init_valid_i       (init_valid[b]),
+      .init_req_i         (init_req),
+      .init_ready_o       (init_ready[b]),
+      .scrub_valid_i      (1'b0),
+      .scrub_req_i        ('0),
+      .scrub_ready_o      (scrub_ready),
+      .scrub_close_i      (1'b0),
+      .mnt_rsp_valid_o    (mnt_rsp_valid[b]),
+      .mnt_rsp_o          (mnt_rsp[b]),
+      .fault_set_valid_i  (fault_set_valid[b]),
+      .fault_set_i        (fault_set),
+      .fault_full_o       (fault_full),
+      .event_valid_o      (bank_event_valid[b]),
+      .event_o            (bank_event[b]),
+      .event_ready_i      (bank_event_ready[b]),
+      .event_drop_o       (event_drop),
+      .rep_valid_i        (rep_valid[b]),
+      .rep_i              (rep[b]),
+      .rep_ready_o        (rep_ready[b]),
+      .rep_done_valid_o   (rep_done_valid[b]),
+      .rep_done_o         (rep_done[b]),
+      .rep_done_ready_i   (rep_done_ready[b]),
+      .home_multi_valid_i (home_multi_valid[b]),
+      .home_multi_row_i   (home_multi_row),
+      .retire_valid_i     (retire_valid[b]),
+      .retire_index_i     (retire_index[b]),
+      .pass_start_i       (pass_start),
+      .remap_hold_i       (remap_hold),
+      .table_index_i      (remap_index),
+      .table_entry_o      (table_entry[b]),
+      .rc2f_o             (rc2f[b]),
+      .rc1f_o             (rc1f[b]),
+      .change_count_o     (change_count[b]),
+      .remap_busy_o       (remap_busy),
+      .elem_valid_i       (elem_valid[b]),
+      .elem_i             (elem),
+      .elem_ready_o       (elem_ready[b]),
+      .elem_rpt_valid_o   (elem_rpt_valid[b]),
+      .elem_rpt_o         (elem_rpt[b]),
+      .elem_rpt_ready_i   (elem_rpt_ready[b]),
+      .march_busy_o       (march_busy),
+      .lock_valid_o       (lock_valid),
+      .lock_row_o         (lock_row),
+      .seq_open_o         (seq_open)
     );
 
-    // Host error counting by syndrome class
-    assign host_ce[b] = event_valid && (bank_event.origin != EvMaint) &&
-                        ((bank_event.status == EccCorrected) || (bank_event.status == EccPair));
-    assign host_ue[b] = event_valid && (bank_event.origin != EvMaint) &&
-                        (bank_event.status == EccUncorr);
-
+    // The scrub port, the fault-table full flag and the queue drop pulse
+    // feed the scrub unit and the error log, which join this build later.
     logic unused_bank_status;
-    assign unused_bank_status = ^{fault_full, lock_valid, lock_row, seq_open, bank_event, mnt_ready};
+    assign unused_bank_status = ^{fault_full, scrub_ready, event_drop, remap_busy, march_busy, lock_valid,
+                                  lock_row, seq_open};
   end
 
   // ==========================================================================
@@ -232,41 +307,124 @@ module hf_bisr
   // ==========================================================================
 
   hf_tmarch u_tmarch (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .boot_march_en_i (boot_march_en_i),
-    .init_hold_i     (init_hold_i),
-    .init_go_i       (init_go),
-    .mnt_valid_o     (init_valid),
-    .mnt_req_o       (init_req),
-    .mnt_ready_i     (init_ready),
-    .mnt_rsp_valid_i (mnt_rsp_valid),
-    .mnt_rsp_i       (mnt_rsp),
-    .init_done_o     (init_done)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .boot_march_en_i  (boot_march_en_i),
+    .init_hold_i      (init_hold_i),
+    .init_go_i        (init_go),
+    .mnt_valid_o      (init_valid),
+    .mnt_req_o        (init_req),
+    .mnt_ready_i      (init_ready),
+    .mnt_rsp_valid_i  (mnt_rsp_valid),
+    .mnt_rsp_i        (mnt_rsp),
+    .init_done_o      (init_done),
+    .march_enable_i   (march_enable),
+    .march_interval_i (march_interval),
+    .elem_valid_o     (elem_valid),
+    .elem_o           (elem),
+    .elem_ready_i     (elem_ready),
+    .elem_rpt_valid_i (elem_rpt_valid),
+    .elem_rpt_i       (elem_rpt),
+    .elem_rpt_ready_o (elem_rpt_ready),
+    .retire_valid_o   (retire_valid),
+    .retire_index_o   (retire_index),
+    .remap_hold_o     (remap_hold),
+    .pass_start_o     (pass_start),
+    .diag_req_valid_i (diag_req_valid),
+    .diag_req_i       (diag_req),
+    .diag_req_ready_o (diag_req_ready),
+    .event_valid_o    (march_event_valid),
+    .event_o          (march_event),
+    .event_ready_i    (march_event_ready),
+    .boot_done_o      (boot_done),
+    .boot_ran_o       (boot_ran),
+    .pass_count_o     (pass_count),
+    .fail_count_o     (march_fail),
+    .last_o           (march_last)
   );
+
+  // ==========================================================================
+  // Diagnosis and repair policy
+  // ==========================================================================
+
+  hf_diag u_diag (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .policy_i            (policy),
+    .boot_done_i         (boot_done),
+    .bank_event_valid_i  (bank_event_valid),
+    .bank_event_i        (bank_event),
+    .bank_event_ready_o  (bank_event_ready),
+    .march_event_valid_i (march_event_valid),
+    .march_event_i       (march_event),
+    .march_event_ready_o (march_event_ready),
+    .diag_req_valid_o    (diag_req_valid),
+    .diag_req_o          (diag_req),
+    .diag_req_ready_i    (diag_req_ready),
+    .alloc_valid_i       (alloc_valid),
+    .alloc_i             (alloc),
+    .alloc_ready_o       (alloc_ready),
+    .rep_valid_o         (rep_valid),
+    .rep_o               (rep),
+    .rep_ready_i         (rep_ready),
+    .rep_done_valid_i    (rep_done_valid),
+    .rep_done_i          (rep_done),
+    .rep_done_ready_o    (rep_done_ready),
+    .home_multi_valid_o  (home_multi_valid),
+    .home_multi_row_o    (home_multi_row),
+    .fault_set_valid_o   (fault_set_valid),
+    .fault_set_o         (fault_set),
+    .repair_done_o       (repair_done),
+    .unrepaired_o        (unrepaired),
+    .unrepaired_bank_o   (unrepaired_bank),
+    .unrepaired_row_o    (unrepaired_row)
+  );
+
+  // The unrepaired word's address goes to the error log, which joins later
+  logic unused_unrepaired;
+  assign unused_unrepaired = ^{unrepaired_bank, unrepaired_row};
 
   // ==========================================================================
   // Registers
   // ==========================================================================
 
   hf_regs u_regs (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .apb_psel_i    (apb_psel_i),
-    .apb_penable_i (apb_penable_i),
-    .apb_pwrite_i  (apb_pwrite_i),
-    .apb_paddr_i   (apb_paddr_i),
-    .apb_pwdata_i  (apb_pwdata_i),
-    .apb_pstrb_i   (apb_pstrb_i),
-    .apb_prdata_o  (apb_prdata_o),
-    .apb_pready_o  (apb_pready_o),
-    .apb_pslverr_o (apb_pslverr_o),
-    .detect_only_o (detect_only),
-    .init_go_o     (init_go),
-    .init_done_i   (init_done),
-    .host_ce_i     (host_ce),
-    .host_ue_i     (host_ue),
-    .irq_o         (irq_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .apb_psel_i       (apb_psel_i),
+    .apb_penable_i    (apb_penable_i),
+    .apb_pwrite_i     (apb_pwrite_i),
+    .apb_paddr_i      (apb_paddr_i),
+    .apb_pwdata_i     (apb_pwdata_i),
+    .apb_pstrb_i      (apb_pstrb_i),
+    .apb_prdata_o     (apb_prdata_o),
+    .apb_pready_o     (apb_pready_o),
+    .apb_pslverr_o    (apb_pslverr_o),
+    .detect_only_o    (detect_only),
+    .init_go_o        (init_go),
+    .init_done_i      (init_done),
+    .host_ce_i        (host_ce),
+    .host_ue_i        (host_ue),
+    .policy_o         (policy),
+    .alloc_valid_o    (alloc_valid),
+    .alloc_o          (alloc),
+    .alloc_ready_i    (alloc_ready),
+    .repair_done_i    (repair_done),
+    .unrepaired_i     (unrepaired),
+    .march_enable_o   (march_enable),
+    .march_interval_o (march_interval),
+    .boot_done_i      (boot_done),
+    .boot_ran_i       (boot_ran),
+    .pass_count_i     (pass_count),
+    .march_fail_i     (march_fail),
+    .march_last_i     (march_last),
+    .remap_bank_o     (remap_bank),
+    .remap_index_o    (remap_index),
+    .remap_entry_i    (table_entry[remap_bank]),
+    .remap_rc2f_i     (rc2f[remap_bank]),
+    .remap_rc1f_i     (rc1f[remap_bank]),
+    .remap_changes_i  (change_count[remap_bank]),
+    .irq_o            (irq_o)
   );
 
   // ==========================================================================
