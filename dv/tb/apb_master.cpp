@@ -39,6 +39,7 @@ void ApbMaster::sample(Vhf_bisr& top, int64_t cycle) {
     last.data   = write_ ? 0 : uint32_t(top.apb_prdata_o);
     last.slverr = top.apb_pslverr_o;
     last.waits  = waits_;
+    if (last.slverr && cover != nullptr) cover->hit(write_ ? "apb_error_write" : "apb_error_read");
     if (waits_ > max_seen_waits) max_seen_waits = waits_;
     finished_ = true;
   } else if (++waits_ > max_waits) {

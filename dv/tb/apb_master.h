@@ -8,6 +8,7 @@
 #include <random>
 
 #include "Vhf_bisr.h"
+#include "cover.h"
 
 class ApbMaster {
  public:
@@ -28,6 +29,7 @@ class ApbMaster {
   void update();
 
   Result last;
+  Cover* cover     = nullptr;
   int    max_waits = 16;
   int    max_seen_waits = 0;
 

@@ -14,6 +14,15 @@ void fail(int64_t cycle, const std::string& reason) {
   throw std::runtime_error("cycle " + std::to_string(cycle) + ": " + reason);
 }
 
+std::string address_cover_name(const AxiTxn& txn) {
+  if (RefModel::supported(txn)) return burst_cover_name(txn.write, txn.burst, txn.size, txn.len);
+  std::string name = txn.write ? "unsupported_w_" : "unsupported_r_";
+  if (txn.size > 3) return name + "size";
+  if (txn.burst == BurstFixed) return name + "fixed";
+  if (txn.burst == BurstReserved) return name + "reserved";
+  return name + "wrap_length";
+}
+
 void print_address(const char* channel, int64_t cycle, const AxiTxn& txn) {
   std::printf("%8lld %s id %x addr %05x len %u size %u burst %u\n", static_cast<long long>(cycle),
               channel, txn.id, txn.addr, txn.len, txn.size, txn.burst);
@@ -144,11 +153,15 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
 
   if (aw_fire_) {
     model_.on_addr(writes_[aw_index_], cycle);
+    model_.cover.hit(address_cover_name(*writes_[aw_index_]));
     if (trace) print_address("AW", cycle, *writes_[aw_index_]);
   }
   if (w_fire_) {
     auto& txn = writes_[w_index_];
     model_.on_w_beat(txn, w_beat_, cycle);
+    if (txn->strb[size_t(w_beat_)] == 0 && RefModel::supported(*txn)) {
+      model_.cover.hit("strobe_zero");
+    }
     if (trace) {
       std::printf("%8lld W  beat %d data %016llx strb %02x\n", static_cast<long long>(cycle),
                   w_beat_, static_cast<unsigned long long>(txn->data[size_t(w_beat_)]),
@@ -159,6 +172,7 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
   }
   if (ar_fire_) {
     model_.on_addr(reads_[ar_index_], cycle);
+    model_.cover.hit(address_cover_name(*reads_[ar_index_]));
     if (trace) print_address("AR", cycle, *reads_[ar_index_]);
   }
 
@@ -184,6 +198,7 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
       std::string reason = model_.on_b(txn, b_resp, cycle);
       if (!reason.empty()) fail(cycle, reason);
       if (b_resp != RespOkay) ++b_errors;
+      if (b_resp != RespOkay && RefModel::supported(*txn)) model_.cover.hit("rmw_error");
       ++b_count;
       writes_.pop_front();
       --aw_index_;
@@ -255,6 +270,9 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
   if (w_ahead > int(kOutstanding)) {
     fail(cycle, std::to_string(w_ahead) + " W beats accepted ahead of their AW");
   }
+  if (ar_valid_ && !ar_fire_ && ar_open == kOutstanding) model_.cover.hit("ar_limit");
+  if (aw_valid_ && !aw_fire_ && aw_open == kOutstanding) model_.cover.hit("aw_limit");
+  if (w_ahead == int(kOutstanding)) model_.cover.hit("w_before_aw");
 
   r_stall_ = r_valid && !rready_;
   r_id_    = r_id;

@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/hf_bisr_regs.h"
 #include "Vhf_bisr.h"
 #include "apb_master.h"
 #include "axi_master.h"
@@ -23,16 +24,29 @@
 // ============================================================================
 
 namespace reg {
-constexpr uint32_t kId          = 0x000;
-constexpr uint32_t kVersion     = 0x004;
-constexpr uint32_t kEccCtrl     = 0x008;
-constexpr uint32_t kStatus      = 0x00C;
-constexpr uint32_t kHostCeCount = 0x010;
-constexpr uint32_t kHostUeCount = 0x014;
-constexpr uint32_t kInitCtrl    = 0x018;
+constexpr uint32_t kId             = HF_BISR_ID;
+constexpr uint32_t kVersion        = HF_BISR_VERSION;
+constexpr uint32_t kEccCtrl        = HF_BISR_ECC_CTRL;
+constexpr uint32_t kStatus         = HF_BISR_STATUS;
+constexpr uint32_t kHostCeCount    = HF_BISR_HOST_CE_COUNT;
+constexpr uint32_t kHostUeCount    = HF_BISR_HOST_UE_COUNT;
+constexpr uint32_t kInitCtrl       = HF_BISR_INIT_CTRL;
+constexpr uint32_t kRepairCtrl     = HF_BISR_REPAIR_CTRL;
+constexpr uint32_t kMarchCtrl      = HF_BISR_MARCH_CTRL;
+constexpr uint32_t kMarchStatus    = HF_BISR_MARCH_STATUS;
+constexpr uint32_t kRemapIndex     = HF_BISR_REMAP_INDEX;
+constexpr uint32_t kRemapEntry     = HF_BISR_REMAP_ENTRY;
+constexpr uint32_t kRemapChanges   = HF_BISR_REMAP_CHANGES;
+constexpr uint32_t kRemapAlloc     = HF_BISR_REMAP_ALLOC;
+constexpr uint32_t kRepairCount    = HF_BISR_REPAIR_COUNT;
+constexpr uint32_t kUnrepairCount  = HF_BISR_UNREPAIRED_COUNT;
+constexpr uint32_t kMarchFailCount = HF_BISR_MARCH_FAIL_COUNT;
+constexpr uint32_t kDiagLast       = HF_BISR_DIAG_LAST;
 
-constexpr uint32_t kIdValue      = 0x48464253;
-constexpr uint32_t kVersionValue = 0x00010000;
+constexpr uint32_t kIdValue         = HF_BISR_ID_VALUE;
+constexpr uint32_t kVersionValue    = HF_BISR_VERSION_VALUE;
+constexpr uint32_t kMarchCtrlReset  = 0x00010001;
+constexpr uint32_t kRepairCtrlReset = HF_BISR_POLICY_SPARE_WHILE_LAST;
 }  // namespace reg
 
 // ============================================================================
@@ -80,6 +94,7 @@ class Bench {
   uint32_t          apb_read(uint32_t address);
   void              apb_write(uint32_t address, uint32_t data, uint32_t strb = 0xF);
   void              set_detect_only(bool on);
+  void              set_march(bool on, uint32_t interval = 256);
 
   // AXI transactions
   TxnPtr make_read(uint32_t address, uint32_t len = 0, uint32_t size = 3,

@@ -4,6 +4,7 @@
 
 #include "ref_model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <stdexcept>
 
@@ -38,7 +39,15 @@ const char* class_name(EccClass klass) {
 
 }  // namespace
 
-RefModel::RefModel(const SramCells& cells) : cells_(cells), base_(kWords) {}
+RefModel::RefModel(const SramCells& cells) : cells_(cells), base_(kWords), touched_(kWords, 0) {}
+
+bool WordState::holds(uint64_t value) const {
+  if (value == data) return true;
+  for (uint64_t other : alternatives) {
+    if (other == value) return true;
+  }
+  return false;
+}
 
 // ============================================================================
 // Address rules
@@ -90,14 +99,50 @@ uint8_t RefModel::lane_mask(uint32_t address, uint32_t size) {
 void RefModel::reset_memory() {
   events_.clear();
   pending_.clear();
+  std::fill(touched_.begin(), touched_.end(), 0);
   Code72 zero = hsiao::encode(0);
   for (uint32_t index = 0; index < kWords; ++index) {
     int bank = bank_of(index);
     int row  = row_of(index);
-    base_[index].data = 0;
-    base_[index].raw  = cells_.faults().write_effect(bank, row, cells_.peek(bank, row), zero);
+    base_[index].data  = 0;
+    base_[index].flips = 0;
+    base_[index].alternatives.clear();
+    base_[index].raw = cells_.faults().write_effect(bank, row, cells_.peek(bank, row), zero);
   }
   clear_counts();
+}
+
+// Faulty cells that may serve the word: its home row, and the worst spare
+// of its bank once the word may have been moved.
+int RefModel::allowance(uint32_t word, const WordState& state) const {
+  int bank  = bank_of(word);
+  int home  = cells_.faults().faulty_cells(bank, row_of(word));
+  int spare = 0;
+  if (home > 0 || touched_[word]) {
+    for (int row = kHomeRows; row < kPhysRows; ++row) {
+      spare = std::max(spare, cells_.faults().faulty_cells(bank, row));
+    }
+  }
+  return std::max(home, spare) + state.flips;
+}
+
+bool RefModel::loose(uint32_t word, const WordState& state, EccClass strict_class) const {
+  if (allowance(word, state) == 0) return false;
+  return !strict_ || touched_[word] || strict_class == EccClass::Uncorrectable ||
+         !state.alternatives.empty();
+}
+
+WordState RefModel::merged_state(uint32_t word, const WordState& before,
+                                 const WriteEvent& event) const {
+  WordState result;
+  result.data = merge(before.data, event.data, event.strb);
+  for (uint64_t other : before.alternatives) {
+    uint64_t value = merge(other, event.data, event.strb);
+    if (!result.holds(value)) result.alternatives.push_back(value);
+  }
+  result.raw = cells_.faults().write_effect(bank_of(word), row_of(word), before.raw,
+                                            hsiao::encode(result.data));
+  return result;
 }
 
 RefModel::Applied RefModel::apply(const WordState& before, const WriteEvent& event) const {
@@ -109,8 +154,10 @@ RefModel::Applied RefModel::apply(const WordState& before, const WriteEvent& eve
 
   // full write
   if (event.strb == 0xFF) {
-    result.state.data = event.data;
-    result.state.raw  = faults.write_effect(bank, row, before.raw, hsiao::encode(event.data));
+    result.state.data  = event.data;
+    result.state.flips = 0;
+    result.state.alternatives.clear();
+    result.state.raw = faults.write_effect(bank, row, before.raw, hsiao::encode(event.data));
     return result;
   }
 
@@ -119,19 +166,40 @@ RefModel::Applied RefModel::apply(const WordState& before, const WriteEvent& eve
   Decoded read   = hsiao::decode(before.raw);
   result.klass   = read.klass;
   bool detect    = event.txn->detect_only;
+  int  allow     = allowance(event.word, before);
+
+  // A word served by the repair loop passes when it reads correctable, and
+  // may fail only where its faulty cells allow. The B response decides.
+  if (loose(event.word, before, read.klass)) {
+    result.risky   = allow >= 2 || detect || event.txn->detect_either;
+    result.classes = uint8_t(detect ? ClassClean : (ClassClean | ClassCorrected));
+    result.state   = merged_state(event.word, before, event);
+    if (result.risky) {
+      result.classes = uint8_t(ClassClean | ClassCorrected | ClassUncorrectable);
+      result.state.flips = before.flips;
+      for (uint64_t value : before.alternatives) {
+        if (!result.state.holds(value)) result.state.alternatives.push_back(value);
+      }
+      if (!result.state.holds(before.data)) result.state.alternatives.push_back(before.data);
+    }
+    return result;
+  }
 
   // Only a corrected word makes the two modes differ, and the model keeps
   // one state per word, so tests keep such words out of a mode change.
   if (event.txn->detect_either && read.klass == EccClass::Corrected) {
     throw std::runtime_error("model: partial write to a corrected word across a mode change");
   }
+  result.classes = read.klass == EccClass::Clean       ? ClassClean
+                   : read.klass == EccClass::Corrected ? ClassCorrected
+                                                       : ClassUncorrectable;
   if (read.klass == EccClass::Uncorrectable || (detect && read.syndrome != 0)) {
     result.error = true;
     return result;
   }
-  uint64_t merged   = merge(read.data, event.data, event.strb);
-  result.state.data = merge(before.data, event.data, event.strb);
-  result.state.raw  = faults.write_effect(bank, row, before.raw, hsiao::encode(merged));
+  uint64_t merged = merge(read.data, event.data, event.strb);
+  result.state = merged_state(event.word, before, event);
+  result.state.raw = faults.write_effect(bank, row, before.raw, hsiao::encode(merged));
   return result;
 }
 
@@ -154,10 +222,32 @@ WordState RefModel::state_before(uint32_t word, size_t position) {
       event.after   = result.state;
       event.error   = result.error;
       event.rmw     = result.rmw;
+      event.risky   = result.risky;
+      event.classes = result.classes;
       event.klass   = result.klass;
     }
   }
   return state;
+}
+
+// The B response tells whether the partial writes of unknown outcome passed.
+void RefModel::resolve(const std::shared_ptr<WriteEvent>& event, bool passed) {
+  auto&  list     = pending_[event->word];
+  size_t position = 0;
+  while (position < list.size() && list[position] != event) ++position;
+  WordState before = state_before(event->word, position);
+  if (passed) {
+    event->after = merged_state(event->word, before, *event);
+    event->classes = uint8_t(event->txn->detect_only ? ClassClean : (ClassClean | ClassCorrected));
+  } else {
+    event->after = before;
+    event->classes = uint8_t(event->txn->detect_only ? (ClassCorrected | ClassUncorrectable)
+                                                     : ClassUncorrectable);
+  }
+  event->resolved = true;
+  for (size_t later = position + 1; later < list.size(); ++later) {
+    if (!list[later]->resolved) list[later]->applied = false;
+  }
 }
 
 WordState RefModel::word(uint32_t index) const {
@@ -182,8 +272,11 @@ Outcome RefModel::outcome(const WordState& state, bool detect_only) const {
   return result;
 }
 
-Outcome RefModel::predict_read(uint32_t index, bool detect_only) const {
-  return outcome(word(index), detect_only);
+void RefModel::count(uint8_t classes) {
+  if (classes == ClassCorrected) ++expected_ce;
+  else if (classes & ClassCorrected) ++ce_slack;
+  if (classes == ClassUncorrectable) ++expected_ue;
+  else if (classes & ClassUncorrectable) ++ue_slack;
 }
 
 void RefModel::note_cells_changed(int bank, int row) {
@@ -197,6 +290,13 @@ void RefModel::note_flip(int bank, int row, int bit) {
   if (pending_.count(index)) throw std::runtime_error("model: bit flipped under a pending write");
   base_[index].raw.flip_bit(bit);
   base_[index].raw = cells_.faults().settle(bank, row, base_[index].raw);
+  ++base_[index].flips;
+}
+
+// Soft errors in a spare that serves the word.
+void RefModel::note_soft_errors(uint32_t word, int count) {
+  if (pending_.count(word)) throw std::runtime_error("model: bit flipped under a pending write");
+  base_[word].flips = uint8_t(base_[word].flips + count);
 }
 
 // A codeword written behind the port counts as written data.
@@ -205,6 +305,10 @@ void RefModel::note_poke(int bank, int row, const Code72& value) {
   if (pending_.count(index)) throw std::runtime_error("model: cells written under a pending write");
   base_[index].raw  = cells_.faults().settle(bank, row, value);
   base_[index].data = hsiao::decode(value).data;
+  base_[index].alternatives.clear();
+  Code72 clean = hsiao::encode(base_[index].data);
+  base_[index].flips = uint8_t(__builtin_popcountll(value.data ^ clean.data) +
+                               __builtin_popcount(uint32_t(value.check ^ clean.check)));
 }
 
 // ============================================================================
@@ -228,6 +332,7 @@ void RefModel::on_w_beat(const TxnPtr& txn, int beat, int64_t cycle) {
 
   if (!txn->events.empty() && !txn->events.back()->complete && txn->events.back()->word == word) {
     auto& event = *txn->events.back();
+    cover.hit("narrow_merge");
     event.data  = merge(event.data, data, strb);
     event.strb  = uint8_t(event.strb | strb);
     event.cycle = cycle;
@@ -249,6 +354,7 @@ void RefModel::on_w_beat(const TxnPtr& txn, int beat, int64_t cycle) {
 std::string RefModel::on_b(const TxnPtr& txn, uint32_t resp, int64_t cycle) {
   txn->resp_cycle = cycle;
   uint32_t expected = RespOkay;
+  std::vector<std::shared_ptr<WriteEvent>> risky;
 
   if (!supported(*txn)) {
     expected = RespSlvErr;
@@ -262,10 +368,24 @@ std::string RefModel::on_b(const TxnPtr& txn, uint32_t resp, int64_t cycle) {
       state_before(event->word, position + 1);
       if (!event->applied) return "model could not apply a write event";
 
-      if (event->error) expected = RespSlvErr;
-      if (event->rmw && event->klass == EccClass::Uncorrectable) ++expected_ue;
-      if (event->rmw && event->klass == EccClass::Corrected) ++expected_ce;
+      if (event->risky) risky.push_back(event);
+      else if (event->error) expected = RespSlvErr;
+      if (event->rmw && event->klass == EccClass::Uncorrectable) touch(event->word);
     }
+  }
+
+  // Partial writes of unknown outcome: OKAY means all of them passed, and
+  // SLVERR with one of them and no other cause means that one failed.
+  if (!risky.empty()) {
+    if (resp == RespOkay && expected == RespOkay) {
+      for (const auto& event : risky) resolve(event, true);
+    } else if (resp == RespSlvErr && expected == RespOkay && risky.size() == 1) {
+      resolve(risky.front(), false);
+    }
+    if (resp == RespSlvErr) expected = RespSlvErr;
+  }
+  for (const auto& event : txn->events) {
+    if (event->rmw) count(event->classes);
   }
 
   if (resp != expected) {
@@ -306,17 +426,35 @@ std::string RefModel::on_r_beat(const TxnPtr& txn, int beat, uint64_t data, uint
   }
 
   std::string candidates;
-  bool        matched = false;
-  bool        mixed   = false;
-  EccClass    klass   = EccClass::Clean;
+  uint8_t     classes    = 0;
+  bool        was_loose  = false;
+  bool        uncorrectable = false;
   for (size_t count = lowest; count <= highest; ++count) {
     WordState state = state_before(word, count);
     Code72    clean = hsiao::encode(state.data);
     int bad_bits = __builtin_popcountll(state.raw.data ^ clean.data) +
                    __builtin_popcount(uint32_t(state.raw.check ^ clean.check));
+    int allow = allowance(word, state);
     for (int mode = 0; mode < (txn->detect_either ? 2 : 1); ++mode) {
       bool    detect   = mode == 0 ? txn->detect_only : !txn->detect_only;
       Outcome expected = outcome(state, detect);
+      if (expected.klass == EccClass::Uncorrectable) uncorrectable = true;
+
+      // the last written value with OKAY, or a flagged error where the
+      // faulty cells allow one
+      if (loose(word, state, expected.klass)) {
+        if (resp == RespOkay && state.holds(data)) {
+          classes |= uint8_t(detect ? ClassClean : (ClassClean | ClassCorrected));
+          was_loose = true;
+        }
+        if (resp == RespSlvErr && data == 0 && (allow >= 2 || detect)) {
+          classes |= uint8_t(allow >= 2 ? ClassUncorrectable : 0);
+          classes |= uint8_t(detect ? ClassCorrected : 0);
+          was_loose = true;
+        }
+        candidates += " " + hex64(state.data) + "/repair-loop(" + std::to_string(allow) + " cells)";
+        continue;
+      }
 
       // the code detects every double error, so the model must never expect
       // wrong data with OKAY unless three or more bits are bad
@@ -325,9 +463,9 @@ std::string RefModel::on_r_beat(const TxnPtr& txn, int beat, uint64_t data, uint
                " bad bits";
       }
       if (expected.resp == resp && expected.data == data) {
-        if (matched && expected.klass != klass) mixed = true;
-        matched = true;
-        klass   = expected.klass;
+        classes |= expected.klass == EccClass::Clean       ? ClassClean
+                   : expected.klass == EccClass::Corrected ? ClassCorrected
+                                                           : ClassUncorrectable;
       }
       candidates += " " + std::to_string(expected.resp) + ":" + hex64(expected.data) + "/" +
                     class_name(expected.klass);
@@ -336,19 +474,18 @@ std::string RefModel::on_r_beat(const TxnPtr& txn, int beat, uint64_t data, uint
 
   ++checked_beats;
   if (highest > lowest) ++ambiguous_beats;
-  if (!matched) {
+  if (classes == 0) {
     return "read beat " + std::to_string(beat) + " of id " + std::to_string(txn->id) +
            " word bank " + std::to_string(bank_of(word)) + " row " + std::to_string(row_of(word)) +
            " gave " + std::to_string(resp) + ":" + hex64(data) + ", allowed" + candidates;
   }
+  if (was_loose) ++loose_beats;
+  if (uncorrectable) touch(word);
 
-  if (mixed) {
-    counts_uncertain = true;
-  } else if (klass == EccClass::Uncorrectable) {
-    ++expected_ue;
-  } else if (klass == EccClass::Corrected) {
-    ++expected_ce;
-  }
+  if (classes == ClassClean) cover.hit("ecc_clean");
+  if (classes == ClassCorrected) cover.hit("ecc_corrected");
+  if (classes == ClassUncorrectable) cover.hit("ecc_uncorrectable");
+  count(classes);
   return "";
 }
 

@@ -11,6 +11,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "cover.h"
 #include "hsiao.h"
 #include "sram_cells.h"
 
@@ -42,13 +43,13 @@ struct AxiTxn {
   bool                  last_on_final = true;
 
   // progress, filled by the master and the model
-  int64_t  addr_cycle        = -1;
-  int64_t  first_valid_cycle = -1;
-  int64_t  resp_cycle        = -1;
-  int      beats_done        = 0;
-  bool     detect_only       = false;
-  bool     detect_either     = false;  // in flight across a mode change
-  std::vector<int64_t> beat_cycles;  // R handshake of every beat
+  int64_t              addr_cycle        = -1;
+  int64_t              first_valid_cycle = -1;
+  int64_t              resp_cycle        = -1;
+  int                  beats_done        = 0;
+  bool                 detect_only       = false;
+  bool                 detect_either     = false;  // in flight across a mode change
+  std::vector<int64_t> beat_cycles;                // R handshake of every beat
 
   std::vector<std::shared_ptr<WriteEvent>> events;
 
@@ -62,9 +63,18 @@ using TxnPtr = std::shared_ptr<AxiTxn>;
 // ============================================================================
 
 struct WordState {
-  uint64_t data = 0;  // logical contents, last written
-  Code72   raw;       // cells as the fault map leaves them
+  uint64_t data  = 0;  // logical contents, last written
+  Code72   raw;        // cells of the home row as the fault map leaves them
+  uint8_t  flips = 0;  // soft errors since the word was last written
+
+  // other contents a partial write of unknown outcome may have left
+  std::vector<uint64_t> alternatives;
+
+  bool holds(uint64_t value) const;
 };
+
+// ECC classes a read may have had, as a mask
+enum : uint8_t { ClassClean = 1, ClassCorrected = 2, ClassUncorrectable = 4 };
 
 struct WriteEvent {
   TxnPtr   txn;
@@ -75,11 +85,14 @@ struct WriteEvent {
   bool     complete = false;
 
   // cached result, valid once complete and applied in order
-  bool      applied = false;
+  bool      applied  = false;
   WordState after;
-  bool      error   = false;
-  bool      rmw     = false;
-  EccClass  klass   = EccClass::Clean;
+  bool      error    = false;
+  bool      rmw      = false;
+  bool      risky    = false;  // the read may fail or pass, the B response decides
+  bool      resolved = false;
+  uint8_t   classes  = ClassClean;
+  EccClass  klass    = EccClass::Clean;
 };
 
 struct Outcome {
@@ -107,7 +120,6 @@ class RefModel {
   // memory after the initialization sweep
   void reset_memory();
   void set_detect_only(bool on) { detect_only_ = on; }
-  bool detect_only() const { return detect_only_; }
 
   // transaction events, each returns an empty string or a failure reason
   void        on_addr(const TxnPtr& txn, int64_t cycle);
@@ -121,31 +133,59 @@ class RefModel {
   void note_cells_changed(int bank, int row);
   void note_flip(int bank, int row, int bit);
   void note_poke(int bank, int row, const Code72& value);
+  void note_soft_errors(uint32_t word, int count);
+
+  // Strict: the March is off and words the repair loop cannot have touched
+  // follow their home row exactly. Otherwise a word with faulty cells may
+  // read the last written value (repaired, or through the fault table) or,
+  // with two or more faulty cells, a flagged error.
+  void set_strict(bool on) { strict_ = on; }
+  bool strict() const { return strict_; }
+  void touch(uint32_t word) { touched_[word] = 1; }
+  bool touched(uint32_t word) const { return touched_[word] != 0; }
+  int  allowance(uint32_t word, const WordState& state) const;
+  bool loose(uint32_t word, const WordState& state, EccClass strict_class) const;
 
   // quiet state
   bool      idle() const { return events_.empty(); }
   WordState word(uint32_t index) const;
-  Outcome   predict_read(uint32_t index, bool detect_only) const;
 
-  // expected host error counters
-  uint64_t expected_ce = 0;
-  uint64_t expected_ue = 0;
+  // expected host error counters, each at least expected and at most
+  // expected plus slack
+  uint64_t expected_ce      = 0;
+  uint64_t expected_ue      = 0;
+  uint64_t ce_slack         = 0;
+  uint64_t ue_slack         = 0;
   bool     counts_uncertain = false;
+  void     clear_counts() {
+    expected_ce = expected_ue = ce_slack = ue_slack = 0;
+    counts_uncertain = false;
+  }
+  void clear_ce() { expected_ce = ce_slack = 0; }
+  void clear_ue() { expected_ue = ue_slack = 0; }
 
-  // read beats checked, and those with more than one allowed value
+  Cover cover;
+
+  // read beats checked, those with more than one allowed value, and those
+  // accepted by the repair rule only
   uint64_t checked_beats   = 0;
   uint64_t ambiguous_beats = 0;
-  void     clear_counts() { expected_ce = expected_ue = 0; counts_uncertain = false; }
+  uint64_t loose_beats     = 0;
 
  private:
   struct Applied {
     WordState state;
-    bool      error = false;
-    bool      rmw   = false;
-    EccClass  klass = EccClass::Clean;
+    bool      error   = false;
+    bool      rmw     = false;
+    bool      risky   = false;
+    uint8_t   classes = ClassClean;
+    EccClass  klass   = EccClass::Clean;
   };
 
   Applied   apply(const WordState& before, const WriteEvent& event) const;
+  WordState merged_state(uint32_t word, const WordState& before, const WriteEvent& event) const;
+  void      resolve(const std::shared_ptr<WriteEvent>& event, bool passed);
+  void      count(uint8_t classes);
   WordState state_before(uint32_t word, size_t position);
   Outcome   outcome(const WordState& state, bool detect_only) const;
 
@@ -154,6 +194,8 @@ class RefModel {
   std::unordered_map<uint32_t, std::deque<std::shared_ptr<WriteEvent>>> pending_;
   std::deque<std::shared_ptr<WriteEvent>>                             events_;
   bool                                                                detect_only_ = false;
+  bool                                                                strict_      = false;
+  std::vector<uint8_t>                                                touched_;
 };
 
 std::string hex64(uint64_t value);

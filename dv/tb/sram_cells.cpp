@@ -115,11 +115,17 @@ void SramCells::write(int bank, int row, const Code72& value) {
   cells_[position] = faults_.write_effect(bank, row, cells_[position], value);
   ++row_write_count_[position];
   ++write_count_[size_t(bank)];
+  if (row < kHomeRows) ++home_writes_;
+  else ++spare_writes_;
+  if (observer) observer(bank, row, true, value);
 }
 
 Code72 SramCells::read(int bank, int row) {
   ++read_count_[size_t(bank)];
-  return cells_[index(bank, row)];
+  if (row < kHomeRows) ++home_reads_;
+  Code72 value = cells_[index(bank, row)];
+  if (observer) observer(bank, row, false, value);
+  return value;
 }
 
 void SramCells::poke(int bank, int row, const Code72& value) {

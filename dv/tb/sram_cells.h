@@ -5,6 +5,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <random>
 #include <unordered_map>
 #include <vector>
@@ -82,10 +83,16 @@ class SramCells {
 
   // access counters
   uint64_t writes(int bank) const { return write_count_[size_t(bank)]; }
-  uint64_t reads(int bank) const { return read_count_[size_t(bank)]; }
   uint64_t total_writes() const;
   uint64_t total_reads() const;
+  uint64_t home_writes() const { return home_writes_; }
+  uint64_t home_reads() const { return home_reads_; }
+  uint64_t spare_writes() const { return spare_writes_; }
   uint32_t row_writes(int bank, int row) const { return row_write_count_[index(bank, row)]; }
+
+  // called on every access from the design, with the value the design wrote
+  // or the cells it read
+  std::function<void(int bank, int row, bool write, const Code72& value)> observer;
 
  private:
   static size_t index(int bank, int row);
@@ -94,6 +101,9 @@ class SramCells {
   std::vector<uint32_t> row_write_count_;
   std::vector<uint64_t> write_count_;
   std::vector<uint64_t> read_count_;
+  uint64_t              home_writes_  = 0;
+  uint64_t              home_reads_   = 0;
+  uint64_t              spare_writes_ = 0;
   FaultMap              faults_;
 };
 

@@ -11,6 +11,7 @@
 
 #include "bench.h"
 #include "tests.h"
+#include "tests_march.h"
 
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -29,6 +30,7 @@ Bench::Bench(int argc, char** argv, uint64_t seed_value)
       seed(seed_value) {
   context->commandArgs(argc, argv);
   context->errorLimit(1000000);
+  apb_port.cover = &model.cover;
   top.reset(new Vhf_bisr{context.get()});
   g_cells = &cells;
   cells.randomize(seed_value);
@@ -74,6 +76,10 @@ void Bench::tick() {
   if (in_reset) {
     check_reset_outputs("in reset");
   } else {
+    if (cycle == release_cycle && top->apb_psel_i &&
+        (top->axi_arvalid_i || top->axi_awvalid_i || top->axi_wvalid_i)) {
+      model.cover.hit("first_cycle_access");
+    }
     axi.sample(*top, cycle);
     apb_port.sample(*top, cycle);
     if (top->irq_o) {
@@ -138,6 +144,18 @@ void Bench::assert_reset() {
     throw std::runtime_error("cycle " + std::to_string(cycle) +
                              ": design assertion failed as reset was asserted");
   }
+  if (!in_reset) {
+    if (top->axi_arvalid_i) model.cover.hit("reset_busy_ar");
+    if (top->axi_awvalid_i) model.cover.hit("reset_busy_aw");
+    if (top->axi_wvalid_i) model.cover.hit("reset_busy_w");
+    if (apb_port.busy()) model.cover.hit("reset_busy_apb");
+    for (const auto& txn : axi.reads()) {
+      if (txn->addr_cycle >= 0) model.cover.hit("reset_busy_r");
+    }
+    for (const auto& txn : axi.writes()) {
+      if (txn->addr_cycle >= 0) model.cover.hit("reset_busy_b");
+    }
+  }
   in_reset = true;
   if (verbose) std::printf("cycle %lld: reset asserted\n", static_cast<long long>(cycle));
   axi.reset();
@@ -153,6 +171,7 @@ void Bench::release_reset(bool init_hold) {
   if (verbose) std::printf("cycle %lld: reset released\n", static_cast<long long>(cycle));
   model.reset_memory();
   model.set_detect_only(false);
+  model.set_strict(false);
 }
 
 void Bench::power_up(bool init_hold) {
@@ -199,12 +218,20 @@ void Bench::apb_write(uint32_t address, uint32_t data, uint32_t strb) {
 void Bench::set_detect_only(bool on) {
   apb_write(reg::kEccCtrl, on ? 1 : 0);
   model.set_detect_only(on);
+  bool in_flight = false;
   for (const auto& txn : axi.reads()) {
-    if (txn->addr_cycle >= 0) txn->detect_either = true;
+    if (txn->addr_cycle >= 0) txn->detect_either = in_flight = true;
   }
   for (const auto& txn : axi.writes()) {
-    if (txn->addr_cycle >= 0) txn->detect_either = true;
+    if (txn->addr_cycle >= 0) txn->detect_either = in_flight = true;
   }
+  if (in_flight) model.cover.hit("detect_only_switch");
+}
+
+// The model follows the home rows exactly only while the March is off.
+void Bench::set_march(bool on, uint32_t interval) {
+  apb_write(reg::kMarchCtrl, (interval << HF_BISR_MARCH_CTRL_INTERVAL_SHIFT) | (on ? 1u : 0u));
+  model.set_strict(!on);
 }
 
 // ============================================================================
@@ -353,22 +380,40 @@ void Bench::check_counts(const char* where) {
   }
   uint32_t ce = apb_read(reg::kHostCeCount);
   uint32_t ue = apb_read(reg::kHostUeCount);
-  if (ce != model.expected_ce || ue != model.expected_ue) {
+  auto within = [](uint64_t value, uint64_t low, uint64_t slack) {
+    return value >= low && value <= low + slack;
+  };
+  auto range = [](uint64_t low, uint64_t slack) {
+    return slack == 0 ? std::to_string(low)
+                      : std::to_string(low) + ".." + std::to_string(low + slack);
+  };
+  if (!within(ce, model.expected_ce, model.ce_slack) ||
+      !within(ue, model.expected_ue, model.ue_slack)) {
     throw std::runtime_error(std::string(where) + ": HOST_CE_COUNT " + std::to_string(ce) +
                              " HOST_UE_COUNT " + std::to_string(ue) + ", expected " +
-                             std::to_string(model.expected_ce) + " and " +
-                             std::to_string(model.expected_ue));
+                             range(model.expected_ce, model.ce_slack) + " and " +
+                             range(model.expected_ue, model.ue_slack));
   }
 }
 
 // The cells must hold exactly the codeword that the model predicts, which
-// checks the check bits and the merge of every write without a read.
+// checks the check bits and the merge of every write without a read. Words
+// the repair loop may serve from a spare are left out, and a word under a
+// March element is looked at again once the element has restored it.
 void Bench::check_cells(const std::vector<uint32_t>& words) {
   for (uint32_t word : words) {
-    int    bank     = RefModel::bank_of(word);
-    int    row      = RefModel::row_of(word);
+    int       bank  = RefModel::bank_of(word);
+    int       row   = RefModel::row_of(word);
+    WordState state = model.word(word);
+    if (model.allowance(word, state) > 0 || model.touched(word) || !state.alternatives.empty()) {
+      continue;
+    }
     Code72 stored   = cells.peek(bank, row);
-    Code72 expected = model.word(word).raw;
+    Code72 expected = state.raw;
+    for (int retry = 0; retry < 2 && stored != expected && !model.strict(); ++retry) {
+      ticks(13);
+      stored = cells.peek(bank, row);
+    }
     if (stored != expected) {
       char text[160];
       std::snprintf(text, sizeof(text), "bank %d row %d holds %02x_%016llx, expected %02x_%016llx",
@@ -379,8 +424,13 @@ void Bench::check_cells(const std::vector<uint32_t>& words) {
   }
 }
 
+// A partial write answers B once its read is checked, so its write-back may
+// reach the cells a few cycles after B.
 void Bench::read_back(const std::vector<uint32_t>& words) {
-  if (axi.idle() && model.idle()) check_cells(words);
+  if (axi.idle() && model.idle()) {
+    ticks(16);
+    check_cells(words);
+  }
   for (uint32_t word : words) {
     while (axi.reads_pending() >= 16) tick();
     submit(make_read(address_of(word), 0, 3, BurstIncr, uint32_t(random_below(16))));
@@ -396,44 +446,73 @@ int main(int argc, char** argv) {
   std::string name;
   uint64_t    seed    = 1;
   bool        verbose = false;
+  bool        cover   = false;
   for (int index = 1; index < argc; ++index) {
     const char* arg = argv[index];
     if (std::strncmp(arg, "+test=", 6) == 0) name = arg + 6;
     else if (std::strncmp(arg, "+seed=", 6) == 0) seed = std::strtoull(arg + 6, nullptr, 0);
     else if (std::strcmp(arg, "+verbose") == 0) verbose = true;
+    else if (std::strcmp(arg, "+cover") == 0) cover = true;
   }
 
   const TestCase* selected = nullptr;
   for (const auto& test : test_list()) {
     if (test.name == name) selected = &test;
   }
-  if (selected == nullptr) {
+
+  std::unique_ptr<Bench> bench;
+  std::string            reason;
+  bool                   known = true;
+  try {
+    hsiao::self_check();
+    bench.reset(new Bench(argc, argv, seed));
+    bench->verbose   = verbose;
+    bench->axi.trace = verbose;
+    if (verbose) {
+      Bench* state = bench.get();
+      bench->cells.observer = [state](int bank, int row, bool write, const Code72& value) {
+        if (row < kHomeRows || !write) return;
+        std::printf("%8lld spare write bank %d row %d %02x_%016llx\n",
+                    static_cast<long long>(state->cycle), bank, row, value.check,
+                    static_cast<unsigned long long>(value.data));
+      };
+    }
+    if (selected != nullptr) {
+      bench->set_budget(selected->budget);
+      selected->body(*bench);
+    } else {
+      int status = 1;
+      known = march_test(name, *bench, status);
+      if (known && status != 0) reason = "test ended with status " + std::to_string(status);
+    }
+  } catch (const std::exception& error) {
+    reason = error.what();
+  }
+
+  if (!known) {
     std::printf("FAIL %s seed=%llu: no such test\n", name.c_str(),
                 static_cast<unsigned long long>(seed));
     for (const auto& test : test_list()) std::printf("  %s\n", test.name.c_str());
     return 1;
   }
 
-  try {
-    hsiao::self_check();
-    Bench bench(argc, argv, seed);
-    bench.verbose   = verbose;
-    bench.axi.trace = verbose;
-    bench.set_budget(selected->budget);
-    selected->body(bench);
-    if (verbose) {
-      std::printf("model: %llu read beats checked, %llu with a racing write\n",
-                  static_cast<unsigned long long>(bench.model.checked_beats),
-                  static_cast<unsigned long long>(bench.model.ambiguous_beats));
-      std::printf("axi: %llu W beats accepted ahead of their AW\n",
-                  static_cast<unsigned long long>(bench.axi.w_before_aw));
-    }
-    std::printf("PASS %s seed=%llu cycles=%lld\n", name.c_str(),
-                static_cast<unsigned long long>(seed), static_cast<long long>(bench.cycle));
-    return 0;
-  } catch (const std::exception& error) {
+  if (bench && verbose) {
+    std::printf("model: %llu read beats checked, %llu with a racing write\n",
+                static_cast<unsigned long long>(bench->model.checked_beats),
+                static_cast<unsigned long long>(bench->model.ambiguous_beats));
+    std::printf("axi: %llu W beats accepted ahead of their AW\n",
+                static_cast<unsigned long long>(bench->axi.w_before_aw));
+  }
+  if (bench && cover) bench->model.cover.print();
+  int64_t cycles = bench ? bench->cycle : 0;
+  bench.reset();
+
+  if (!reason.empty()) {
     std::printf("FAIL %s seed=%llu: %s\n", name.c_str(), static_cast<unsigned long long>(seed),
-                error.what());
+                reason.c_str());
     return 1;
   }
+  std::printf("PASS %s seed=%llu cycles=%lld\n", name.c_str(),
+              static_cast<unsigned long long>(seed), static_cast<long long>(cycles));
+  return 0;
 }

@@ -6,6 +6,8 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <functional>
+#include <map>
 #include <set>
 #include <stdexcept>
 #include <string>
@@ -33,6 +35,13 @@ uint32_t word_index(int bank, int row) { return uint32_t(row) * kBanks + uint32_
 void init(Bench& bench) {
   bench.power_up();
   bench.wait_init_done(8000);
+}
+
+// The transparent March is on after reset. Tests that need a quiet bank,
+// or exact error counts, turn it off first.
+void init_quiet(Bench& bench) {
+  init(bench);
+  bench.set_march(false);
 }
 
 void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
@@ -120,6 +129,61 @@ void read_whole_memory(Bench& bench) {
 }
 
 // ============================================================================
+// Remap table through the registers
+// ============================================================================
+
+struct RemapEntry {
+  int      bank  = 0;
+  int      index = 0;
+  uint32_t row   = 0;
+  uint32_t state = 0;
+  bool     multi = false;
+  bool     cancellable = false;
+  int      rc2f  = 0;
+  int      rc1f  = 0;
+};
+
+uint32_t remap_alloc_value(uint32_t word, bool multi) {
+  return (uint32_t(RefModel::row_of(word)) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
+         (uint32_t(RefModel::bank_of(word)) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
+         (multi ? HF_BISR_REMAP_ALLOC_MULTI_MASK : 0u);
+}
+
+RemapEntry read_remap_entry(Bench& bench, int bank, int index) {
+  bench.apb_write(reg::kRemapIndex,
+                  uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
+  uint32_t value = bench.apb_read(reg::kRemapEntry);
+  RemapEntry entry;
+  entry.bank  = bank;
+  entry.index = index;
+  entry.row   = (value & HF_BISR_REMAP_ENTRY_ROW_MASK) >> HF_BISR_REMAP_ENTRY_ROW_SHIFT;
+  entry.state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
+  entry.multi = (value & HF_BISR_REMAP_ENTRY_MULTI_MASK) != 0;
+  entry.cancellable = (value & HF_BISR_REMAP_ENTRY_CANCEL_MASK) != 0;
+  entry.rc2f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT));
+  entry.rc1f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT));
+  return entry;
+}
+
+std::vector<RemapEntry> read_remap_table(Bench& bench, int first_bank = 0, int last_bank = kBanks - 1) {
+  std::vector<RemapEntry> table;
+  for (int bank = first_bank; bank <= last_bank; ++bank) {
+    for (int index = 0; index < 64; ++index) table.push_back(read_remap_entry(bench, bank, index));
+  }
+  return table;
+}
+
+const RemapEntry* find_entry(const std::vector<RemapEntry>& table, uint32_t word) {
+  for (const auto& entry : table) {
+    if (entry.state == HF_BISR_REMAP_STATE_VALID && entry.bank == RefModel::bank_of(word) &&
+        entry.row == uint32_t(RefModel::row_of(word))) {
+      return &entry;
+    }
+  }
+  return nullptr;
+}
+
+// ============================================================================
 // Reset and initialization
 // ============================================================================
 
@@ -172,12 +236,38 @@ void test_reset_mid_init(Bench& bench) {
   bench.drain();
   read_whole_memory(bench);
   bench.check_counts("after reset during the sweep");
+
+  // reset again as soon as the sweep is seen done, with a read waiting, and
+  // the boot March strap high, so that the boot March runs ahead of the sweep
+  std::vector<uint32_t> words = distinct_words(bench, 64);
+  for (uint32_t word : words) write_word(bench, word, bench.random());
+  bench.drain();
+  bench.assert_reset();
+  bench.top->boot_march_en_i = 1;
+  bench.ticks(2);
+  bench.release_reset();
+  int64_t boot_cycles = bench.wait_init_done(300000);
+  metric("boot_march_and_init_cycles", double(boot_cycles));
+  expect(boot_cycles > 4200, "boot March strap high, but INIT_DONE after " +
+                                 std::to_string(boot_cycles) + " cycles");
+  uint32_t march_status = bench.apb_read(reg::kMarchStatus);
+  expect((march_status & 3) == 3,
+         "MARCH_STATUS " + hex64(march_status).substr(8) + " after the boot March");
+  bench.top->boot_march_en_i = 0;
+  read_word(bench, words[0]);
+  bench.ticks(1 + int64_t(bench.random_below(6)));
+  bench.assert_reset();
+  bench.ticks(1);
+  bench.release_reset();
+  bench.wait_init_done(8000);
+  bench.read_back(words);
+  bench.check_counts("after a reset right after the sweep");
 }
 
 void test_init_hold(Bench& bench) {
   bench.assert_reset();
   bench.ticks(5);
-  uint64_t writes_before = bench.cells.total_writes();
+  uint64_t writes_before = bench.cells.home_writes();
   bench.release_reset(true);
   read_word(bench, uint32_t(bench.random_below(kWords)));
 
@@ -188,7 +278,7 @@ void test_init_hold(Bench& bench) {
     expect((bench.apb_read(reg::kStatus) & 1) == 0, "INIT_DONE set while the sweep was held");
     expect(bench.axi.first_ready_cycle < 0, "AXI ready while the sweep was held");
   }
-  expect(bench.cells.total_writes() == writes_before, "SRAM written while the sweep was held");
+  expect(bench.cells.home_writes() == writes_before, "home row written while the sweep was held");
   expect(bench.apb_read(reg::kInitCtrl) == 0, "INIT_CTRL not zero after reset");
 
   // clearing GO after it was set does not stop the sweep
@@ -233,7 +323,13 @@ void test_reset_mid_traffic(Bench& bench) {
     if (bench.random_below(2)) bench.apb_write(reg::kEccCtrl, 1);
     if (round == 1) {
       bench.apb_port.start(true, reg::kEccCtrl, 1, 0xF);
-      bench.ticks(1 + int64_t(bench.random_below(2)));
+      bench.tick();
+    }
+    if (round == 2) {
+      bench.axi.pacing.addr_gap_pct = 0;
+      bench.submit(bench.random_txn(mix));
+      bench.submit(bench.make_read(0, 15));
+      bench.tick();
     }
 
     bench.assert_reset();
@@ -272,9 +368,28 @@ void check_read_write_bit(Bench& bench, uint32_t address, const std::string& nam
   expect_register(bench, address, 0, name + " after a lane 0 write of zero");
 }
 
+// Writable fields of a register with their byte lanes: write ones and zeros
+// lane by lane and read back.
+void check_fields(Bench& bench, uint32_t address, uint32_t fields, const std::string& name) {
+  uint32_t value = bench.apb_read(address);
+  for (uint32_t lane = 0; lane < 4; ++lane) {
+    uint32_t lane_bits = 0xFFu << (8 * lane);
+    for (int ones = 0; ones < 2; ++ones) {
+      uint32_t pattern = ones ? 0xFFFFFFFF : 0;
+      bench.apb_write(address, pattern, 1u << lane);
+      value = (value & ~(lane_bits & fields)) | (pattern & lane_bits & fields);
+      expect_register(bench, address, value, name + " after a write of lane " +
+                                                 std::to_string(lane));
+      bench.apb_write(address, ~value, 0);
+      expect_register(bench, address, value, name + " after a write with no lanes");
+    }
+  }
+}
+
 void test_registers(Bench& bench) {
   init(bench);
 
+  // reset values
   expect_register(bench, reg::kId, reg::kIdValue, "ID");
   expect_register(bench, reg::kVersion, reg::kVersionValue, "VERSION");
   expect_register(bench, reg::kEccCtrl, 0, "ECC_CTRL");
@@ -282,20 +397,74 @@ void test_registers(Bench& bench) {
   expect_register(bench, reg::kHostCeCount, 0, "HOST_CE_COUNT");
   expect_register(bench, reg::kHostUeCount, 0, "HOST_UE_COUNT");
   expect_register(bench, reg::kInitCtrl, 0, "INIT_CTRL");
+  expect_register(bench, reg::kRepairCtrl, reg::kRepairCtrlReset, "REPAIR_CTRL");
+  expect_register(bench, reg::kMarchCtrl, reg::kMarchCtrlReset, "MARCH_CTRL");
+  expect_register(bench, reg::kMarchStatus, HF_BISR_MARCH_STATUS_BOOT_DONE_MASK,
+                  "MARCH_STATUS with the boot strap low");
+  expect_register(bench, reg::kRemapIndex, 0, "REMAP_INDEX");
+  expect_register(bench, reg::kRemapChanges, 0, "REMAP_CHANGES");
+  expect_register(bench, reg::kRemapAlloc, 0, "REMAP_ALLOC");
+  expect_register(bench, reg::kRepairCount, 0, "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect_register(bench, reg::kMarchFailCount, 0, "MARCH_FAIL_COUNT");
+  expect_register(bench, reg::kDiagLast, 0, "DIAG_LAST");
 
+  // every bank starts with free entries and its pointers at 0 and 63
+  for (uint32_t bank = 0; bank < uint32_t(kBanks); ++bank) {
+    for (uint32_t entry : {0u, 1u, 31u, 62u, 63u}) {
+      bench.apb_write(reg::kRemapIndex, bank | (entry << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
+      uint32_t value = bench.apb_read(reg::kRemapEntry);
+      uint32_t state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
+      uint32_t rc2f  = (value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT;
+      uint32_t rc1f  = (value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT;
+      expect(state == HF_BISR_REMAP_STATE_FREE && rc2f == 0 && rc1f == 63,
+             "REMAP_ENTRY of bank " + std::to_string(bank) + " entry " + std::to_string(entry) +
+                 " reads 0x" + hex64(value).substr(8) + " after reset");
+    }
+    expect_register(bench, reg::kRemapChanges, 0, "REMAP_CHANGES of bank " + std::to_string(bank));
+  }
+
+  // read-write fields and their lanes
   check_read_write_bit(bench, reg::kEccCtrl, "ECC_CTRL");
+  check_fields(bench, reg::kRepairCtrl, HF_BISR_REPAIR_CTRL_POLICY_MASK, "REPAIR_CTRL");
+  check_fields(bench, reg::kRemapIndex,
+               HF_BISR_REMAP_INDEX_BANK_MASK | HF_BISR_REMAP_INDEX_ENTRY_MASK, "REMAP_INDEX");
+  bench.apb_write(reg::kMarchCtrl, 0);
+  check_fields(bench, reg::kMarchCtrl,
+               HF_BISR_MARCH_CTRL_ENABLE_MASK | HF_BISR_MARCH_CTRL_INTERVAL_MASK, "MARCH_CTRL");
+  bench.apb_write(reg::kMarchCtrl, 0x00012300);
+  expect_register(bench, reg::kMarchCtrl, 0x00012300, "MARCH_CTRL interval 0x123");
+  bench.apb_write(reg::kMarchCtrl, reg::kMarchCtrlReset);
+  bench.apb_write(reg::kRepairCtrl, reg::kRepairCtrlReset);
 
-  // read-only registers ignore writes
+  // read-only registers ignore writes, counters clear on any write
+  const uint32_t read_only[] = {reg::kId, reg::kVersion, reg::kStatus, reg::kMarchStatus,
+                                reg::kRemapEntry, reg::kRemapChanges, reg::kDiagLast};
+  bench.apb_write(reg::kRemapIndex, 0);
+  uint32_t entry_before = bench.apb_read(reg::kRemapEntry);
+  for (uint32_t address : read_only) bench.apb_write(address, 0xFFFFFFFF);
   bench.apb_write(reg::kId, 0);
   bench.apb_write(reg::kVersion, 0);
   bench.apb_write(reg::kStatus, 0);
   expect_register(bench, reg::kId, reg::kIdValue, "ID after write");
   expect_register(bench, reg::kVersion, reg::kVersionValue, "VERSION after write");
   expect_register(bench, reg::kStatus, 1, "STATUS after write");
+  expect_register(bench, reg::kMarchStatus, HF_BISR_MARCH_STATUS_BOOT_DONE_MASK,
+                  "MARCH_STATUS after write");
+  expect_register(bench, reg::kRemapEntry, entry_before, "REMAP_ENTRY after write");
+  expect_register(bench, reg::kRemapChanges, 0, "REMAP_CHANGES after write");
+  expect_register(bench, reg::kDiagLast, 0, "DIAG_LAST after write");
+  const uint32_t counters[] = {reg::kRepairCount, reg::kUnrepairCount, reg::kMarchFailCount};
+  for (uint32_t address : counters) {
+    auto result = bench.apb(true, address, 0xFFFFFFFF, uint32_t(bench.random_below(16)));
+    expect(!result.slverr, "PSLVERR on a counter write");
+    expect_register(bench, address, 0, "counter 0x" + hex64(address).substr(13) + " after write");
+  }
 
   // unmapped addresses
-  const uint32_t unmapped[] = {0x01C, 0x020, 0x040, 0x100, 0x400, 0x800, 0xFFC,
-                               0x001, 0x002, 0x003, 0x00A, 0x013, 0x019};
+  const uint32_t unmapped[] = {0x048, 0x04C, 0x050, 0x080, 0x100, 0x400, 0x800, 0xFFC,
+                               0x001, 0x002, 0x003, 0x00A, 0x013, 0x019, 0x01D, 0x022,
+                               0x036, 0x045};
   for (uint32_t address : unmapped) {
     auto read = bench.apb(false, address);
     expect(read.slverr, "no PSLVERR on read of 0x" + hex64(address).substr(13));
@@ -305,6 +474,7 @@ void test_registers(Bench& bench) {
   }
   expect_register(bench, reg::kEccCtrl, 0, "ECC_CTRL after unmapped writes");
   expect_register(bench, reg::kInitCtrl, 0, "INIT_CTRL after unmapped writes");
+  expect_register(bench, reg::kMarchCtrl, reg::kMarchCtrlReset, "MARCH_CTRL after unmapped writes");
 
   // registers under AXI traffic
   bench.axi.pacing = busy_pacing();
@@ -314,22 +484,97 @@ void test_registers(Bench& bench) {
     expect_register(bench, reg::kId, reg::kIdValue, "ID under traffic");
   }
   bench.drain();
+
+  // Software allocations. A write while the previous request still waits
+  // answers PSLVERR and is ignored. BUSY cannot rise without a write, so a
+  // write right after a read of BUSY low must be taken.
+  std::vector<uint32_t> words;
+  for (int request = 0; request < 24; ++request) words.push_back(word_index(request % 3, 200 + 7 * request));
+  for (uint32_t word : words) write_word(bench, word, bench.random());
+  bench.drain();
+  std::vector<uint32_t> accepted;
+  std::vector<uint32_t> refused;
+  std::vector<bool>     multi(kWords, false);
+  bool busy_known_low = true;
+  for (size_t request = 0; request < words.size(); ++request) {
+    uint32_t word = words[request];
+    multi[word]   = request % 4 < 2;
+    auto result = bench.apb(true, reg::kRemapAlloc, remap_alloc_value(word, multi[word]));
+    if (result.slverr) {
+      expect(!busy_known_low, "REMAP_ALLOC write refused although BUSY read low");
+      bench.model.cover.hit("remap_alloc_refused");
+      refused.push_back(word);
+    } else {
+      accepted.push_back(word);
+      bench.model.touch(word);
+    }
+    busy_known_low = false;
+    if (request % 3 == 2) {
+      uint32_t status = bench.apb_read(reg::kRemapAlloc);
+      busy_known_low = (status & HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0;
+      expect((status & ~HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0,
+             "REMAP_ALLOC reads 0x" + hex64(status).substr(8));
+    }
+  }
+  bench.ticks(3000);
+  expect_register(bench, reg::kRemapAlloc, 0, "REMAP_ALLOC after the allocations");
+
+  std::vector<RemapEntry> table = read_remap_table(bench, 0, 2);
+  for (uint32_t word : accepted) {
+    const RemapEntry* found = find_entry(table, word);
+    expect(found != nullptr, "allocated word bank " + std::to_string(RefModel::bank_of(word)) +
+                                 " row " + std::to_string(RefModel::row_of(word)) + " has no entry");
+    expect(found->multi == multi[word], "allocated entry has the wrong class");
+    expect(found->multi ? found->index < 32 : found->index >= 32,
+           "allocated entry " + std::to_string(found->index) + " at the wrong end");
+  }
+  for (uint32_t word : refused) {
+    expect(find_entry(table, word) == nullptr, "refused allocation got an entry");
+  }
+  int valid = 0;
+  for (const auto& entry : table) valid += entry.state == HF_BISR_REMAP_STATE_VALID;
+  expect(valid == int(accepted.size()),
+         std::to_string(valid) + " valid entries after " + std::to_string(accepted.size()) +
+             " allocations");
+  for (int bank = 0; bank < 3; ++bank) {
+    int multis = 0;
+    int singles = 0;
+    for (uint32_t word : accepted) {
+      if (RefModel::bank_of(word) != bank) continue;
+      if (multi[word]) ++multis;
+      else ++singles;
+    }
+    bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+    uint32_t value = bench.apb_read(reg::kRemapEntry);
+    uint32_t rc2f  = (value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT;
+    uint32_t rc1f  = (value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT;
+    expect(rc2f == uint32_t(multis) && rc1f == uint32_t(63 - singles),
+           "bank " + std::to_string(bank) + " pointers " + std::to_string(rc2f) + " and " +
+               std::to_string(rc1f) + " after " + std::to_string(multis) + " multi and " +
+               std::to_string(singles) + " single allocations");
+    uint32_t changes = bench.apb_read(reg::kRemapChanges);
+    expect(changes == uint32_t(multis + singles),
+           "REMAP_CHANGES of bank " + std::to_string(bank) + " reads " + std::to_string(changes));
+  }
+  bench.read_back(words);
+
   expect(bench.top->irq_o == 0, "irq_o high");
   expect(bench.apb_port.max_seen_waits == 0, "APB wait states seen");
 }
 
 // GO is an ordinary read-write bit, and without the hold strap it starts nothing.
 void test_init_ctrl(Bench& bench) {
-  init(bench);
+  init_quiet(bench);
   std::vector<uint32_t> words = distinct_words(bench, 32);
   for (uint32_t word : words) write_word(bench, word, bench.random());
   bench.drain();
-  uint64_t writes = bench.cells.total_writes();
+  bench.ticks(20);
+  uint64_t writes = bench.cells.home_writes();
 
   bench.apb_write(reg::kInitCtrl, 1);
   expect_register(bench, reg::kInitCtrl, 1, "INIT_CTRL after GO");
   bench.ticks(5000);
-  expect(bench.cells.total_writes() == writes, "INIT_CTRL.GO restarted the sweep");
+  expect(bench.cells.home_writes() == writes, "INIT_CTRL.GO restarted the sweep");
   expect_register(bench, reg::kStatus, 1, "STATUS after GO");
   bench.read_back(words);
   check_read_write_bit(bench, reg::kInitCtrl, "INIT_CTRL");
@@ -343,12 +588,12 @@ void test_random_traffic(Bench& bench) {
   init(bench);
   bench.axi.pacing = busy_pacing();
   TrafficMix mix;
-  mix.long_pct      = 5;
-  mix.narrow_pct    = 10;
-  mix.wrap_pct      = 10;
-  mix.unaligned_pct = 5;
-  mix.partial_pct   = 20;
-  mix.lock_pct      = 5;
+  mix.long_pct       = 5;
+  mix.narrow_pct     = 10;
+  mix.wrap_pct       = 10;
+  mix.unaligned_pct  = 5;
+  mix.partial_pct    = 20;
+  mix.lock_pct       = 5;
   mix.early_last_pct = 5;
   bench.run_traffic(mix, 1500, 16);
 
@@ -362,9 +607,9 @@ void test_random_traffic(Bench& bench) {
   bench.run_traffic(short_bursts, 1000, 16);
 
   // heavy backpressure on R and B
-  bench.axi.pacing              = AxiPacing{};
-  bench.axi.pacing.rready_pct   = 15;
-  bench.axi.pacing.bready_pct   = 15;
+  bench.axi.pacing            = AxiPacing{};
+  bench.axi.pacing.rready_pct = 15;
+  bench.axi.pacing.bready_pct = 15;
   bench.run_traffic(mix, 700, 24);
 
   // long stalls of R and B, so that every queue of the port fills
@@ -377,7 +622,6 @@ void test_random_traffic(Bench& bench) {
   bench.axi.pacing = AxiPacing{};
   bench.drain();
   bench.check_counts("after random traffic");
-  metric("random_traffic_cycles", double(bench.cycle));
 }
 
 void test_id_order(Bench& bench) {
@@ -460,19 +704,20 @@ void test_ue_read(Bench& bench) {
     int second = (first + 1 + int(bench.random_below(71))) % 72;
     stick_opposite(bench, word, first);
     stick_opposite(bench, word, second);
-    uint32_t writes = bench.cells.row_writes(RefModel::bank_of(word), RefModel::row_of(word));
+    Code72 before = bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word));
     read_word(bench, word);
     bench.submit(bench.make_read(bench.address_of(word >= 2 ? word - 2 : word), 4));
     bench.drain();
-    expect(bench.cells.row_writes(RefModel::bank_of(word), RefModel::row_of(word)) == writes,
-           "uncorrectable word was written by a read");
+    bench.ticks(40);
+    expect(bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word)) == before,
+           "uncorrectable word was changed by a read");
   }
   expect(bench.axi.r_errors >= 2 * words.size(), "uncorrectable reads not all flagged");
   bench.check_counts("after uncorrectable reads");
 }
 
 void test_ue_partial_write(Bench& bench) {
-  init(bench);
+  init_quiet(bench);
   std::vector<uint32_t> words = distinct_words(bench, 12);
   for (uint32_t& word : words) word = std::min<uint32_t>(std::max<uint32_t>(word, 1), kWords - 2);
   for (uint32_t word : words) {
@@ -489,8 +734,7 @@ void test_ue_partial_write(Bench& bench) {
     int second = (first + 1 + int(bench.random_below(71))) % 72;
     stick_opposite(bench, word, first);
     stick_opposite(bench, word, second);
-    Code72   before = bench.cells.peek(bank, row);
-    uint32_t writes = bench.cells.row_writes(bank, row);
+    Code72 before = bench.cells.peek(bank, row);
 
     // full beat, partial beat on the bad word, partial beat on a clean word
     std::vector<uint64_t> data = {bench.random(), bench.random(), bench.random()};
@@ -498,8 +742,9 @@ void test_ue_partial_write(Bench& bench) {
     auto txn = bench.make_write(bench.address_of(word - 1), data, strb);
     bench.submit(txn);
     bench.drain();
+    bench.ticks(40);
     expect(bench.axi.b_errors > 0, "no SLVERR for a partial write to an uncorrectable word");
-    expect(bench.cells.peek(bank, row) == before && bench.cells.row_writes(bank, row) == writes,
+    expect(bench.cells.peek(bank, row) == before,
            "uncorrectable word changed by a refused partial write");
     bench.read_back({word - 1, word, word + 1});
     bench.axi.b_errors = 0;
@@ -508,7 +753,7 @@ void test_ue_partial_write(Bench& bench) {
 }
 
 void test_unsupported(Bench& bench) {
-  init(bench);
+  init_quiet(bench);
   struct Shape {
     uint32_t burst;
     uint32_t len;
@@ -526,8 +771,8 @@ void test_unsupported(Bench& bench) {
   for (const auto& shape : shapes) {
     for (int write = 0; write < 2; ++write) {
       uint32_t word = uint32_t(bench.random_below(kWords - 300));
-      uint64_t reads  = bench.cells.total_reads();
-      uint64_t writes = bench.cells.total_writes();
+      uint64_t reads  = bench.cells.home_reads();
+      uint64_t writes = bench.cells.home_writes();
       uint64_t errors = write ? bench.axi.b_errors : bench.axi.r_errors;
       TxnPtr   txn;
       if (write) {
@@ -547,7 +792,7 @@ void test_unsupported(Bench& bench) {
       uint64_t seen = (write ? bench.axi.b_errors : bench.axi.r_errors) - errors;
       expect(seen == expected, std::string(shape.name) + (write ? " write" : " read") +
                                    " gave " + std::to_string(seen) + " SLVERR responses");
-      expect(bench.cells.total_reads() == reads && bench.cells.total_writes() == writes,
+      expect(bench.cells.home_reads() == reads && bench.cells.home_writes() == writes,
              std::string(shape.name) + (write ? " write" : " read") + " reached the SRAM");
       std::vector<uint32_t> words;
       for (uint32_t index = 0; index <= shape.len && index < 32; ++index) words.push_back(word + index);
@@ -688,7 +933,7 @@ void test_address_edges(Bench& bench) {
 
 // Codewords written behind the port, clean and with one or two bad bits.
 void test_backdoor(Bench& bench) {
-  init(bench);
+  init_quiet(bench);
   std::vector<uint32_t> words = distinct_words(bench, 96);
   for (size_t index = 0; index < words.size(); ++index) {
     int    bank = RefModel::bank_of(words[index]);
@@ -717,7 +962,7 @@ void test_backdoor(Bench& bench) {
 // ============================================================================
 
 void test_detect_only(Bench& bench) {
-  init(bench);
+  init_quiet(bench);
   std::vector<uint32_t> words = distinct_words(bench, 24);
   for (uint32_t word : words) write_word(bench, word, bench.random());
   bench.drain();
@@ -784,7 +1029,7 @@ void test_detect_only(Bench& bench) {
 }
 
 void test_corrected_reads(Bench& bench) {
-  init(bench);
+  init_quiet(bench);
   std::vector<uint32_t> words = distinct_words(bench, 64);
   for (uint32_t word : words) write_word(bench, word, bench.random());
   bench.drain();
@@ -807,7 +1052,7 @@ void test_corrected_reads(Bench& bench) {
 
   // counters clear on any write
   bench.apb_write(reg::kHostCeCount, 0x1234, 0x0);
-  bench.model.expected_ce = 0;
+  bench.model.clear_ce();
   bench.check_counts("after clearing HOST_CE_COUNT");
 
   // a count is visible to an APB read set up right after the R or B handshake
@@ -833,14 +1078,14 @@ void test_corrected_reads(Bench& bench) {
   bench.read_back({word});
   bench.check_counts("after a double flip");
   bench.apb_write(reg::kHostUeCount, 0xFFFFFFFF, 0xF);
-  bench.model.expected_ue = 0;
+  bench.model.clear_ue();
   bench.check_counts("after clearing HOST_UE_COUNT");
 }
 
 // A clearing write races corrected reads. Only beats whose count may fall in
 // the cycle of the clear are free to be counted or lost.
 void test_counter_clear(Bench& bench) {
-  init(bench);
+  init_quiet(bench);
   std::vector<uint32_t> words = distinct_words(bench, 32);
   for (uint32_t word : words) write_word(bench, word, bench.random());
   bench.drain();
@@ -875,6 +1120,7 @@ void test_counter_clear(Bench& bench) {
     for (const auto& txn : bench.axi.reads()) {
       if (txn->addr_cycle >= 0) fail("read still open after drain");
     }
+    if (maybe > 0) bench.model.cover.hit("counter_clear_race");
     int64_t count = bench.apb_read(reg::kHostCeCount);
     expect(count >= surely && count <= surely + maybe,
            "HOST_CE_COUNT " + std::to_string(count) + " after a racing clear, expected " +
@@ -978,7 +1224,7 @@ void test_limits(Bench& bench) {
 }
 
 void test_latency(Bench& bench) {
-  init(bench);
+  init_quiet(bench);
   bench.axi.record = true;
   std::vector<uint32_t> words = distinct_words(bench, 40);
   for (uint32_t word : words) write_word(bench, word, bench.random());
@@ -992,7 +1238,8 @@ void test_latency(Bench& bench) {
   for (size_t index = 0; index < 2 * words.size(); ++index) {
     if (index == words.size()) bench.set_detect_only(true);
     bench.axi.done.clear();
-    uint32_t len = index % 2 ? 7 : 0;
+    static const uint32_t lengths[] = {0, 7, 0, 15, 0, 255};
+    uint32_t len = lengths[index % 6];
     bench.submit(bench.make_read(bench.address_of(words[index % words.size()]), len));
     bench.drain();
     bench.ticks(8);
@@ -1015,42 +1262,46 @@ void test_latency(Bench& bench) {
   bench.check_counts("after latency reads");
 }
 
+// Each mix runs twice, with single beats and with bursts of up to 16 beats,
+// all full words at uniform random addresses.
 void measure_throughput(Bench& bench, int write_pct, const char* name) {
   init(bench);
   bench.axi.pacing = AxiPacing{};
-  TrafficMix mix;
-  mix.max_beats = 1;
 
-  TrafficMix reads = mix;
-  TrafficMix writes = mix;
-  reads.write_pct  = 0;
-  writes.write_pct = 100;
-  auto keep_busy = [&]() {
-    while (write_pct < 100 && bench.axi.reads_pending() < 24) bench.submit(bench.random_txn(reads));
-    while (write_pct > 0 && bench.axi.writes_pending() < 24) bench.submit(bench.random_txn(writes));
-  };
+  for (int kind = 0; kind < 2; ++kind) {
+    TrafficMix reads;
+    reads.max_beats  = kind == 0 ? 1 : 16;
+    reads.write_pct  = 0;
+    TrafficMix writes = reads;
+    writes.write_pct  = 100;
+    auto keep_busy = [&]() {
+      while (write_pct < 100 && bench.axi.reads_pending() < 24) bench.submit(bench.random_txn(reads));
+      while (write_pct > 0 && bench.axi.writes_pending() < 24) bench.submit(bench.random_txn(writes));
+    };
 
-  for (int64_t warm = 0; warm < 500; ++warm) {
-    keep_busy();
-    bench.tick();
+    for (int64_t warm = 0; warm < 500; ++warm) {
+      keep_busy();
+      bench.tick();
+    }
+    uint64_t read_beats  = bench.axi.r_beats;
+    uint64_t write_beats = bench.axi.w_beats;
+    const int64_t window = 20000;
+    for (int64_t step = 0; step < window; ++step) {
+      keep_busy();
+      bench.tick();
+    }
+    double read_rate  = double(bench.axi.r_beats - read_beats) / double(window);
+    double write_rate = double(bench.axi.w_beats - write_beats) / double(window);
+    bench.drain();
+
+    std::string prefix = std::string("throughput_") + name + (kind == 0 ? "_single" : "_burst");
+    bool        mixed  = write_pct > 0 && write_pct < 100;
+    if (write_pct < 100) metric(prefix + (mixed ? "_read" : "") + "_beats_per_cycle", read_rate);
+    if (write_pct > 0) metric(prefix + (mixed ? "_write" : "") + "_beats_per_cycle", write_rate);
+    if (mixed) metric(prefix + "_total_beats_per_cycle", read_rate + write_rate);
+    if (write_pct < 100) expect(read_rate >= 0.9, prefix + " read rate " + std::to_string(read_rate));
+    if (write_pct > 0) expect(write_rate >= 0.9, prefix + " write rate " + std::to_string(write_rate));
   }
-  uint64_t read_beats  = bench.axi.r_beats;
-  uint64_t write_beats = bench.axi.w_beats;
-  const int64_t window = 20000;
-  for (int64_t step = 0; step < window; ++step) {
-    keep_busy();
-    bench.tick();
-  }
-  double read_rate  = double(bench.axi.r_beats - read_beats) / double(window);
-  double write_rate = double(bench.axi.w_beats - write_beats) / double(window);
-  bench.drain();
-
-  std::string prefix = std::string("throughput_") + name;
-  if (write_pct < 100) metric(prefix + "_read_beats_per_cycle", read_rate);
-  if (write_pct > 0) metric(prefix + "_write_beats_per_cycle", write_rate);
-  if (write_pct > 0 && write_pct < 100) metric(prefix + "_total_beats_per_cycle", read_rate + write_rate);
-  if (write_pct < 100) expect(read_rate >= 0.9, prefix + " read rate " + std::to_string(read_rate));
-  if (write_pct > 0) expect(write_rate >= 0.9, prefix + " write rate " + std::to_string(write_rate));
 }
 
 // Reads and writes that all want one bank share it in turn.
@@ -1088,9 +1339,1170 @@ void test_bank_share(Bench& bench) {
              std::to_string(write_rate));
 }
 
-void test_throughput_read(Bench& bench) { measure_throughput(bench, 0, "read"); }
-void test_throughput_write(Bench& bench) { measure_throughput(bench, 100, "write"); }
+void test_throughput_read(Bench& bench) { measure_throughput(bench, 0, "read_only"); }
+void test_throughput_write(Bench& bench) { measure_throughput(bench, 100, "write_only"); }
 void test_throughput_mixed(Bench& bench) { measure_throughput(bench, 50, "mixed"); }
+
+// ============================================================================
+// Repair loop: common steps
+// ============================================================================
+
+struct SramAccess {
+  int64_t cycle = 0;
+  int     bank  = 0;
+  int     row   = 0;
+  bool    write = false;
+  Code72  value;
+};
+
+// Every SRAM access of one bank from the design, with its cycle.
+class SramLog {
+ public:
+  SramLog(Bench& bench, int bank) : bench_(bench), bank_(bank), previous_(bench.cells.observer) {
+    bench.cells.observer = [this](int bank_index, int row, bool write, const Code72& value) {
+      if (previous_) previous_(bank_index, row, write, value);
+      if (bank_ >= 0 && bank_index != bank_) return;
+      accesses.push_back({bench_.cycle, bank_index, row, write, value});
+    };
+  }
+  ~SramLog() { bench_.cells.observer = previous_; }
+
+  // accesses to one row from position on
+  std::vector<SramAccess> of_row(int row, size_t from = 0) const {
+    std::vector<SramAccess> result;
+    for (size_t index = from; index < accesses.size(); ++index) {
+      if (accesses[index].row == row) result.push_back(accesses[index]);
+    }
+    return result;
+  }
+
+  std::vector<SramAccess> reads_of_row(int row, size_t from = 0) const {
+    std::vector<SramAccess> result;
+    for (const auto& access : of_row(row, from)) {
+      if (!access.write) result.push_back(access);
+    }
+    return result;
+  }
+
+  // first spare write from position on that holds one of the values, or null
+  const SramAccess* spare_write_of(const std::vector<uint64_t>& values, size_t from = 0) const {
+    for (size_t index = from; index < accesses.size(); ++index) {
+      const auto& access = accesses[index];
+      if (!access.write || access.row < kHomeRows) continue;
+      Decoded read = hsiao::decode(access.value);
+      if (read.klass == EccClass::Uncorrectable) continue;
+      for (uint64_t value : values) {
+        if (read.data == value) return &access;
+      }
+    }
+    return nullptr;
+  }
+
+  std::vector<SramAccess> accesses;
+
+ private:
+  Bench& bench_;
+  int    bank_;
+
+  std::function<void(int, int, bool, const Code72&)> previous_;
+};
+
+void stick(Bench& bench, int bank, int row, int bit, bool value) {
+  CellFault fault;
+  fault.kind  = FaultKind::StuckAt;
+  fault.bit   = bit;
+  fault.value = value;
+  bench.cells.inject(bank, row, fault);
+  if (row < kHomeRows) bench.model.note_cells_changed(bank, row);
+}
+
+// Two distinct bit positions, p below q.
+std::pair<int, int> two_bits(Bench& bench) {
+  int first  = int(bench.random_below(72));
+  int second = (first + 1 + int(bench.random_below(71))) % 72;
+  return {std::min(first, second), std::max(first, second)};
+}
+
+// The raw patterns of the spare and row tests.
+bool is_test_pattern(const Code72& value) {
+  const uint64_t patterns[] = {0, ~0ULL, 0x5555555555555555ULL, 0xAAAAAAAAAAAAAAAAULL};
+  for (uint64_t pattern : patterns) {
+    if (value.data == pattern && value.check == uint8_t(pattern)) return true;
+  }
+  return false;
+}
+
+uint64_t count_register(Bench& bench, uint32_t address) { return bench.apb_read(address); }
+
+// Ticks until the condition holds, with a step run every cycle.
+int64_t wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit,
+                 const std::string& what, const std::function<void()>& step = nullptr) {
+  int64_t start = bench.cycle;
+  while (!done()) {
+    if (bench.cycle - start > limit) fail(what + " not seen within " + std::to_string(limit) + " cycles");
+    if (step) step();
+    bench.tick();
+  }
+  return bench.cycle - start;
+}
+
+// Host reads of one word: each waits for the previous, so that the extra
+// latency beyond 5 cycles is the time the word was held.
+class HoldProbe {
+ public:
+  HoldProbe(Bench& bench, uint32_t word) : bench_(bench), word_(word) {}
+
+  void step() {
+    if (current_ && current_->beats_done > 0) {
+      int64_t extra = current_->first_valid_cycle - current_->addr_cycle - 5;
+      worst = std::max(worst, extra);
+      current_.reset();
+    }
+    if (!current_) {
+      current_ = bench_.make_read(bench_.address_of(word_), 0, 3, BurstIncr, 7);
+      bench_.submit(current_);
+    }
+  }
+
+  int64_t worst = 0;
+
+ private:
+  Bench&   bench_;
+  uint32_t word_;
+  TxnPtr   current_;
+};
+
+// Fills a bank's CAM by software allocation, waiting on BUSY before each.
+std::vector<uint32_t> allocate(Bench& bench, int bank, int count, bool multi, int first_row) {
+  std::vector<uint32_t> words;
+  for (int index = 0; index < count; ++index) {
+    uint32_t word = word_index(bank, first_row + 3 * index);
+    wait_for(bench,
+             [&]() { return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0; },
+             20000, "REMAP_ALLOC idle");
+    bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word, multi));
+    bench.model.touch(word);
+    words.push_back(word);
+  }
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRemapChanges) >= uint32_t(count); }, 40000,
+           std::to_string(count) + " allocations in bank " + std::to_string(bank));
+  return words;
+}
+
+RemapEntry pointers(Bench& bench, int bank) { return read_remap_entry(bench, bank, 0); }
+
+bool cam_full(Bench& bench, int bank) {
+  RemapEntry entry = pointers(bench, bank);
+  return entry.rc2f > entry.rc1f;
+}
+
+void expect_mapped(Bench& bench, uint32_t word, const std::string& where) {
+  auto table = read_remap_table(bench, RefModel::bank_of(word), RefModel::bank_of(word));
+  expect(find_entry(table, word) != nullptr,
+         where + ": bank " + std::to_string(RefModel::bank_of(word)) + " row " +
+             std::to_string(RefModel::row_of(word)) + " has no valid remap entry");
+}
+
+// A read of a word served from a spare does not touch its home row.
+void expect_not_home(Bench& bench, uint32_t word, const std::string& where) {
+  SramLog log(bench, RefModel::bank_of(word));
+  read_word(bench, word);
+  bench.drain();
+  expect(log.of_row(RefModel::row_of(word)).empty(), where + ": the read used the home row");
+}
+
+// Partial writes to other rows of one bank, as many as the port takes. The
+// words written are kept for a read-back.
+std::function<void()> bank_pressure(Bench& bench, int bank, uint32_t avoid_word,
+                                    std::set<uint32_t>* written = nullptr) {
+  return [&bench, bank, avoid_word, written]() {
+    while (bench.axi.writes_pending() < 12) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (word == avoid_word) continue;
+      write_word(bench, word, bench.random(), uint8_t(0x01 | bench.random()) & 0x7F);
+      if (written) written->insert(word);
+    }
+    while (bench.axi.reads_pending() < 4) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (word != avoid_word) read_word(bench, word);
+    }
+  };
+}
+
+// The word that the March tests next, from the row that takes four writes
+// in a quiet window. A word of the bank far enough ahead is returned.
+uint32_t word_ahead_of_march(Bench& bench, int bank, uint32_t distance) {
+  bench.drain();
+  SramLog log(bench, -1);
+  bench.ticks(600);
+  std::map<uint32_t, int> writes;
+  uint32_t position = 0;
+  for (const auto& access : log.accesses) {
+    if (!access.write || access.row >= kHomeRows) continue;
+    uint32_t word = word_index(access.bank, access.row);
+    if (++writes[word] >= 4) position = std::max(position, word);
+  }
+  expect(position > 0, "no March element seen in 600 cycles");
+  uint32_t word = position + distance;
+  while (RefModel::bank_of(word) != bank) ++word;
+  return word % kWords;
+}
+
+// ============================================================================
+// Repair loop: latency
+// ============================================================================
+
+// The March finds two stuck cells in a word. Measured from the last read of
+// the failing element (its fifth read of the row) to the spare write of the
+// word, which serves it from the next cycle.
+int64_t march_found_repair(Bench& bench, uint32_t word, const std::function<void()>& step,
+                           const std::string& where, bool opposite = true) {
+  int bank = RefModel::bank_of(word);
+  int row  = RefModel::row_of(word);
+  uint64_t data = bench.random();
+  write_word(bench, word, data);
+  bench.drain();
+  SramLog log(bench, bank);
+  auto bits = two_bits(bench);
+  if (opposite) {
+    stick_opposite(bench, word, bits.first);
+    stick_opposite(bench, word, bits.second);
+  } else {
+    stick(bench, bank, row, bits.first, bench.cells.peek(bank, row).bit(bits.first));
+    stick(bench, bank, row, bits.second, bench.cells.peek(bank, row).bit(bits.second));
+  }
+  size_t mark = log.accesses.size();
+
+  wait_for(bench, [&]() { return log.reads_of_row(row, mark).size() >= 5; }, 200000,
+           where + ": March element on the word", step);
+  int64_t found = log.reads_of_row(row, mark)[4].cycle;
+  wait_for(bench, [&]() { return log.spare_write_of({data}, mark) != nullptr; }, 2000,
+           where + ": spare write of the word", step);
+  int64_t served = log.spare_write_of({data}, mark)->cycle;
+  bench.drain();
+  return served - found;
+}
+
+void test_repair_latency(Bench& bench) {
+  init(bench);
+  bench.set_march(true, 16);
+  std::vector<int64_t> latencies;
+  for (int round = 0; round < 4; ++round) {
+    // Cells opposing the data make the element's first read uncorrectable.
+    // Two proven cells report class multi either way.
+    bool     opposite = round % 2 == 0;
+    uint32_t word     = word_ahead_of_march(bench, round * 2 + 1, 24);
+    int64_t  latency  = march_found_repair(bench, word, nullptr, "round " + std::to_string(round), opposite);
+    latencies.push_back(latency);
+    expect(latency <= 256, "two-fault word served from a spare " + std::to_string(latency) +
+                               " cycles after the failing element");
+    uint32_t last     = bench.apb_read(reg::kDiagLast);
+    uint32_t expected = (uint32_t(RefModel::bank_of(word)) << HF_BISR_DIAG_LAST_BANK_SHIFT) |
+                        (uint32_t(RefModel::row_of(word)) << HF_BISR_DIAG_LAST_ROW_SHIFT) |
+                        (2u << HF_BISR_DIAG_LAST_COUNT_SHIFT) | (2u << HF_BISR_DIAG_LAST_CLASS_SHIFT);
+    expect(last == expected, "DIAG_LAST 0x" + hex64(last).substr(8) + " expected 0x" +
+                                 hex64(expected).substr(8));
+    expect_mapped(bench, word, "after the repair");
+    expect_not_home(bench, word, "after the repair");
+    bench.read_back({word});
+  }
+  metric("repair_latency_march_cycles", double(*std::max_element(latencies.begin(), latencies.end())));
+  expect_register(bench, reg::kRepairCount, 4, "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  uint32_t fails = bench.apb_read(reg::kMarchFailCount);
+  expect(fails >= 4, "MARCH_FAIL_COUNT " + std::to_string(fails) + " after four two-fault words");
+  bench.check_counts("after March repairs");
+}
+
+// A host read finds a two-fault word that has no fault-table entry, and a
+// full write of data opposing both cells lands before the migration. The
+// diagnostic element lists the pair first, so the spare receives the write.
+int64_t read_found_repair(Bench& bench, uint32_t word, const std::function<void()>& step,
+                          const std::string& where, bool write_after = true) {
+  int bank = RefModel::bank_of(word);
+  int row  = RefModel::row_of(word);
+  uint64_t old_data = bench.random();
+  write_word(bench, word, old_data);
+  bench.drain();
+  SramLog log(bench, bank);
+  auto bits = two_bits(bench);
+  stick_opposite(bench, word, bits.first);
+  stick_opposite(bench, word, bits.second);
+  size_t mark = log.accesses.size();
+
+  auto probe = bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 3);
+  bench.submit(probe);
+  uint64_t errors = bench.axi.r_errors;
+  wait_for(bench, [&]() { return probe->beats_done > 0; }, 5000, where + ": failing read", step);
+  int64_t found = probe->beat_cycles[0];
+  expect(bench.axi.r_errors > errors, where + ": the two-fault read was not flagged");
+
+  // new data with both stuck cells opposed
+  Code72   cells = bench.cells.peek(bank, row);
+  uint64_t data  = bench.random();
+  for (int attempt = 0; attempt < 1000 && write_after; ++attempt) {
+    Code72 code = hsiao::encode(data);
+    if (code.bit(bits.first) != cells.bit(bits.first) && code.bit(bits.second) != cells.bit(bits.second)) break;
+    data = bench.random();
+  }
+  if (write_after) {
+    write_word(bench, word, data);
+  } else {
+    data = bench.model.word(word).data;
+  }
+  std::vector<uint64_t> values = {old_data, data};
+  wait_for(bench, [&]() { return log.spare_write_of(values, mark) != nullptr; }, 3000,
+           where + ": spare write of the word", step);
+  int64_t served = log.spare_write_of(values, mark)->cycle;
+  bench.drain();
+  return served - found;
+}
+
+void test_repair_read_found_pair(Bench& bench) {
+  init(bench);
+  std::vector<int64_t> latencies;
+  for (int round = 0; round < 6; ++round) {
+    uint32_t word = word_index(round, 300 + 17 * round);
+    int64_t latency = read_found_repair(bench, word, nullptr, "round " + std::to_string(round));
+    latencies.push_back(latency);
+    expect(latency <= 256, "word found by a read served from a spare " + std::to_string(latency) +
+                               " cycles after the read");
+    expect_mapped(bench, word, "after the repair");
+    bench.read_back({word});
+    expect_not_home(bench, word, "after the repair");
+  }
+  metric("repair_latency_read_cycles", double(*std::max_element(latencies.begin(), latencies.end())));
+  expect_register(bench, reg::kRepairCount, 6, "REPAIR_COUNT");
+  bench.check_counts("after read-found repairs");
+}
+
+// Repairs under saturating partial writes to the same bank, with a free CAM,
+// with the CAM full of single-fault entries, and with the next free spare
+// faulty before its test.
+void test_repair_latency_contention(Bench& bench) {
+  const char* names[] = {"free", "cam_full", "spare_faulty"};
+  for (int phase = 0; phase < 3; ++phase) {
+    int bank = 2 + phase;
+    if (phase == 2) {
+      stick(bench, bank, kHomeRows, 3, true);
+      stick(bench, bank, kHomeRows, 40, false);
+    }
+    init(bench);
+    std::vector<uint32_t> singles;
+    if (phase == 1) {
+      singles = allocate(bench, bank, 64, false, 1000);
+      expect(cam_full(bench, bank), "CAM not full after 64 single allocations");
+    }
+    std::set<uint32_t>   written;
+    std::vector<int64_t> latencies;
+    for (int round = 0; round < 3; ++round) {
+      uint32_t word   = word_index(bank, 50 + 5 * round + 40 * phase);
+      auto     step   = bank_pressure(bench, bank, word, &written);
+      int64_t  latency = read_found_repair(bench, word, step, std::string(names[phase]) + " round " +
+                                                                   std::to_string(round));
+      latencies.push_back(latency);
+      if (round == 0) {
+        bench.set_march(true, 16);
+        int64_t march_latency = march_found_repair(bench, word_ahead_of_march(bench, bank, 24), step,
+                                                   std::string(names[phase]) + " March");
+        latencies.push_back(march_latency);
+      }
+      bench.drain();
+      bench.read_back({word});
+    }
+    int64_t worst = *std::max_element(latencies.begin(), latencies.end());
+    metric(std::string("repair_latency_contention_") + names[phase] + "_cycles", double(worst));
+    expect(worst <= 256, std::string(names[phase]) + ": repair took " + std::to_string(worst) + " cycles");
+    if (phase == 1) {
+      // four multi-fault words took the entries of four cancelled singles
+      auto table = read_remap_table(bench, bank, bank);
+      int  home  = 0;
+      for (uint32_t single : singles) home += find_entry(table, single) == nullptr;
+      expect(home == 4, std::to_string(home) + " single entries cancelled for 4 multi-fault words");
+      bench.read_back(singles);
+    }
+    if (phase == 2) {
+      RemapEntry first = read_remap_entry(bench, bank, 0);
+      expect(first.state == HF_BISR_REMAP_STATE_RETIRED, "faulty spare 0 not retired");
+    }
+    bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+    bench.check_counts("after repairs under contention");
+  }
+}
+
+// ============================================================================
+// Repair loop: writes and holds around locks
+// ============================================================================
+
+// Data whose codeword opposes the stuck cells at both bits.
+uint64_t opposing_data(Bench& bench, const Code72& cells, int first, int second) {
+  for (int attempt = 0; attempt < 10000; ++attempt) {
+    uint64_t data = bench.random();
+    Code72   code = hsiao::encode(data);
+    if (code.bit(first) != cells.bit(first) && code.bit(second) != cells.bit(second)) return data;
+  }
+  fail("no data opposing both stuck cells");
+}
+
+// Host accesses to one word whenever maintenance opens a lock on it: a read,
+// and a full or partial write. The read's latency beyond 5 cycles and the
+// full write's delay to the cells beyond the quiet figure are the hold.
+class LockProbe {
+ public:
+  LockProbe(Bench& bench, SramLog& log, uint32_t word, int64_t write_delay)
+      : bench_(bench), log_(log), word_(word), write_delay_(write_delay) {}
+
+  void step() {
+    int row = RefModel::row_of(word_);
+    while (seen_ < log_.accesses.size()) {
+      const auto& access = log_.accesses[seen_++];
+      if (access.row != row || access.write) continue;
+      if (read_ && read_->beats_done == 0) continue;
+      if (write_ && write_->resp_cycle < 0) continue;
+      {
+        read_ = bench_.make_read(bench_.address_of(word_), 0, 3, BurstIncr, 9);
+        bench_.submit(read_);
+        reads_.push_back(read_);
+      }
+      {
+        last_data_ = bench_.random();
+        bool partial = (++locks % 2) == 0;
+        write_ = bench_.make_write(bench_.address_of(word_), {last_data_}, {uint8_t(partial ? 0x3C : 0xFF)}, 3,
+                                   BurstIncr, 10);
+        bench_.submit(write_);
+        if (!partial) writes_.push_back({write_, last_data_});
+      }
+    }
+  }
+
+  // worst hold over the accesses so far
+  int64_t worst_hold() const {
+    int64_t worst = 0;
+    for (const auto& read : reads_) {
+      if (read->beats_done > 0) worst = std::max(worst, read->first_valid_cycle - read->addr_cycle - 5);
+    }
+    for (const auto& write : writes_) {
+      if (write.first->resp_cycle < 0) continue;
+      int64_t handshake = std::max(write.first->addr_cycle, write.first->events.back()->cycle);
+      for (const auto& access : log_.accesses) {
+        bool own_row = access.row == RefModel::row_of(word_) || access.row >= kHomeRows;
+        if (access.write && own_row && access.cycle >= handshake &&
+            hsiao::decode(access.value).data == write.second) {
+          worst = std::max(worst, access.cycle - handshake - write_delay_);
+          break;
+        }
+      }
+    }
+    return worst;
+  }
+
+  int locks = 0;
+
+ private:
+  Bench&   bench_;
+  SramLog& log_;
+  uint32_t word_;
+  int64_t  write_delay_;
+  size_t   seen_      = 0;
+  uint64_t last_data_ = 0;
+  TxnPtr   read_;
+  TxnPtr   write_;
+  std::vector<TxnPtr>                        reads_;
+  std::vector<std::pair<TxnPtr, uint64_t>>   writes_;
+};
+
+// Cycles from the W handshake of a full write to its cell write, on a quiet bank.
+int64_t quiet_write_delay(Bench& bench, uint32_t word) {
+  bench.drain();
+  SramLog  log(bench, RefModel::bank_of(word));
+  uint64_t data = bench.random();
+  auto     txn  = bench.make_write(bench.address_of(word), {data}, {0xFF});
+  bench.submit(txn);
+  bench.drain();
+  int64_t handshake = std::max(txn->addr_cycle, txn->events.back()->cycle);
+  for (const auto& access : log.accesses) {
+    if (access.write && access.row == RefModel::row_of(word)) return access.cycle - handshake;
+  }
+  fail("quiet write did not reach the cells");
+}
+
+// Host reads and writes meet March elements on their locked words. A write
+// that waited lands after the restore, so the read-back sees it.
+void test_march_host_write_locked(Bench& bench) {
+  init(bench);
+  bench.set_march(true, 16);
+  int64_t delay = quiet_write_delay(bench, word_index(0, 4000));
+  metric("host_write_to_cells_cycles", double(delay));
+  int64_t worst = 0;
+  for (int round = 0; round < 8; ++round) {
+    uint32_t  word = word_ahead_of_march(bench, round % kBanks, 12);
+    SramLog   log(bench, RefModel::bank_of(word));
+    LockProbe probe(bench, log, word, delay);
+    wait_for(bench, [&]() { return probe.locks >= 2 && bench.axi.idle(); }, 5000,
+             "two elements on the word", [&]() { probe.step(); });
+    bench.drain();
+    worst = std::max(worst, probe.worst_hold());
+    bench.read_back({word});
+  }
+  metric("host_hold_march_cycles", double(worst));
+  expect(worst <= 12, "host held " + std::to_string(worst) + " cycles on a March lock");
+  expect_register(bench, reg::kMarchFailCount, 0, "MARCH_FAIL_COUNT on fault-free words");
+}
+
+// An element finds two stuck cells and the migration follows at once, two
+// locks back to back, with a host read and a full or partial write waiting
+// at each. An element on the next word waits meanwhile (interval 16).
+void test_lock_hold_back_to_back(Bench& bench) {
+  init(bench);
+  bench.set_march(true, 16);
+  int64_t delay = quiet_write_delay(bench, word_index(0, 4000));
+  int64_t worst = 0;
+  for (int round = 0; round < 6; ++round) {
+    uint32_t word = word_ahead_of_march(bench, (round * 3) % kBanks, 16);
+    int      bank = RefModel::bank_of(word);
+    int      row  = RefModel::row_of(word);
+    write_word(bench, word, bench.random());
+    bench.drain();
+    auto bits = two_bits(bench);
+    stick_opposite(bench, word, bits.first);
+    stick_opposite(bench, word, bits.second);
+    SramLog   log(bench, bank);
+    LockProbe probe(bench, log, word, delay);
+    wait_for(bench, [&]() {
+      auto accesses = log.of_row(row);
+      return log.reads_of_row(row).size() >= 6 && accesses.back().cycle + 300 < bench.cycle &&
+             bench.axi.idle();
+    }, 5000, "element and migration on the word", [&]() { probe.step(); });
+    bench.drain();
+    worst = std::max(worst, probe.worst_hold());
+    expect(probe.locks >= 2, "fewer than two locks seen on the word");
+    expect_mapped(bench, word, "after the back-to-back locks");
+    bench.read_back({word});
+  }
+  metric("host_hold_back_to_back_cycles", double(worst));
+  expect(worst <= 12, "host held " + std::to_string(worst) + " cycles on back-to-back locks");
+  bench.check_counts("after back-to-back locks");
+}
+
+// DR-1: the March finds two stuck cells, and the host writes data opposing
+// both before the migration. With a free CAM the spare takes the new data,
+// and with the CAM full of multi-fault entries the word stays home behind
+// its fault-table pair. Either way it reads back equal with OKAY.
+void write_during_window(Bench& bench, bool cam_full_of_multi) {
+  init(bench);
+  int bank = cam_full_of_multi ? 2 : 6;
+  if (cam_full_of_multi) {
+    allocate(bench, bank, 64, true, 2000);
+    expect(cam_full(bench, bank), "CAM not full after 64 multi allocations");
+  }
+  bench.set_march(true, 16);
+  uint64_t repairs = count_register(bench, reg::kRepairCount);
+  for (int round = 0; round < 3; ++round) {
+    uint32_t word = word_ahead_of_march(bench, bank, 16);
+    int      row  = RefModel::row_of(word);
+    write_word(bench, word, bench.random());
+    bench.drain();
+    auto bits = two_bits(bench);
+    stick_opposite(bench, word, bits.first);
+    stick_opposite(bench, word, bits.second);
+    Code72   cells = bench.cells.peek(bank, row);
+    uint64_t data  = opposing_data(bench, cells, bits.first, bits.second);
+
+    SramLog log(bench, bank);
+    bool    written = false;
+    wait_for(bench, [&]() { return written && bench.axi.idle(); }, 8000, "element on the word", [&]() {
+      if (!written && log.reads_of_row(row).size() >= 5) {
+        write_word(bench, word, data);
+        written = true;
+      }
+    });
+    bench.drain();
+    bench.ticks(300);
+    uint64_t errors = bench.axi.r_errors;
+    bench.read_back({word});
+    expect(bench.axi.r_errors == errors, "word with a listed pair read back flagged after an opposing write");
+    if (cam_full_of_multi) {
+      auto table = read_remap_table(bench, bank, bank);
+      expect(find_entry(table, word) == nullptr, "word mapped although the CAM was full");
+    } else {
+      expect_mapped(bench, word, "after the repair window");
+    }
+  }
+  if (!cam_full_of_multi) expect_register(bench, reg::kRepairCount, uint32_t(repairs + 3), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, cam_full_of_multi ? 3 : 0, "UNREPAIRED_COUNT");
+}
+
+void test_repair_write_during_window(Bench& bench) {
+  write_during_window(bench, false);
+  write_during_window(bench, true);
+}
+
+
+// ============================================================================
+// Repair loop: cancellation
+// ============================================================================
+
+// The allocated word that owns an entry.
+uint32_t owner_of(Bench& bench, int bank, int index) {
+  RemapEntry entry = read_remap_entry(bench, bank, index);
+  expect(entry.state == HF_BISR_REMAP_STATE_VALID, "entry " + std::to_string(index) + " not valid");
+  return word_index(bank, int(entry.row));
+}
+
+// DR-5: the victim's home row holds two stuck cells, so the cancellation
+// moves it to the multi region and cancels the next single entry instead.
+void test_cancel_home_row_faulty(Bench& bench) {
+  init(bench);
+  int  bank    = 3;
+  auto singles = allocate(bench, bank, 64, false, 100);
+  for (uint32_t word : singles) write_word(bench, word, bench.random());
+  bench.drain();
+  uint32_t victim = owner_of(bench, bank, 0);
+  uint32_t next   = owner_of(bench, bank, 1);
+  stick(bench, bank, RefModel::row_of(victim), 11, true);
+  stick(bench, bank, RefModel::row_of(victim), 50, false);
+
+  SramLog  log(bench, bank);
+  uint32_t word = word_index(bank, 1500);
+  int64_t  latency = read_found_repair(bench, word, nullptr, "multi-fault word");
+  metric("repair_latency_cancel_skip_cycles", double(latency));
+  expect(latency <= 256, "repair with a skipped victim took " + std::to_string(latency) + " cycles");
+  bench.ticks(200);
+
+  RemapEntry first  = read_remap_entry(bench, bank, 0);
+  RemapEntry second = read_remap_entry(bench, bank, 1);
+  expect(first.state == HF_BISR_REMAP_STATE_VALID && first.row == uint32_t(RefModel::row_of(victim)),
+         "victim with a faulty home row lost its entry");
+  expect(first.multi, "victim with a faulty home row not moved to the multi region");
+  expect(second.state == HF_BISR_REMAP_STATE_VALID && second.row == uint32_t(RefModel::row_of(word)),
+         "multi-fault word not in the entry of the next victim");
+  auto table = read_remap_table(bench, bank, bank);
+  expect(find_entry(table, next) == nullptr, "next victim still mapped");
+
+  // the faulty home row was tested but never given the victim's data
+  uint64_t victim_data = bench.model.word(victim).data;
+  for (const auto& access : log.of_row(RefModel::row_of(victim))) {
+    expect(!access.write || hsiao::decode(access.value).data != victim_data,
+           "victim copied back to a home row with two stuck cells");
+  }
+  bench.read_back(singles);
+  bench.read_back({word});
+}
+
+// S-2, model case 4: the victim's spare holds a stuck cell and a soft flip,
+// so its copy-back read is uncorrectable. Nothing is written, the mapping
+// stays in the multi region, and the next victim is cancelled.
+void test_cancel_spare_uncorrectable(Bench& bench) {
+  init(bench);
+  int  bank    = 5;
+  auto singles = allocate(bench, bank, 64, false, 300);
+  for (uint32_t word : singles) write_word(bench, word, bench.random());
+  bench.drain();
+  uint32_t victim = owner_of(bench, bank, 0);
+  uint32_t next   = owner_of(bench, bank, 1);
+  Code72   spare  = bench.cells.peek(bank, kHomeRows);
+  stick(bench, bank, kHomeRows, 20, !spare.bit(20));
+  bench.cells.flip(bank, kHomeRows, 45);
+  bench.model.note_soft_errors(victim, 1);
+
+  SramLog  log(bench, bank);
+  uint32_t word = word_index(bank, 2222);
+  int64_t  latency = read_found_repair(bench, word, nullptr, "multi-fault word");
+  metric("repair_latency_cancel_spare_ue_cycles", double(latency));
+  expect(latency <= 256, "repair past an uncorrectable victim took " + std::to_string(latency) + " cycles");
+  bench.ticks(200);
+
+  RemapEntry first = read_remap_entry(bench, bank, 0);
+  expect(first.state == HF_BISR_REMAP_STATE_VALID && first.row == uint32_t(RefModel::row_of(victim)),
+         "victim with an uncorrectable spare lost its mapping");
+  expect(first.multi, "victim with an uncorrectable spare not moved to the multi region");
+  for (const auto& access : log.of_row(RefModel::row_of(victim))) {
+    expect(!access.write || is_test_pattern(access.value) ||
+               hsiao::decode(access.value).klass != EccClass::Uncorrectable,
+           "uncorrectable spare word copied to the home row");
+  }
+  auto table = read_remap_table(bench, bank, bank);
+  expect(find_entry(table, next) == nullptr, "next victim still mapped");
+  expect_mapped(bench, word, "after the cancellation");
+
+  // the victim stays flagged until a full write, never silently wrong
+  uint64_t errors = bench.axi.r_errors;
+  bench.read_back({victim});
+  expect(bench.axi.r_errors > errors, "victim with an uncorrectable spare read without a flag");
+  write_word(bench, victim, bench.random());
+  bench.drain();
+  bench.read_back(singles);
+  bench.read_back({word});
+}
+
+// Model case 4 and the corner case of a cancel copy-back racing a burst:
+// bursts of writes and reads over the victim's word run while a multi-fault
+// word cancels it.
+void test_cancel_races_burst(Bench& bench) {
+  init(bench);
+  int  bank    = 0;
+  auto singles = allocate(bench, bank, 64, false, 700);
+  uint32_t victim = owner_of(bench, bank, 0);
+  bench.axi.pacing = busy_pacing();
+  bench.axi.pacing.rready_pct = 100;
+  bench.axi.pacing.bready_pct = 100;
+  std::set<uint32_t> touched;
+  auto bursts = [&]() {
+    while (bench.axi.writes_pending() + bench.axi.reads_pending() < 10) {
+      uint32_t start = victim - uint32_t(bench.random_below(8));
+      uint32_t len   = uint32_t(bench.random_below(16));
+      if (bench.random_below(2)) {
+        std::vector<uint64_t> data;
+        std::vector<uint8_t>  strb;
+        for (uint32_t beat = 0; beat <= len; ++beat) {
+          data.push_back(bench.random());
+          strb.push_back(bench.random_below(3) ? 0xFF : uint8_t(bench.random()));
+          touched.insert(start + beat);
+        }
+        bench.submit(bench.make_write(bench.address_of(start), data, strb, 3, BurstIncr,
+                                      uint32_t(bench.random_below(16))));
+      } else {
+        bench.submit(bench.make_read(bench.address_of(start), len, 3, BurstIncr,
+                                     uint32_t(bench.random_below(16))));
+      }
+    }
+  };
+  for (int warm = 0; warm < 200; ++warm) {
+    bursts();
+    bench.tick();
+  }
+  uint32_t word = word_index(bank, 3333);
+  int64_t latency = read_found_repair(bench, word, bursts, "multi-fault word under bursts");
+  metric("repair_latency_cancel_burst_cycles", double(latency));
+  for (int more = 0; more < 500; ++more) {
+    bursts();
+    bench.tick();
+  }
+  bench.drain();
+  auto table = read_remap_table(bench, bank, bank);
+  expect(find_entry(table, victim) == nullptr, "victim under bursts not cancelled");
+  expect_mapped(bench, word, "after the cancellation under bursts");
+  bench.read_back(std::vector<uint32_t>(touched.begin(), touched.end()));
+  bench.read_back(singles);
+  expect(latency <= 256, "cancellation under bursts took " + std::to_string(latency) + " cycles");
+}
+
+// ============================================================================
+// Repair loop: faults in spares
+// ============================================================================
+
+// S-3, model case 5: a soft double error in a spare is flagged on every read,
+// and its diagnostic element proves no hard cell, so the word is not re-homed.
+void test_soft_ue_no_rehome(Bench& bench) {
+  init(bench);
+  int  bank  = 4;
+  auto words = allocate(bench, bank, 1, false, 900);
+  uint32_t word = words[0];
+  write_word(bench, word, bench.random());
+  bench.drain();
+  int spare_row = kHomeRows + 63;
+  expect(owner_of(bench, bank, 63) == word, "single allocation not in entry 63");
+  bench.cells.flip(bank, spare_row, 7);
+  bench.cells.flip(bank, spare_row, 61);
+  bench.model.note_soft_errors(word, 2);
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  uint32_t changes = bench.apb_read(reg::kRemapChanges);
+
+  for (int round = 0; round < 10; ++round) {
+    uint64_t errors = bench.axi.r_errors;
+    read_word(bench, word);
+    bench.drain();
+    expect(bench.axi.r_errors == errors + 1, "soft double error in a spare not flagged");
+    bench.ticks(400);
+  }
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  expect_register(bench, reg::kRemapChanges, changes, "REMAP_CHANGES after soft errors");
+
+  // the diagnostic element on the spare proved no cell after an uncorrectable first read
+  uint32_t expected = (uint32_t(bank) << HF_BISR_DIAG_LAST_BANK_SHIFT) |
+                      (uint32_t(RefModel::row_of(word)) << HF_BISR_DIAG_LAST_ROW_SHIFT) |
+                      (3u << HF_BISR_DIAG_LAST_CLASS_SHIFT);
+  expect_register(bench, reg::kDiagLast, expected, "DIAG_LAST after the diagnostic element");
+  expect_register(bench, reg::kMarchFailCount, 0, "MARCH_FAIL_COUNT after elements without a failing bit");
+  expect(owner_of(bench, bank, 63) == word, "word moved off its spare by a soft error");
+  RemapEntry pointer = pointers(bench, bank);
+  expect(pointer.rc1f == 62 && pointer.rc2f == 0, "pointers moved by a soft error");
+
+  // a full write ends the error
+  write_word(bench, word, bench.random());
+  bench.drain();
+  uint64_t errors = bench.axi.r_errors;
+  bench.read_back({word});
+  expect(bench.axi.r_errors == errors, "rewritten word still flagged");
+}
+
+// Corner case: the spare of a mapped word gains two stuck cells. The
+// diagnostic element proves them, and the word is re-homed to a tested spare
+// with its data, the old entry retired in the same step.
+void test_spare_turns_faulty(Bench& bench) {
+  init(bench);
+  int  bank  = 7;
+  auto words = allocate(bench, bank, 1, true, 1200);
+  uint32_t word = words[0];
+  uint64_t data = bench.random();
+  write_word(bench, word, data);
+  bench.drain();
+  expect(owner_of(bench, bank, 0) == word, "multi allocation not in entry 0");
+  Code72 spare = bench.cells.peek(bank, kHomeRows);
+  auto   bits  = two_bits(bench);
+  stick(bench, bank, kHomeRows, bits.first, !spare.bit(bits.first));
+  stick(bench, bank, kHomeRows, bits.second, !spare.bit(bits.second));
+
+  SramLog log(bench, bank);
+  auto    probe = bench.make_read(bench.address_of(word));
+  bench.submit(probe);
+  bench.drain();
+  int64_t found = probe->beat_cycles[0];
+  wait_for(bench, [&]() {
+    for (const auto& access : log.accesses) {
+      if (access.write && access.row > kHomeRows && hsiao::decode(access.value).data == data) return true;
+    }
+    return false;
+  }, 3000, "re-home of the word");
+  int64_t rehomed = 0;
+  for (const auto& access : log.accesses) {
+    if (access.write && access.row > kHomeRows && hsiao::decode(access.value).data == data) {
+      rehomed = access.cycle;
+      break;
+    }
+  }
+  metric("rehome_latency_cycles", double(rehomed - found));
+  bench.ticks(100);
+  RemapEntry old_entry = read_remap_entry(bench, bank, 0);
+  expect(old_entry.state == HF_BISR_REMAP_STATE_RETIRED, "faulty spare not retired after the re-home");
+  expect_mapped(bench, word, "after the re-home");
+  uint64_t errors = bench.axi.r_errors;
+  bench.read_back({word});
+  expect(bench.axi.r_errors == errors, "re-homed word read flagged");
+  expect_not_home(bench, word, "after the re-home");
+}
+
+// S-5: a table restored under init_hold_i before GO. The sweep then writes
+// zeros through the mappings, so the restored rows read zero from their
+// spares and their home rows are left alone.
+void test_restore_before_init(Bench& bench) {
+  bench.assert_reset();
+  bench.ticks(5);
+  bench.release_reset(true);
+  bench.ticks(50);
+  std::vector<uint32_t> words;
+  std::vector<bool>     multi;
+  for (int index = 0; index < 12; ++index) {
+    uint32_t word = word_index(index % kBanks, 600 + 37 * index);
+    wait_for(bench,
+             [&]() { return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0; },
+             20000, "REMAP_ALLOC idle while held");
+    bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word, index % 3 == 0));
+    bench.model.touch(word);
+    words.push_back(word);
+    multi.push_back(index % 3 == 0);
+  }
+  bench.ticks(2000);
+  expect((bench.apb_read(reg::kStatus) & 1) == 0, "INIT_DONE while held");
+  auto        table = read_remap_table(bench);
+  std::string missing;
+  for (size_t index = 0; index < words.size(); ++index) {
+    if (find_entry(table, words[index]) != nullptr) continue;
+    Code72 home = bench.cells.peek(RefModel::bank_of(words[index]), RefModel::row_of(words[index]));
+    missing += " bank " + std::to_string(RefModel::bank_of(words[index])) + " row " +
+               std::to_string(RefModel::row_of(words[index])) + " (home row " +
+               (hsiao::decode(home).klass == EccClass::Uncorrectable ? "uncorrectable)" : "readable)");
+  }
+  expect(missing.empty(), "restored words without an entry before GO:" + missing);
+  for (size_t index = 0; index < words.size(); ++index) {
+    const RemapEntry* entry = find_entry(table, words[index]);
+    expect(entry->multi == multi[index], "restored word " + std::to_string(index) + " has the wrong class");
+  }
+
+  std::vector<Code72> home_before;
+  for (uint32_t word : words) home_before.push_back(bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word)));
+  SramLog log(bench, -1);
+  bench.apb_write(reg::kInitCtrl, 1);
+  bench.wait_init_done(8000);
+  for (size_t index = 0; index < words.size(); ++index) {
+    uint32_t word = words[index];
+    for (const auto& access : log.accesses) {
+      expect(!(access.write && access.bank == RefModel::bank_of(word) && access.row == RefModel::row_of(word)),
+             "sweep wrote the home row of restored word " + std::to_string(index));
+    }
+    expect(bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word)) == home_before[index],
+           "home row of a restored word changed");
+  }
+  uint64_t errors = bench.axi.r_errors;
+  bench.read_back(words);
+  expect(bench.axi.r_errors == errors, "restored words read flagged after the sweep");
+  std::vector<uint32_t> sample = distinct_words(bench, 256);
+  bench.read_back(sample);
+}
+
+// ============================================================================
+// Repair loop: elements and diagnosis
+// ============================================================================
+
+// A host read finds a two-fault word that cannot be repaired. Once its
+// element has listed the pair, data opposing both cells reads back with OKAY.
+void read_found_unrepaired(Bench& bench, uint32_t word) {
+  int bank = RefModel::bank_of(word);
+  int row  = RefModel::row_of(word);
+  write_word(bench, word, bench.random());
+  bench.drain();
+  auto bits = two_bits(bench);
+  stick_opposite(bench, word, bits.first);
+  stick_opposite(bench, word, bits.second);
+  uint64_t errors = bench.axi.r_errors;
+  read_word(bench, word);
+  bench.drain();
+  expect(bench.axi.r_errors == errors + 1, "two-fault read not flagged");
+  bench.ticks(600);
+  uint64_t data = opposing_data(bench, bench.cells.peek(bank, row), bits.first, bits.second);
+  write_word(bench, word, data);
+  bench.drain();
+  errors = bench.axi.r_errors;
+  bench.read_back({word});
+  expect(bench.axi.r_errors == errors, "unrepaired word with a listed pair read flagged");
+  auto table = read_remap_table(bench, bank, bank);
+  expect(find_entry(table, word) == nullptr, "word mapped although the CAM was full");
+}
+
+// A multi-fault word found by a read with the CAM full and nothing to cancel
+// is counted unrepaired, and stays readable through its fault-table pair.
+void test_cam_full_unrepaired(Bench& bench) {
+  init(bench);
+  int bank = 1;
+  auto multis = allocate(bench, bank, 64, true, 500);
+  expect(cam_full(bench, bank), "CAM not full after 64 multi allocations");
+  uint32_t changes = bench.apb_read(reg::kRemapChanges);
+  uint32_t word = word_index(bank, 77);
+  read_found_unrepaired(bench, word);
+  expect_register(bench, reg::kUnrepairCount, 1, "UNREPAIRED_COUNT");
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  expect_register(bench, reg::kRemapChanges, changes, "REMAP_CHANGES after an unrepaired word");
+  bench.read_back(multis);
+}
+
+// DR-7: an uncorrectable read among a flood of correctable reads of its bank
+// still leads to the repair of the word.
+void test_ue_in_ce_flood(Bench& bench) {
+  init(bench);
+  int bank = 3;
+  std::vector<uint32_t> single;
+  for (int index = 0; index < 24; ++index) {
+    uint32_t word = word_index(bank, 3000 + index);
+    write_word(bench, word, bench.random());
+    single.push_back(word);
+  }
+  bench.drain();
+  for (uint32_t word : single) stick_opposite(bench, word, int(bench.random_below(72)));
+  auto flood = [&]() {
+    while (bench.axi.reads_pending() < 16) read_word(bench, single[bench.random_below(single.size())]);
+  };
+  for (int warm = 0; warm < 100; ++warm) {
+    flood();
+    bench.tick();
+  }
+  uint32_t word    = word_index(bank, 3500);
+  int64_t  latency = read_found_repair(bench, word, flood, "uncorrectable read in a flood", false);
+  metric("repair_latency_ce_flood_cycles", double(latency));
+  expect(latency <= 256, "repair in a correctable flood took " + std::to_string(latency) + " cycles");
+  bench.drain();
+  expect_mapped(bench, word, "after the flood");
+  bench.read_back(single);
+}
+
+// Model case 2: an element finds one stuck cell, so a single-fault repair is
+// queued, and before its migration a second cell sticks and the host writes
+// data opposing both. The migration must not copy the word raw.
+void test_model_single_meets_second(Bench& bench) {
+  init(bench);
+  bench.set_march(true, 16);
+  for (int round = 0; round < 4; ++round) {
+    uint32_t word = word_ahead_of_march(bench, round * 2, 12);
+    int      bank = RefModel::bank_of(word);
+    int      row  = RefModel::row_of(word);
+    write_word(bench, word, bench.random());
+    bench.drain();
+    auto bits = two_bits(bench);
+    stick_opposite(bench, word, bits.first);
+    SramLog log(bench, bank);
+    bool    struck = false;
+    wait_for(bench, [&]() { return struck && bench.axi.idle(); }, 8000, "element on the word", [&]() {
+      if (!struck && log.reads_of_row(row).size() >= 5) {
+        stick(bench, bank, row, bits.second, bench.cells.peek(bank, row).bit(bits.second));
+        uint64_t data = opposing_data(bench, bench.cells.peek(bank, row), bits.first, bits.second);
+        write_word(bench, word, data);
+        struck = true;
+      }
+    });
+    bench.drain();
+    bench.ticks(1500);
+    bench.read_back({word});
+    expect_mapped(bench, word, "a word with two stuck cells");
+    for (const auto& access : log.accesses) {
+      if (!access.write || access.row < kHomeRows) continue;
+      expect(hsiao::decode(access.value).klass != EccClass::Uncorrectable || is_test_pattern(access.value),
+             "uncorrectable word copied into spare row " + std::to_string(access.row));
+    }
+  }
+}
+
+// Model case 3: a single-fault repair is queued, the tested spare at RC1F
+// gains a stuck cell, and a soft flip makes the word uncorrectable before
+// the migration. The word must never read silently wrong.
+void test_model_spare_failed_after_test(Bench& bench) {
+  init(bench);
+  bench.set_march(true, 16);
+  for (int round = 0; round < 3; ++round) {
+    uint32_t word = word_ahead_of_march(bench, 1 + round * 3, 12);
+    int      bank = RefModel::bank_of(word);
+    int      row  = RefModel::row_of(word);
+    write_word(bench, word, bench.random());
+    bench.drain();
+    RemapEntry pointer = pointers(bench, bank);
+    int spare_row = kHomeRows + pointer.rc1f;
+    stick(bench, bank, spare_row, int(bench.random_below(72)), bench.random_below(2) != 0);
+    stick_opposite(bench, word, int(bench.random_below(72)));
+    SramLog log(bench, bank);
+    bool    flipped = false;
+    wait_for(bench, [&]() { return flipped && bench.axi.idle(); }, 8000, "element on the word", [&]() {
+      if (!flipped && log.reads_of_row(row).size() >= 5) {
+        flip(bench, word, int(bench.random_below(72)));
+        flipped = true;
+      }
+    });
+    bench.ticks(1500);
+    bench.read_back({word});
+    write_word(bench, word, bench.random());
+    bench.drain();
+    bench.read_back({word});
+    for (const auto& access : log.accesses) {
+      if (!access.write || access.row < kHomeRows) continue;
+      expect(hsiao::decode(access.value).klass != EccClass::Uncorrectable || is_test_pattern(access.value),
+             "cycle " + std::to_string(access.cycle) + ": uncorrectable word copied into spare row " +
+                 std::to_string(access.row) + " of bank " + std::to_string(bank));
+    }
+  }
+}
+
+// Random traffic with random hard faults and the March at its fastest: every
+// read is the last written value or, where two cells allow, a flagged error.
+void test_repair_random(Bench& bench) {
+  init(bench);
+  bench.set_march(true, 16);
+  bench.axi.pacing = busy_pacing();
+  TrafficMix mix;
+  mix.partial_pct = 30;
+  mix.max_beats   = 4;
+  mix.wrap_pct    = 10;
+  uint32_t start = word_ahead_of_march(bench, 0, 16);
+  for (uint32_t index = 0; index < 256; ++index) mix.hot_words.push_back((start + index) % kWords);
+  for (size_t index = 0; index < mix.hot_words.size(); ++index) {
+    uint32_t word = mix.hot_words[index];
+    int      bank = RefModel::bank_of(word);
+    int      row  = RefModel::row_of(word);
+    if (index % 3 != 0) continue;
+    auto bits = two_bits(bench);
+    stick(bench, bank, row, bits.first, bench.random_below(2) != 0);
+    if (index % 2 == 0) stick(bench, bank, row, bits.second, bench.random_below(2) != 0);
+  }
+  bench.run_traffic(mix, 2500, 16);
+  bench.ticks(2000);
+  bench.read_back(mix.hot_words);
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+  metric("random_repairs", double(repairs));
+  expect(repairs > 0, "no repair in random traffic over faulty words");
+  bench.check_counts("after random repairs");
+}
+
+
+// DR-5: a single-fault word whose home row gains a second stuck cell right
+// after its first element. Either the second element proves the row
+// multi-fault and the entry is marked not cancellable, or the row fails the
+// victim's home-row test. Either way a cancellation must skip it.
+void test_cancel_not_cancellable(Bench& bench) {
+  init(bench);
+  int  bank    = 6;
+  auto singles = allocate(bench, bank, 63, false, 1600);
+  bench.set_march(true, 16);
+  uint32_t word = word_ahead_of_march(bench, bank, 12);
+  int      row  = RefModel::row_of(word);
+  write_word(bench, word, bench.random());
+  bench.drain();
+  auto bits = two_bits(bench);
+  stick_opposite(bench, word, bits.first);
+  SramLog log(bench, bank);
+  bool    struck = false;
+  wait_for(bench, [&]() { return struck; }, 8000, "first element on the word", [&]() {
+    if (log.reads_of_row(row).size() >= 5) {
+      stick(bench, bank, row, bits.second, !bench.cells.peek(bank, row).bit(bits.second));
+      struck = true;
+    }
+  });
+  bench.ticks(600);
+  bench.set_march(false);
+  RemapEntry entry = read_remap_entry(bench, bank, 0);
+  expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(row),
+         "single-fault word not in entry 0");
+  if (!entry.cancellable) bench.model.cover.hit("entry_not_cancellable");
+  expect(cam_full(bench, bank), "CAM not full");
+
+  uint32_t next    = owner_of(bench, bank, 1);
+  uint32_t multi   = word_index(bank, 3900);
+  int64_t  latency = read_found_repair(bench, multi, nullptr, "multi-fault word");
+  metric("repair_latency_cancel_not_cancellable_cycles", double(latency));
+  bench.ticks(200);
+  entry = read_remap_entry(bench, bank, 0);
+  expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(row),
+         "word with a multi-fault home row was cancelled");
+  auto table = read_remap_table(bench, bank, bank);
+  expect(find_entry(table, next) == nullptr, "next victim still mapped");
+  expect_mapped(bench, multi, "after the cancellation");
+  uint64_t errors = bench.axi.r_errors;
+  bench.read_back({word});
+  expect(bench.axi.r_errors == errors, "word kept in its spare read flagged");
+  bench.read_back(singles);
+}
+
+// Reset in the middle of a repair: the remap table, the counters and the
+// memory come back at their reset values.
+void test_reset_mid_repair(Bench& bench) {
+  for (int round = 0; round < 3; ++round) {
+    init(bench);
+    uint32_t word = word_index(round + 2, 1111 + round);
+    write_word(bench, word, bench.random());
+    bench.drain();
+    if (round == 0) {
+      auto bits = two_bits(bench);
+      stick_opposite(bench, word, bits.first);
+      stick_opposite(bench, word, bits.second);
+    }
+    read_word(bench, word);
+    while (bench.axi.reads_pending() > 0) bench.tick();
+    bench.ticks(int64_t(bench.random_below(60)));
+    bench.assert_reset();
+    bench.ticks(1 + int64_t(bench.random_below(4)));
+    bench.release_reset();
+    bench.wait_init_done(8000);
+    expect_register(bench, reg::kRepairCount, 0, "REPAIR_COUNT after reset");
+    expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT after reset");
+    for (int bank = 0; bank < kBanks; ++bank) {
+      RemapEntry entry = pointers(bench, bank);
+      expect(entry.rc2f == 0 && entry.rc1f == 63, "remap pointers not reset in bank " + std::to_string(bank));
+      expect(read_remap_entry(bench, bank, 0).state == HF_BISR_REMAP_STATE_FREE &&
+                 read_remap_entry(bench, bank, 63).state == HF_BISR_REMAP_STATE_FREE,
+             "remap entries not free after reset");
+    }
+    bench.set_march(false);
+    std::vector<uint32_t> sample = distinct_words(bench, 128);
+    sample.push_back(word);
+    bench.read_back(sample);
+  }
+}
 
 }  // namespace
 
@@ -1128,6 +2540,25 @@ const std::vector<TestCase>& test_list() {
       {"throughput_read",   100000,  test_throughput_read},
       {"throughput_write",  100000,  test_throughput_write},
       {"throughput_mixed",  100000,  test_throughput_mixed},
+      {"repair_latency",             200000, test_repair_latency},
+      {"repair_read_found_pair",     100000, test_repair_read_found_pair},
+      {"repair_latency_contention",  300000, test_repair_latency_contention},
+      {"march_host_write_locked",    100000, test_march_host_write_locked},
+      {"lock_hold_back_to_back",     100000, test_lock_hold_back_to_back},
+      {"repair_write_during_window", 200000, test_repair_write_during_window},
+      {"cam_full_unrepaired",        100000, test_cam_full_unrepaired},
+      {"cancel_home_row_faulty",     100000, test_cancel_home_row_faulty},
+      {"cancel_spare_uncorrectable", 100000, test_cancel_spare_uncorrectable},
+      {"cancel_races_burst",         100000, test_cancel_races_burst},
+      {"soft_ue_no_rehome",          100000, test_soft_ue_no_rehome},
+      {"spare_turns_faulty",         100000, test_spare_turns_faulty},
+      {"restore_before_init",        100000, test_restore_before_init},
+      {"ue_in_ce_flood",             100000, test_ue_in_ce_flood},
+      {"model_single_meets_second",  100000, test_model_single_meets_second},
+      {"model_spare_failed_after_test", 100000, test_model_spare_failed_after_test},
+      {"repair_random",              300000, test_repair_random},
+      {"cancel_not_cancellable",     100000, test_cancel_not_cancellable},
+      {"reset_mid_repair",           100000, test_reset_mid_repair},
   };
   return tests;
 }

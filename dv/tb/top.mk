@@ -5,7 +5,8 @@
 TOP_TB_TOP     := hf_bisr
 TOP_TB_FILES   := dv/hf_bisr_sim.f
 TOP_TB_CPP     := dv/tb/tb_main.cpp dv/tb/tests.cpp dv/tb/ref_model.cpp dv/tb/hsiao.cpp \
-                  dv/tb/sram_cells.cpp dv/tb/axi_master.cpp dv/tb/apb_master.cpp
+                  dv/tb/sram_cells.cpp dv/tb/axi_master.cpp dv/tb/apb_master.cpp \
+                  dv/tb/cover.cpp
 TOP_TB_KIND    := cpp
 
 TOP_TESTS      := reset_init:1 reset_init:2 reset_mid_init:1 init_hold:1 reset_mid_traffic:1 \
@@ -15,6 +16,18 @@ TOP_TESTS      := reset_init:1 reset_init:2 reset_mid_init:1 init_hold:1 reset_m
                   ue_read:1 ue_partial_write:1 unsupported:1 lock_early_last:1 detect_only:1 \
                   corrected_reads:1 counter_clear:1 counter_clear:2 fault_random:1 \
                   fault_random:2 limits:1 latency:1 bank_share:1 throughput_read:1 \
-                  throughput_write:1 throughput_mixed:1
+                  throughput_write:1 throughput_mixed:1 repair_latency:1 repair_latency:2 \
+                  repair_read_found_pair:1 repair_latency_contention:1 \
+                  repair_write_during_window:1 cam_full_unrepaired:1 march_host_write_locked:1 \
+                  lock_hold_back_to_back:1 cancel_home_row_faulty:1 \
+                  cancel_spare_uncorrectable:1 cancel_races_burst:1 soft_ue_no_rehome:1 \
+                  spare_turns_faulty:1 restore_before_init:1 ue_in_ce_flood:1 \
+                  model_single_meets_second:1 \
+                  model_spare_failed_after_test:1 repair_random:1 repair_random:2 \
+                  cancel_not_cancellable:1 reset_mid_repair:1
 
-TOP_KNOWN_FAIL :=
+# Tests that fail on the design, each with its reason
+#   restore_before_init  a restore under init_hold_i maps no row whose home row reads uncorrectable
+TOP_KNOWN_FAIL := restore_before_init
+
+-include dv/tb/march.mk

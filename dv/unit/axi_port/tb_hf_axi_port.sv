@@ -8,10 +8,10 @@ module tb_hf_axi_port;
   import hf_tb_pkg::*;
 
   localparam int unsigned CycleBudget = 400_000;
-  localparam int unsigned StallLimit  = 3_000;
+  localparam int unsigned StallLimit = 3_000;
   localparam int unsigned BankLatency = 3;
 
-  localparam logic [1:0] Okay   = 2'b00;
+  localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] SlvErr = 2'b10;
 
   // ==========================================================================
@@ -19,91 +19,91 @@ module tb_hf_axi_port;
   // ==========================================================================
 
   class axi_burst;
-    bit          write;
-    int          serial;
-    logic [3:0]  id;
-    logic [17:0] addr;
-    int          len;
-    int          size;
-    logic [1:0]  burst;
-    bit          lock;
-    bit          supported;
+    bit            write;
+    int            serial;
+    logic   [ 3:0] id;
+    logic   [17:0] addr;
+    int            len;
+    int            size;
+    logic   [ 1:0] burst;
+    bit            lock;
+    bit            supported;
 
     // W beats as the master sends them
-    logic [63:0] wdata[$];
-    logic [7:0]  wstrb[$];
-    bit          wlast[$];
+    logic   [63:0] wdata        [$];
+    logic   [ 7:0] wstrb        [$];
+    bit            wlast        [$];
 
     // Word accesses the banks must see, in order
-    int          word[$];
-    logic [63:0] data[$];
-    logic [7:0]  strb[$];
+    int            word         [$];
+    logic   [63:0] data         [$];
+    logic   [ 7:0] strb         [$];
 
     // Progress
-    longint      accept_cycle;
-    int          issued;
-    int          w_done;
-    int          rmw_pending;
-    bit          rmw_error;
-    int          tag;
+    longint        accept_cycle;
+    int            issued;
+    int            w_done;
+    int            rmw_pending;
+    bit            rmw_error;
+    int            tag;
 
     // Read results as the banks answered
-    logic [63:0] result_data[$];
-    bit          result_error[$];
-    int          r_done;
-    longint      last_r_cycle;
+    logic   [63:0] result_data  [$];
+    bit            result_error [$];
+    int            r_done;
+    longint        last_r_cycle;
   endclass
 
   // ==========================================================================
   // Clock, reset and device
   // ==========================================================================
 
-  logic                               clk_i;
-  logic                               rst_ni;
-  logic                               enable;
+  logic                     clk_i;
+  logic                     rst_ni;
+  logic                     enable;
 
-  logic      [AxiIdW-1:0]             awid;
-  logic      [AddrW-1:0]              awaddr;
-  logic      [AxiLenW-1:0]            awlen;
-  logic      [2:0]                    awsize;
-  logic      [1:0]                    awburst;
-  logic                               awlock;
-  logic                               awvalid;
-  logic                               awready;
-  logic      [DataW-1:0]              wdata;
-  logic      [StrbW-1:0]              wstrb;
-  logic                               wlast;
-  logic                               wvalid;
-  logic                               wready;
-  logic      [AxiIdW-1:0]             bid;
-  logic      [1:0]                    bresp;
-  logic                               bvalid;
-  logic                               bready;
-  logic      [AxiIdW-1:0]             arid;
-  logic      [AddrW-1:0]              araddr;
-  logic      [AxiLenW-1:0]            arlen;
-  logic      [2:0]                    arsize;
-  logic      [1:0]                    arburst;
-  logic                               arlock;
-  logic                               arvalid;
-  logic                               arready;
-  logic      [AxiIdW-1:0]             rid;
-  logic      [DataW-1:0]              rdata;
-  logic      [1:0]                    rresp;
-  logic                               rlast;
-  logic                               rvalid;
-  logic                               rready;
+  logic      [  AxiIdW-1:0] awid;
+  logic      [   AddrW-1:0] awaddr;
+  logic      [ AxiLenW-1:0] awlen;
+  logic      [         2:0] awsize;
+  logic      [         1:0] awburst;
+  logic                     awlock;
+  logic                     awvalid;
+  logic                     awready;
+  logic      [   DataW-1:0] wdata;
+  logic      [   StrbW-1:0] wstrb;
+  logic                     wlast;
+  logic                     wvalid;
+  logic                     wready;
+  logic      [  AxiIdW-1:0] bid;
+  logic      [         1:0] bresp;
+  logic                     bvalid;
+  logic                     bready;
+  logic      [  AxiIdW-1:0] arid;
+  logic      [   AddrW-1:0] araddr;
+  logic      [ AxiLenW-1:0] arlen;
+  logic      [         2:0] arsize;
+  logic      [         1:0] arburst;
+  logic                     arlock;
+  logic                     arvalid;
+  logic                     arready;
+  logic      [  AxiIdW-1:0] rid;
+  logic      [   DataW-1:0] rdata;
+  logic      [         1:0] rresp;
+  logic                     rlast;
+  logic                     rvalid;
+  logic                     rready;
 
-  logic                               host_rd_valid;
-  host_rd_t                           host_rd;
-  logic      [NumBanks-1:0]           host_rd_ready;
-  logic                               host_wr_valid;
-  host_wr_t                           host_wr;
-  logic      [NumBanks-1:0]           host_wr_ready;
-  logic      [NumBanks-1:0]           host_rsp_valid;
-  host_rsp_t [NumBanks-1:0]           host_rsp;
-  logic      [NumBanks-1:0]           rmw_rsp_valid;
-  rmw_rsp_t  [NumBanks-1:0]           rmw_rsp;
+  logic                     host_rd_valid;
+  host_rd_t                 host_rd;
+  logic      [NumBanks-1:0] host_rd_ready;
+  logic                     host_wr_valid;
+  host_wr_t                 host_wr;
+  logic      [NumBanks-1:0] host_wr_ready;
+  logic      [NumBanks-1:0] host_rsp_valid;
+  host_rsp_t [NumBanks-1:0] host_rsp;
+  logic      [NumBanks-1:0] rmw_rsp_valid;
+  rmw_rsp_t  [NumBanks-1:0] rmw_rsp;
 
   initial begin
     clk_i = 1'b0;
@@ -111,107 +111,107 @@ module tb_hf_axi_port;
   end
 
   hf_axi_port u_dut (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .enable_i        (enable),
-    .axi_awid_i      (awid),
-    .axi_awaddr_i    (awaddr),
-    .axi_awlen_i     (awlen),
-    .axi_awsize_i    (awsize),
-    .axi_awburst_i   (awburst),
-    .axi_awlock_i    (awlock),
-    .axi_awvalid_i   (awvalid),
-    .axi_awready_o   (awready),
-    .axi_wdata_i     (wdata),
-    .axi_wstrb_i     (wstrb),
-    .axi_wlast_i     (wlast),
-    .axi_wvalid_i    (wvalid),
-    .axi_wready_o    (wready),
-    .axi_bid_o       (bid),
-    .axi_bresp_o     (bresp),
-    .axi_bvalid_o    (bvalid),
-    .axi_bready_i    (bready),
-    .axi_arid_i      (arid),
-    .axi_araddr_i    (araddr),
-    .axi_arlen_i     (arlen),
-    .axi_arsize_i    (arsize),
-    .axi_arburst_i   (arburst),
-    .axi_arlock_i    (arlock),
-    .axi_arvalid_i   (arvalid),
-    .axi_arready_o   (arready),
-    .axi_rid_o       (rid),
-    .axi_rdata_o     (rdata),
-    .axi_rresp_o     (rresp),
-    .axi_rlast_o     (rlast),
-    .axi_rvalid_o    (rvalid),
-    .axi_rready_i    (rready),
-    .host_rd_valid_o (host_rd_valid),
-    .host_rd_o       (host_rd),
-    .host_rd_ready_i (host_rd_ready),
-    .host_wr_valid_o (host_wr_valid),
-    .host_wr_o       (host_wr),
-    .host_wr_ready_i (host_wr_ready),
-    .host_rsp_valid_i(host_rsp_valid),
-    .host_rsp_i      (host_rsp),
-    .rmw_rsp_valid_i (rmw_rsp_valid),
-    .rmw_rsp_i       (rmw_rsp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable),
+      .axi_awid_i      (awid),
+      .axi_awaddr_i    (awaddr),
+      .axi_awlen_i     (awlen),
+      .axi_awsize_i    (awsize),
+      .axi_awburst_i   (awburst),
+      .axi_awlock_i    (awlock),
+      .axi_awvalid_i   (awvalid),
+      .axi_awready_o   (awready),
+      .axi_wdata_i     (wdata),
+      .axi_wstrb_i     (wstrb),
+      .axi_wlast_i     (wlast),
+      .axi_wvalid_i    (wvalid),
+      .axi_wready_o    (wready),
+      .axi_bid_o       (bid),
+      .axi_bresp_o     (bresp),
+      .axi_bvalid_o    (bvalid),
+      .axi_bready_i    (bready),
+      .axi_arid_i      (arid),
+      .axi_araddr_i    (araddr),
+      .axi_arlen_i     (arlen),
+      .axi_arsize_i    (arsize),
+      .axi_arburst_i   (arburst),
+      .axi_arlock_i    (arlock),
+      .axi_arvalid_i   (arvalid),
+      .axi_arready_o   (arready),
+      .axi_rid_o       (rid),
+      .axi_rdata_o     (rdata),
+      .axi_rresp_o     (rresp),
+      .axi_rlast_o     (rlast),
+      .axi_rvalid_o    (rvalid),
+      .axi_rready_i    (rready),
+      .host_rd_valid_o (host_rd_valid),
+      .host_rd_o       (host_rd),
+      .host_rd_ready_i (host_rd_ready),
+      .host_wr_valid_o (host_wr_valid),
+      .host_wr_o       (host_wr),
+      .host_wr_ready_i (host_wr_ready),
+      .host_rsp_valid_i(host_rsp_valid),
+      .host_rsp_i      (host_rsp),
+      .rmw_rsp_valid_i (rmw_rsp_valid),
+      .rmw_rsp_i       (rmw_rsp)
   );
 
   // ==========================================================================
   // Test settings
   // ==========================================================================
 
-  string       test_name;
+  string test_name;
   int unsigned seed;
-  bit          verbose;
-  tb_rand      rng;
+  bit verbose;
+  tb_rand rng;
 
-  int          bank_stall_pct;   // bank not ready in a cycle
-  int          rready_low_pct;
-  int          bready_low_pct;
-  int          uncorr_pct;       // read answered uncorrectable
-  int          corrected_pct;    // read answered corrected or pair
-  int          rmw_error_pct;    // partial write read uncorrectable
-  int          unsupported_pct;
-  int          narrow_pct;
-  int          wrap_pct;
-  int          full_strb_pct;
-  int          long_len_pct;     // INCR length drawn up to 255
-  int          max_len;
-  int          gap_max;          // idle cycles between master requests
-  int          aw_delay_max;     // AW held back so that W leads
-  int          bad_wlast_pct;
-  int          hot_words;        // nonzero: addresses from this many words
-  bit          detect_only;
-  bit          check_latency;
-  bit          check_streaming;
+  int bank_stall_pct;  // bank not ready in a cycle
+  int rready_low_pct;
+  int bready_low_pct;
+  int uncorr_pct;  // read answered uncorrectable
+  int corrected_pct;  // read answered corrected or pair
+  int rmw_error_pct;  // partial write read uncorrectable
+  int unsupported_pct;
+  int narrow_pct;
+  int wrap_pct;
+  int full_strb_pct;
+  int long_len_pct;  // INCR length drawn up to 255
+  int max_len;
+  int gap_max;  // idle cycles between master requests
+  int aw_delay_max;  // AW held back so that W leads
+  int bad_wlast_pct;
+  int hot_words;  // nonzero: addresses from this many words
+  bit detect_only;
+  bit check_latency;
+  bit check_streaming;
 
   // ==========================================================================
   // Scoreboard state
   // ==========================================================================
 
-  longint      cycle;
+  longint cycle;
   int unsigned errors;
-  string       first_error;
-  int          serial_count;
+  string first_error;
+  int serial_count;
 
-  axi_burst    ar_queue[$];      // master, not yet presented
-  axi_burst    aw_queue[$];
-  axi_burst    w_queue[$];
-  axi_burst    rd_order[$];      // accepted, R outstanding
-  axi_burst    rd_issue[$];      // accepted, bank beats outstanding
-  axi_burst    wr_order[$];      // accepted, B outstanding
-  axi_burst    wr_issue[$];      // accepted, bank accesses outstanding
-  axi_burst    tag_owner[8];
+  axi_burst ar_queue[$];  // master, not yet presented
+  axi_burst aw_queue[$];
+  axi_burst w_queue[$];
+  axi_burst rd_order[$];  // accepted, R outstanding
+  axi_burst rd_issue[$];  // accepted, bank beats outstanding
+  axi_burst wr_order[$];  // accepted, B outstanding
+  axi_burst wr_issue[$];  // accepted, bank accesses outstanding
+  axi_burst tag_owner[8];
 
-  axi_burst    ar_current;
-  axi_burst    aw_current;
-  axi_burst    w_current;
-  int          w_beat;
-  int          ar_wait;
-  int          aw_wait;
-  int          w_wait;
-  bit          aw_released[int];
+  axi_burst ar_current;
+  axi_burst aw_current;
+  axi_burst w_current;
+  int w_beat;
+  int ar_wait;
+  int aw_wait;
+  int w_wait;
+  bit aw_released[int];
 
   logic [63:0] memory[int];
 
@@ -229,42 +229,42 @@ module tb_hf_axi_port;
     axi_burst owner;
   } rmw_item_t;
 
-  read_rsp_t   read_pipe[NumBanks][$];
-  rmw_item_t   rmw_pipe[NumBanks][$];
-  logic [NumBanks-1:0] bank_rd_ok;
-  logic [NumBanks-1:0] bank_wr_ok;
-  logic [NumBanks-1:0] bank_turn;
+  read_rsp_t                read_pipe                                                 [NumBanks][$];
+  rmw_item_t                rmw_pipe                                                  [NumBanks][$];
+  logic      [NumBanks-1:0] bank_rd_ok;
+  logic      [NumBanks-1:0] bank_wr_ok;
+  logic      [NumBanks-1:0] bank_turn;
 
   // Counters and measurements
-  int          rd_outstanding;
-  int          wr_outstanding;
-  int          rd_outstanding_peak;
-  int          wr_outstanding_peak;
-  int          beats_in_flight;  // bank read beats not yet returned on R
-  int          reads_done;
-  int          writes_done;
-  int          read_beats;
-  int          write_accesses;
-  longint      first_r_cycle;
-  longint      last_r_cycle;
-  longint      first_wr_cycle;
-  longint      last_wr_cycle;
-  longint      progress_cycle;
-  int          latency_checks;
-  int          r_errors;
-  int          b_errors;
-  int          merged_accesses;
-  int          rmw_accesses;
+  int                       rd_outstanding;
+  int                       wr_outstanding;
+  int                       rd_outstanding_peak;
+  int                       wr_outstanding_peak;
+  int                       beats_in_flight;  // bank read beats not yet returned on R
+  int                       reads_done;
+  int                       writes_done;
+  int                       read_beats;
+  int                       write_accesses;
+  longint                   first_r_cycle;
+  longint                   last_r_cycle;
+  longint                   first_wr_cycle;
+  longint                   last_wr_cycle;
+  longint                   progress_cycle;
+  int                       latency_checks;
+  int                       r_errors;
+  int                       b_errors;
+  int                       merged_accesses;
+  int                       rmw_accesses;
 
   // Previous cycle outputs for the stability checks
-  bit          r_held;
-  logic [3:0]  r_held_id;
-  logic [63:0] r_held_data;
-  logic [1:0]  r_held_resp;
-  logic        r_held_last;
-  bit          b_held;
-  logic [3:0]  b_held_id;
-  logic [1:0]  b_held_resp;
+  bit                       r_held;
+  logic      [         3:0] r_held_id;
+  logic      [        63:0] r_held_data;
+  logic      [         1:0] r_held_resp;
+  logic                     r_held_last;
+  bit                       b_held;
+  logic      [         3:0] b_held_id;
+  logic      [         1:0] b_held_resp;
 
   // ==========================================================================
   // Reporting
@@ -296,8 +296,16 @@ module tb_hf_axi_port;
 
   function automatic string describe(axi_burst b);
     string text;
-    text = $sformatf("%s#%0d id=%0d addr=%05h len=%0d size=%0d burst=%0d", b.write ? "AW" : "AR",
-                     b.serial, b.id, b.addr, b.len, b.size, b.burst);
+    text = $sformatf(
+        "%s#%0d id=%0d addr=%05h len=%0d size=%0d burst=%0d",
+        b.write ? "AW" : "AR",
+        b.serial,
+        b.id,
+        b.addr,
+        b.len,
+        b.size,
+        b.burst
+    );
     if (!b.supported) text = {text, " unsupported"};
     return text;
   endfunction
@@ -319,7 +327,7 @@ module tb_hf_axi_port;
       wrap_bytes = bytes * (b.len + 1);
       base = aligned & ~(wrap_bytes - 1);
       for (int k = 0; k <= b.len; k++)
-        addrs.push_back(18'(base + ((aligned - base + k * bytes) & (wrap_bytes - 1))));
+      addrs.push_back(18'(base + ((aligned - base + k * bytes) & (wrap_bytes - 1))));
     end else begin
       addrs.push_back(b.addr);
       for (int k = 1; k <= b.len; k++) addrs.push_back(18'(aligned + k * bytes));
@@ -330,7 +338,7 @@ module tb_hf_axi_port;
   function automatic logic [7:0] lane_mask(logic [17:0] address, int size);
     int unsigned low;
     int unsigned high;
-    logic [7:0]  mask;
+    logic [7:0] mask;
     low  = address[2:0];
     high = (int'(address[2:0]) & ~((1 << size) - 1)) + (1 << size) - 1;
     mask = '0;
@@ -346,12 +354,12 @@ module tb_hf_axi_port;
   endfunction
 
   function automatic axi_burst make_burst(bit write);
-    axi_burst    b;
-    logic [17:0] addrs[$];
-    logic [7:0]  mask;
-    logic [7:0]  strobe;
-    int          kind;
-    int          lens[4] = '{1, 3, 7, 15};
+    axi_burst        b;
+    logic     [17:0] addrs  [$];
+    logic     [ 7:0] mask;
+    logic     [ 7:0] strobe;
+    int              kind;
+    int              lens   [4] = '{1, 3, 7, 15};
     b = new;
     b.write = write;
     b.serial = serial_count++;
@@ -363,10 +371,10 @@ module tb_hf_axi_port;
     b.size = rng.chance(narrow_pct) ? rng.below(3) : 3;
     if (rng.chance(wrap_pct)) begin
       b.burst = BurstWrap;
-      b.len = lens[rng.below(4)];
+      b.len   = lens[rng.below(4)];
     end else begin
       b.burst = BurstIncr;
-      b.len = rng.chance(long_len_pct) ? rng.below(max_len + 1) : rng.below(16);
+      b.len   = rng.chance(long_len_pct) ? rng.below(max_len + 1) : rng.below(16);
       if (b.len > max_len) b.len = max_len;
     end
 
@@ -388,7 +396,7 @@ module tb_hf_axi_port;
     // W beats and word accesses
     if (b.supported) beat_addresses(b, addrs);
     for (int k = 0; k <= b.len; k++) begin
-      mask = b.supported ? lane_mask(addrs[k], b.size) : 8'hFF;
+      mask   = b.supported ? lane_mask(addrs[k], b.size) : 8'hFF;
       strobe = rng.chance(full_strb_pct) ? mask : (8'(rng.next()) & mask);
       if (write) begin
         b.wdata.push_back(rng.next());
@@ -450,9 +458,17 @@ module tb_hf_axi_port;
     end
     b = rd_issue[0];
     if (b.word[b.issued] != word) begin
-      error($sformatf("%s beat %0d read bank %0d row %0d, expected bank %0d row %0d", describe(b),
-                      b.issued, host_rd.bank, host_rd.row, b.word[b.issued] & 7,
-                      b.word[b.issued] >> 3));
+      error($sformatf(
+            "%s beat %0d read bank %0d row %0d, expected bank %0d row %0d",
+            describe(
+                b
+            ),
+            b.issued,
+            host_rd.bank,
+            host_rd.row,
+            b.word[b.issued] & 7,
+            b.word[b.issued] >> 3
+            ));
     end
     draw = rng.below(100);
     rsp.status = StClean;
@@ -471,11 +487,11 @@ module tb_hf_axi_port;
   endfunction
 
   function automatic void bank_write(longint now);
-    axi_burst    b;
-    int          word;
-    int          index;
-    rmw_item_t   item;
-    logic [63:0] merged;
+    axi_burst         b;
+    int               word;
+    int               index;
+    rmw_item_t        item;
+    logic      [63:0] merged;
     word = int'(host_wr.row) * 8 + int'(host_wr.bank);
     if (wr_issue.size() == 0) begin
       error($sformatf("unexpected bank write to bank %0d row %0d", host_wr.bank, host_wr.row));
@@ -484,26 +500,54 @@ module tb_hf_axi_port;
     b = wr_issue[0];
     index = b.issued;
     if (b.word[index] != word || b.strb[index] != host_wr.strb) begin
-      error($sformatf("%s access %0d wrote bank %0d row %0d strb %02h, expected bank %0d row %0d strb %02h",
-                      describe(b), index, host_wr.bank, host_wr.row, host_wr.strb,
-                      b.word[index] & 7, b.word[index] >> 3, b.strb[index]));
+      error($sformatf(
+            "%s access %0d wrote bank %0d row %0d strb %02h, expected bank %0d row %0d strb %02h",
+            describe(
+                b
+            ),
+            index,
+            host_wr.bank,
+            host_wr.row,
+            host_wr.strb,
+            b.word[index] & 7,
+            b.word[index] >> 3,
+            b.strb[index]
+            ));
     end
     for (int lane = 0; lane < 8; lane++) begin
       if (b.strb[index][lane] && host_wr.data[lane*8+:8] !== b.data[index][lane*8+:8])
-        error($sformatf("%s access %0d lane %0d data %02h, expected %02h", describe(b), index, lane,
-                        host_wr.data[lane*8+:8], b.data[index][lane*8+:8]));
+        error($sformatf(
+              "%s access %0d lane %0d data %02h, expected %02h",
+              describe(
+                  b
+              ),
+              index,
+              lane,
+              host_wr.data[lane*8+:8],
+              b.data[index][lane*8+:8]
+              ));
     end
 
     // Tag of the write slot
     if (b.tag < 0) begin
       if (tag_owner[host_wr.tag] != null && tag_owner[host_wr.tag] != b)
-        error($sformatf("%s uses tag %0d, still held by %s", describe(b), host_wr.tag,
-                        describe(tag_owner[host_wr.tag])));
+        error($sformatf(
+              "%s uses tag %0d, still held by %s",
+              describe(
+                  b
+              ),
+              host_wr.tag,
+              describe(
+                  tag_owner[host_wr.tag]
+              )
+              ));
       b.tag = int'(host_wr.tag);
       tag_owner[host_wr.tag] = b;
     end else if (b.tag != int'(host_wr.tag)) begin
-      error($sformatf("%s access %0d tag %0d, earlier accesses used %0d", describe(b), index,
-                      host_wr.tag, b.tag));
+      error(
+          $sformatf(
+          "%s access %0d tag %0d, earlier accesses used %0d", describe(b), index, host_wr.tag, b.tag
+          ));
     end
 
     // Full write or RMW
@@ -520,7 +564,7 @@ module tb_hf_axi_port;
       b.rmw_pending++;
       if (!item.error) begin
         for (int lane = 0; lane < 8; lane++)
-          if (host_wr.strb[lane]) merged[lane*8+:8] = host_wr.data[lane*8+:8];
+        if (host_wr.strb[lane]) merged[lane*8+:8] = host_wr.data[lane*8+:8];
         memory[word] = merged;
       end
     end
@@ -542,10 +586,10 @@ module tb_hf_axi_port;
   // ==========================================================================
 
   function automatic void check_r(longint now);
-    axi_burst    b;
-    logic [63:0] expected_data;
-    logic [1:0]  expected_resp;
-    int          beat;
+    axi_burst        b;
+    logic     [63:0] expected_data;
+    logic     [ 1:0] expected_resp;
+    int              beat;
     if (rd_order.size() == 0) begin
       error($sformatf("R beat id=%0d with no read outstanding", rid));
       return;
@@ -569,20 +613,42 @@ module tb_hf_axi_port;
     if (expected_resp == SlvErr) r_errors++;
     if (rid !== b.id || rresp !== expected_resp || rlast !== (beat == b.len)
         || rdata !== expected_data) begin
-      error($sformatf("%s R beat %0d: id=%0d resp=%0d last=%0d data=%016h, expected id=%0d resp=%0d last=%0d data=%016h",
-                      describe(b), beat, rid, rresp, rlast, rdata, b.id, expected_resp,
-                      beat == b.len, expected_data));
+      error($sformatf(
+            "%s R beat %0d: id=%0d resp=%0d last=%0d data=%016h, expected id=%0d resp=%0d last=%0d data=%016h",
+            describe(
+                b
+            ),
+            beat,
+            rid,
+            rresp,
+            rlast,
+            rdata,
+            b.id,
+            expected_resp,
+            beat == b.len,
+            expected_data
+            ));
     end
 
     // Latency and streaming
     if (check_latency && now != b.accept_cycle + 5 + beat) begin
-      error($sformatf("%s R beat %0d in cycle %0d, AR accepted in %0d (expected +%0d)",
-                      describe(b), beat, now, b.accept_cycle, 5 + beat));
+      error($sformatf(
+            "%s R beat %0d in cycle %0d, AR accepted in %0d (expected +%0d)",
+            describe(
+                b
+            ),
+            beat,
+            now,
+            b.accept_cycle,
+            5 + beat
+            ));
     end
     if (check_latency) latency_checks++;
     if (check_streaming && beat > 0 && now != b.last_r_cycle + 1)
-      error($sformatf("%s R beat %0d in cycle %0d, previous beat in %0d", describe(b), beat, now,
-                      b.last_r_cycle));
+      error(
+          $sformatf(
+          "%s R beat %0d in cycle %0d, previous beat in %0d", describe(b), beat, now, b.last_r_cycle
+          ));
     b.last_r_cycle = now;
     if (first_r_cycle < 0) first_r_cycle = now;
     last_r_cycle = now;
@@ -600,12 +666,19 @@ module tb_hf_axi_port;
     if (b.w_done != b.len + 1)
       error($sformatf("%s B before its W beats (%0d of %0d)", describe(b), b.w_done, b.len + 1));
     if (b.supported && (b.issued != b.word.size() || b.rmw_pending != 0))
-      error($sformatf("%s B with %0d of %0d accesses taken, %0d RMW reads pending", describe(b),
-                      b.issued, b.word.size(), b.rmw_pending));
+      error($sformatf(
+            "%s B with %0d of %0d accesses taken, %0d RMW reads pending",
+            describe(
+                b
+            ),
+            b.issued,
+            b.word.size(),
+            b.rmw_pending
+            ));
   endfunction
 
   function automatic void check_b();
-    axi_burst   b;
+    axi_burst b;
     logic [1:0] expected;
     if (wr_order.size() == 0) begin
       error($sformatf("B id=%0d with no write outstanding", bid));
@@ -616,8 +689,10 @@ module tb_hf_axi_port;
     expected = (!b.supported || b.rmw_error) ? SlvErr : Okay;
     if (expected == SlvErr) b_errors++;
     if (bid !== b.id || bresp !== expected)
-      error($sformatf("%s B id=%0d resp=%0d, expected id=%0d resp=%0d", describe(b), bid, bresp,
-                      b.id, expected));
+      error(
+          $sformatf(
+          "%s B id=%0d resp=%0d, expected id=%0d resp=%0d", describe(b), bid, bresp, b.id, expected
+          ));
     void'(wr_order.pop_front());
     wr_outstanding--;
     writes_done++;
@@ -642,7 +717,7 @@ module tb_hf_axi_port;
     end
     ar_current = null;
     aw_current = null;
-    w_current = null;
+    w_current  = null;
     aw_released.delete();
     rd_outstanding = 0;
     wr_outstanding = 0;
@@ -669,8 +744,14 @@ module tb_hf_axi_port;
 
     if (!rst_ni) begin
       if (awready || wready || arready || bvalid || rvalid)
-        error($sformatf("ready or valid high in reset: aw=%0d w=%0d ar=%0d b=%0d r=%0d", awready,
-                        wready, arready, bvalid, rvalid));
+        error($sformatf(
+              "ready or valid high in reset: aw=%0d w=%0d ar=%0d b=%0d r=%0d",
+              awready,
+              wready,
+              arready,
+              bvalid,
+              rvalid
+              ));
       drive_idle();
     end else begin
       sample_cycle(cycle);
@@ -764,8 +845,8 @@ module tb_hf_axi_port;
     if (wr_outstanding > AxiOutstand)
       error($sformatf("%0d writes outstanding, limit %0d", wr_outstanding, AxiOutstand));
     if (beats_in_flight > RBufDepth)
-      error($sformatf("%0d read beats past the banks and not on R, buffer %0d", beats_in_flight,
-                      RBufDepth));
+      error($sformatf(
+            "%0d read beats past the banks and not on R, buffer %0d", beats_in_flight, RBufDepth));
     if (rd_outstanding > rd_outstanding_peak) rd_outstanding_peak = rd_outstanding;
     if (wr_outstanding > wr_outstanding_peak) wr_outstanding_peak = wr_outstanding;
   endfunction
@@ -818,8 +899,8 @@ module tb_hf_axi_port;
       awburst <= aw_current.burst;
       awlock  <= aw_current.lock;
     end else begin
-      awaddr  <= 18'(rng.next());
-      awlen   <= 8'(rng.next());
+      awaddr <= 18'(rng.next());
+      awlen  <= 8'(rng.next());
     end
 
     // W
@@ -850,17 +931,17 @@ module tb_hf_axi_port;
       bank_rd_ok[bank] <= !rng.chance(bank_stall_pct);
       bank_wr_ok[bank] <= !rng.chance(bank_stall_pct);
       if (read_pipe[bank].size() > 0 && read_pipe[bank][0].due == now + 1) begin
-        host_rsp_valid[bank] <= 1'b1;
-        host_rsp[bank].data <= read_pipe[bank][0].data;
+        host_rsp_valid[bank]  <= 1'b1;
+        host_rsp[bank].data   <= read_pipe[bank][0].data;
         host_rsp[bank].status <= ecc_status_e'(read_pipe[bank][0].status);
-        host_rsp[bank].error <= read_pipe[bank][0].error;
+        host_rsp[bank].error  <= read_pipe[bank][0].error;
       end else begin
         host_rsp_valid[bank] <= 1'b0;
         host_rsp[bank] <= host_rsp_t'({rng.next(), 3'(rng.next())});
       end
       if (rmw_pipe[bank].size() > 0 && rmw_pipe[bank][0].due == now + 1) begin
         rmw_rsp_valid[bank] <= 1'b1;
-        rmw_rsp[bank].tag <= wr_tag_t'(rmw_pipe[bank][0].tag);
+        rmw_rsp[bank].tag   <= wr_tag_t'(rmw_pipe[bank][0].tag);
         rmw_rsp[bank].error <= rmw_pipe[bank][0].error;
       end else begin
         rmw_rsp_valid[bank] <= 1'b0;
@@ -869,8 +950,12 @@ module tb_hf_axi_port;
     end
 
     if (traffic_pending() && now - progress_cycle > StallLimit)
-      finish_test($sformatf("no progress for %0d cycles: %0d reads and %0d writes outstanding",
-                            StallLimit, rd_order.size(), wr_order.size()));
+      finish_test($sformatf(
+                  "no progress for %0d cycles: %0d reads and %0d writes outstanding",
+                  StallLimit,
+                  rd_order.size(),
+                  wr_order.size()
+                  ));
   endtask
 
   // ==========================================================================
@@ -897,8 +982,13 @@ module tb_hf_axi_port;
     while (traffic_pending()) @(posedge clk_i);
     repeat (12) @(posedge clk_i);
     if (rvalid || bvalid || host_rd_valid || host_wr_valid)
-      error($sformatf("activity after the traffic ended: r=%0d b=%0d rd=%0d wr=%0d", rvalid,
-                      bvalid, host_rd_valid, host_wr_valid));
+      error($sformatf(
+            "activity after the traffic ended: r=%0d b=%0d rd=%0d wr=%0d",
+            rvalid,
+            bvalid,
+            host_rd_valid,
+            host_wr_valid
+            ));
   endtask
 
   task automatic set_defaults();
@@ -1029,8 +1119,8 @@ module tb_hf_axi_port;
     for (int n = 0; n < 12; n++) queue_write(fixed_burst(1'b1, rng.below(2), 18'(rng.next())));
     repeat (300) @(posedge clk_i);
     if (wr_outstanding != AxiOutstand)
-      error($sformatf("%0d writes accepted with B held, expected %0d", wr_outstanding,
-                      AxiOutstand));
+      error($sformatf("%0d writes accepted with B held, expected %0d", wr_outstanding, AxiOutstand
+            ));
     bready_low_pct = 0;
     wait_idle();
 
@@ -1183,7 +1273,7 @@ module tb_hf_axi_port;
         wait_idle();
       end
       "detect": begin
-        detect_only = 1'b1;
+        detect_only   = 1'b1;
         corrected_pct = 30;
         queue_random(100, 100);
         wait_idle();
@@ -1202,7 +1292,7 @@ module tb_hf_axi_port;
         queue_random(250, 250);
         wait_idle();
       end
-      default: finish_test($sformatf("unknown test %s", test_name));
+      default:       finish_test($sformatf("unknown test %s", test_name));
     endcase
     finish_test("");
   end

@@ -8,64 +8,64 @@ module tb_hf_bank_pipe;
   import hf_tb_pkg::*;
 
   localparam int unsigned CycleBudget = 200_000;
-  localparam int unsigned StallLimit  = 400;
+  localparam int unsigned StallLimit = 400;
 
   // Requesters as the checker numbers them
-  localparam int SrcRead  = 0;
+  localparam int SrcRead = 0;
   localparam int SrcWrite = 1;
-  localparam int SrcMnt   = 2;  // 2..5 are maintenance sources 0..3
-  localparam int NumReq   = 6;
-  localparam int SrcBack  = 6;  // RMW write-back, internal
-  localparam int SrcNone  = -1;
+  localparam int SrcMnt = 2;  // 2..5 are maintenance sources 0..3
+  localparam int NumReq = 6;
+  localparam int SrcBack = 6;  // RMW write-back, internal
+  localparam int SrcNone = -1;
 
   // Eligibility of a request in one cycle
-  localparam int No    = 0;
-  localparam int Yes   = 1;
+  localparam int No = 0;
+  localparam int Yes = 1;
   localparam int Maybe = 2;
 
   // ==========================================================================
   // Clock, reset and device
   // ==========================================================================
 
-  logic                           clk_i;
-  logic                           rst_ni;
-  logic                           detect_only;
+  logic                         clk_i;
+  logic                         rst_ni;
+  logic                         detect_only;
 
-  logic                           host_rd_valid;
-  row_t                           host_rd_row;
-  logic                           host_rd_ready;
-  logic                           host_wr_valid;
-  row_t                           host_wr_row;
-  data_t                          host_wr_data;
-  strb_t                          host_wr_strb;
-  wr_tag_t                        host_wr_tag;
-  logic                           host_wr_ready;
-  logic                           host_rsp_valid;
-  host_rsp_t                      host_rsp;
-  logic                           rmw_rsp_valid;
-  rmw_rsp_t                       rmw_rsp;
-  logic         [NumMntSrc-1:0]   mnt_valid;
-  mnt_req_t     [NumMntSrc-1:0]   mnt_req;
-  logic         [NumMntSrc-1:0]   mnt_ready;
-  logic                           mnt_rsp_valid;
-  mnt_rsp_t                       mnt_rsp;
-  row_t                           lookup_row;
-  remap_hit_t                     lookup;
-  logic                           fault_set_valid;
-  fault_entry_t                   fault_set;
-  logic                           fault_clr_valid;
-  phys_row_t                      fault_clr_row;
-  logic                           fault_full;
-  logic                           event_valid;
-  bank_event_t                    event_out;
-  logic                           lock_valid;
-  row_t                           lock_row;
-  logic                           seq_open;
-  logic                           sram_req;
-  logic                           sram_we;
-  phys_row_t                      sram_addr;
-  code_t                          sram_wdata;
-  code_t                          sram_rdata;
+  logic                         host_rd_valid;
+  row_t                         host_rd_row;
+  logic                         host_rd_ready;
+  logic                         host_wr_valid;
+  row_t                         host_wr_row;
+  data_t                        host_wr_data;
+  strb_t                        host_wr_strb;
+  wr_tag_t                      host_wr_tag;
+  logic                         host_wr_ready;
+  logic                         host_rsp_valid;
+  host_rsp_t                    host_rsp;
+  logic                         rmw_rsp_valid;
+  rmw_rsp_t                     rmw_rsp;
+  logic         [NumMntSrc-1:0] mnt_valid;
+  mnt_req_t     [NumMntSrc-1:0] mnt_req;
+  logic         [NumMntSrc-1:0] mnt_ready;
+  logic                         mnt_rsp_valid;
+  mnt_rsp_t                     mnt_rsp;
+  row_t                         lookup_row;
+  remap_hit_t                   lookup;
+  logic                         fault_set_valid;
+  fault_entry_t                 fault_set;
+  logic                         fault_clr_valid;
+  phys_row_t                    fault_clr_row;
+  logic                         fault_full;
+  logic                         event_valid;
+  bank_event_t                  event_out;
+  logic                         lock_valid;
+  row_t                         lock_row;
+  logic                         seq_open;
+  logic                         sram_req;
+  logic                         sram_we;
+  phys_row_t                    sram_addr;
+  code_t                        sram_wdata;
+  code_t                        sram_rdata;
 
   initial begin
     clk_i = 1'b0;
@@ -73,46 +73,46 @@ module tb_hf_bank_pipe;
   end
 
   hf_bank_pipe #(
-    .BankId(3'd5)
+      .BankId(3'd5)
   ) u_dut (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .detect_only_i    (detect_only),
-    .host_rd_valid_i  (host_rd_valid),
-    .host_rd_row_i    (host_rd_row),
-    .host_rd_ready_o  (host_rd_ready),
-    .host_wr_valid_i  (host_wr_valid),
-    .host_wr_row_i    (host_wr_row),
-    .host_wr_data_i   (host_wr_data),
-    .host_wr_strb_i   (host_wr_strb),
-    .host_wr_tag_i    (host_wr_tag),
-    .host_wr_ready_o  (host_wr_ready),
-    .host_rsp_valid_o (host_rsp_valid),
-    .host_rsp_o       (host_rsp),
-    .rmw_rsp_valid_o  (rmw_rsp_valid),
-    .rmw_rsp_o        (rmw_rsp),
-    .mnt_valid_i      (mnt_valid),
-    .mnt_req_i        (mnt_req),
-    .mnt_ready_o      (mnt_ready),
-    .mnt_rsp_valid_o  (mnt_rsp_valid),
-    .mnt_rsp_o        (mnt_rsp),
-    .lookup_row_o     (lookup_row),
-    .lookup_i         (lookup),
-    .fault_set_valid_i(fault_set_valid),
-    .fault_set_i      (fault_set),
-    .fault_clr_valid_i(fault_clr_valid),
-    .fault_clr_row_i  (fault_clr_row),
-    .fault_full_o     (fault_full),
-    .event_valid_o    (event_valid),
-    .event_o          (event_out),
-    .lock_valid_o     (lock_valid),
-    .lock_row_o       (lock_row),
-    .seq_open_o       (seq_open),
-    .sram_req_o       (sram_req),
-    .sram_we_o        (sram_we),
-    .sram_addr_o      (sram_addr),
-    .sram_wdata_o     (sram_wdata),
-    .sram_rdata_i     (sram_rdata)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .detect_only_i    (detect_only),
+      .host_rd_valid_i  (host_rd_valid),
+      .host_rd_row_i    (host_rd_row),
+      .host_rd_ready_o  (host_rd_ready),
+      .host_wr_valid_i  (host_wr_valid),
+      .host_wr_row_i    (host_wr_row),
+      .host_wr_data_i   (host_wr_data),
+      .host_wr_strb_i   (host_wr_strb),
+      .host_wr_tag_i    (host_wr_tag),
+      .host_wr_ready_o  (host_wr_ready),
+      .host_rsp_valid_o (host_rsp_valid),
+      .host_rsp_o       (host_rsp),
+      .rmw_rsp_valid_o  (rmw_rsp_valid),
+      .rmw_rsp_o        (rmw_rsp),
+      .mnt_valid_i      (mnt_valid),
+      .mnt_req_i        (mnt_req),
+      .mnt_ready_o      (mnt_ready),
+      .mnt_rsp_valid_o  (mnt_rsp_valid),
+      .mnt_rsp_o        (mnt_rsp),
+      .lookup_row_o     (lookup_row),
+      .lookup_i         (lookup),
+      .fault_set_valid_i(fault_set_valid),
+      .fault_set_i      (fault_set),
+      .fault_clr_valid_i(fault_clr_valid),
+      .fault_clr_row_i  (fault_clr_row),
+      .fault_full_o     (fault_full),
+      .event_valid_o    (event_valid),
+      .event_o          (event_out),
+      .lock_valid_o     (lock_valid),
+      .lock_row_o       (lock_row),
+      .seq_open_o       (seq_open),
+      .sram_req_o       (sram_req),
+      .sram_we_o        (sram_we),
+      .sram_addr_o      (sram_addr),
+      .sram_wdata_o     (sram_wdata),
+      .sram_rdata_i     (sram_rdata)
   );
 
   // ==========================================================================
@@ -124,33 +124,34 @@ module tb_hf_bank_pipe;
   bit          verbose;
   tb_rand      rng;
 
-  int          host_rd_pct;      // host read offered after a gap
+  int          host_rd_pct;  // host read offered after a gap
   int          host_wr_pct;
-  int          partial_pct;      // write beat with a partial strobe
-  int          mnt_pct[NumMntSrc];
-  int          seq_pct;          // maintenance job is a sequence
-  int          lock_pct;         // sequence takes the lock
-  int          phys_pct;         // maintenance access with a physical row
-  int          hot_rows;         // rows drawn from a small set
+  int          partial_pct;  // write beat with a partial strobe
+  int          mnt_pct                                                    [NumMntSrc];
+  int          seq_pct;  // maintenance job is a sequence
+  int          lock_pct;  // sequence takes the lock
+  int          phys_pct;  // maintenance access with a physical row
+  int          hot_rows;  // rows drawn from a small set
   int          hot_pct;
-  int          flip_pct;         // soft flip per cycle, per mille
+  int          flip_pct;  // soft flip per cycle, per mille
   int          detect_toggle_pct;
   int          remap_count;
-  bit          check_priority;   // order between eligible requests
-  int          fault_ops;        // fault table operations in quiet windows
-  int          host_gap_max;     // idle cycles after a host beat is taken
-  int          jobs_left;        // maintenance jobs still to start
-  int          host_left;        // host beats still to offer
+  bit          check_priority;  // order between eligible requests
+  bit          scramble_idle;  // random request fields while valid is low
+  int          fault_ops;  // fault table operations in quiet windows
+  int          host_gap_max;  // idle cycles after a host beat is taken
+  int          jobs_left;  // maintenance jobs still to start
+  int          host_left;  // host beats still to offer
 
   // ==========================================================================
   // Array, remap and fault models
   // ==========================================================================
 
-  code_t       array_cells[int];
-  code_t       stuck_mask[int];
-  code_t       stuck_value[int];
-  bit          remap_hit[int];
-  int          remap_index[int];
+  code_t       array_cells                                                [int];
+  code_t       stuck_mask                                                 [int];
+  code_t       stuck_value                                                [int];
+  bit          remap_hit                                                  [int];
+  int          remap_index                                                [int];
 
   typedef struct {
     bit        valid;
@@ -158,18 +159,20 @@ module tb_hf_bank_pipe;
     int        p;
     int        q;
   } fault_t;
-  fault_t      faults[FaultDepth];
-  int          fault_full_expect;  // cycle of a refused set, or -1
-  int          fault_full_seen;
-  int          fault_refused;
+  fault_t faults                                              [FaultDepth];
+  int     fault_full_expect;  // cycle of a refused set, or -1
+  int     fault_full_seen;
+  int     fault_refused;
 
   function automatic code_t cell_read(int row);
-    if (!array_cells.exists(row)) array_cells[row] = hsiao_encode({32'(row * 32'h0101_3571), 32'(~row)});
+    if (!array_cells.exists(row))
+      array_cells[row] = hsiao_encode({32'(row * 32'h0101_3571), 32'(~row)});
     return array_cells[row];
   endfunction
 
   function automatic void cell_write(int row, code_t value);
-    if (stuck_mask.exists(row)) value = (value & ~stuck_mask[row]) | (stuck_value[row] & stuck_mask[row]);
+    if (stuck_mask.exists(row))
+      value = (value & ~stuck_mask[row]) | (stuck_value[row] & stuck_mask[row]);
     array_cells[row] = value;
   endfunction
 
@@ -179,18 +182,18 @@ module tb_hf_bank_pipe;
   endfunction
 
   always_comb begin
-    lookup.hit = 1'b0;
+    lookup.hit   = 1'b0;
     lookup.index = '0;
     if (remap_hit.exists(int'(lookup_row)) && remap_hit[int'(lookup_row)]) begin
-      lookup.hit = 1'b1;
+      lookup.hit   = 1'b1;
       lookup.index = spare_t'(remap_index[int'(lookup_row)]);
     end
   end
 
   function automatic decode_t decode_row(int phys, code_t word);
     for (int i = 0; i < FaultDepth; i++)
-      if (faults[i].valid && int'(faults[i].row) == phys)
-        return hsiao_decode(word, 1'b1, faults[i].p, faults[i].q);
+    if (faults[i].valid && int'(faults[i].row) == phys)
+      return hsiao_decode(word, 1'b1, faults[i].p, faults[i].q);
     return hsiao_decode(word, 1'b0, 0, 0);
   endfunction
 
@@ -199,25 +202,25 @@ module tb_hf_bank_pipe;
   // ==========================================================================
 
   typedef struct {
-    bit       write;
-    bit       phys;
-    int       row;
-    code_t    wdata;
-    bit       first;
-    bit       last;
-    bit       lock;
-    bit       watch;
-    bit       cond;
-    int       gap;
+    bit    write;
+    bit    phys;
+    int    row;
+    code_t wdata;
+    bit    first;
+    bit    last;
+    bit    lock;
+    bit    watch;
+    bit    cond;
+    int    gap;
   } mnt_step_t;
 
-  mnt_step_t   mnt_script[NumMntSrc][$];
-  int          mnt_wait[NumMntSrc];
-  int          mnt_age[NumMntSrc];
-  int          host_rd_wait;
-  int          host_wr_wait;
-  longint      host_rd_since;    // first cycle of the current read offer
-  longint      host_wr_since;
+  mnt_step_t mnt_script                                              [NumMntSrc] [$];
+  int        mnt_wait                                                [NumMntSrc];
+  int        mnt_age                                                 [NumMntSrc];
+  int        host_rd_wait;
+  int        host_wr_wait;
+  longint    host_rd_since;  // first cycle of the current read offer
+  longint    host_wr_since;
 
   typedef enum int {
     KindHostRead,
@@ -242,7 +245,7 @@ module tb_hf_bank_pipe;
     int      entry;
   } result_t;
 
-  result_t     pending_results[$];
+  result_t pending_results[$];
 
   // In-flight write table as the model sees it
   typedef struct {
@@ -251,7 +254,7 @@ module tb_hf_bank_pipe;
     longint free_cycle;  // first cycle the row may be used again
     bit     unsure;      // dropped write-back, release cycle not fixed
   } wif_t;
-  wif_t        wif[WifDepth];
+  wif_t wif[WifDepth];
 
   typedef struct {
     int     row;
@@ -259,7 +262,7 @@ module tb_hf_bank_pipe;
     code_t  wdata;
     longint ready;
   } write_back_t;
-  write_back_t write_backs[$];
+  write_back_t write_backs                                         [        $];
 
   // Sequence, lock and watch
   bit          seq_valid;
@@ -275,15 +278,16 @@ module tb_hf_bank_pipe;
   // Arbitration history
   int          last_host_grant;
   bit          last_both_host;
-  longint      rr_last_grant[NumMntSrc];
-  longint      rr_eligible_since[NumMntSrc];
+  longint      rr_last_grant                                       [NumMntSrc];
+  longint      rr_eligible_since                                   [NumMntSrc];
+  int          last_mnt_grant;
 
   // Bookkeeping
   longint      cycle;
   int unsigned errors;
   string       first_error;
   longint      progress_cycle;
-  int          count_grant[SrcBack+1];
+  int          count_grant                                         [SrcBack+1];
   int          count_pair;
   int          count_corrected;
   int          count_uncorr;
@@ -292,7 +296,7 @@ module tb_hf_bank_pipe;
   int          count_lock_wait;
   int          host_lock_wait_max;
   int          count_aged;
-  bit          quiet;            // sources hold off for a fault table change
+  bit          quiet;  // sources hold off for a fault table change
 
   function automatic void error(string message);
     errors++;
@@ -304,8 +308,8 @@ module tb_hf_bank_pipe;
     if (reason == "" && errors == 0) begin
       $display("METRIC grants_read %0d", count_grant[SrcRead]);
       $display("METRIC grants_write %0d", count_grant[SrcWrite]);
-      $display("METRIC grants_maint %0d", count_grant[2] + count_grant[3] + count_grant[4]
-               + count_grant[5]);
+      $display("METRIC grants_maint %0d",
+               count_grant[2] + count_grant[3] + count_grant[4] + count_grant[5]);
       $display("METRIC write_backs %0d", count_grant[SrcBack]);
       $display("METRIC corrected %0d", count_corrected);
       $display("METRIC pair %0d", count_pair);
@@ -371,7 +375,7 @@ module tb_hf_bank_pipe;
 
   function automatic int wif_used(longint now, output bit unsure);
     int used;
-    used = 0;
+    used   = 0;
     unsure = 1'b0;
     for (int i = 0; i < WifDepth; i++) begin
       if (!wif[i].valid) continue;
@@ -426,20 +430,27 @@ module tb_hf_bank_pipe;
   // Cycle checks
   // ==========================================================================
 
-  int          prev_elig[SrcBack+1];
+  int prev_elig[SrcBack+1];
 
   function automatic void check_grant(longint now, int grant, int elig[SrcBack+1]);
     int best;
     bit both_host;
     best = 9;
     for (int src = 0; src <= SrcBack; src++)
-      if (elig[src] == Yes && level_of(src) < best) best = level_of(src);
+    if (elig[src] == Yes && level_of(src) < best) best = level_of(src);
 
     if (!check_priority) begin
       prev_elig = elig;
       if (grant != SrcNone && elig[grant] == No)
-        error($sformatf("%s passed L while it had to wait (row %0d)", source_name(grant),
-                        grant == SrcBack ? -1 : row_of(grant)));
+        error($sformatf(
+              "%s passed L while it had to wait (row %0d)",
+              source_name(
+                  grant
+              ),
+              grant == SrcBack ? -1 : row_of(
+                  grant
+              )
+              ));
       return;
     end
 
@@ -448,24 +459,40 @@ module tb_hf_bank_pipe;
         string names;
         names = "";
         for (int src = 0; src <= SrcBack; src++)
-          if (elig[src] == Yes) names = {names, " ", source_name(src)};
+        if (elig[src] == Yes) names = {names, " ", source_name(src)};
         for (int src = 0; src <= SrcBack; src++)
-          if (prev_elig[src] == Yes && elig[src] == No)
-            names = {names, ", waiting since last cycle: ", source_name(src)};
+        if (prev_elig[src] == Yes && elig[src] == No)
+          names = {names, ", waiting since last cycle: ", source_name(src)};
         error($sformatf("idle L slot while eligible:%s", names));
       end
     end else begin
       if (elig[grant] == No)
-        error($sformatf("%s passed L while it had to wait (row %0d)", source_name(grant),
-                        grant == SrcBack ? -1 : row_of(grant)));
+        error($sformatf(
+              "%s passed L while it had to wait (row %0d)",
+              source_name(
+                  grant
+              ),
+              grant == SrcBack ? -1 : row_of(
+                  grant
+              )
+              ));
       else if (level_of(grant) > best) begin
         string names;
         names = "";
         for (int src = 0; src <= SrcBack; src++)
-          if (elig[src] == Yes && level_of(src) == best)
-            names = {names, " ", source_name(src), prev_elig[src] == Yes ? "" : " (new this cycle)"};
-        error($sformatf("%s (priority %0d) passed L over priority %0d:%s", source_name(grant),
-                        level_of(grant), best, names));
+        if (elig[src] == Yes && level_of(src) == best)
+          names = {names, " ", source_name(src), prev_elig[src] == Yes ? "" : " (new this cycle)"};
+        error($sformatf(
+              "%s (priority %0d) passed L over priority %0d:%s",
+              source_name(
+                  grant
+              ),
+              level_of(
+                  grant
+              ),
+              best,
+              names
+              ));
       end
     end
 
@@ -476,26 +503,32 @@ module tb_hf_bank_pipe;
     if (both_host && (grant == SrcRead || grant == SrcWrite)) begin
       if (last_both_host && last_host_grant == grant)
         error($sformatf("%s won twice in a row over the other host beat", source_name(grant)));
-      last_both_host = 1'b1;
+      last_both_host  = 1'b1;
       last_host_grant = grant;
     end else begin
       last_both_host = 1'b0;
     end
 
-    // Round robin among plain maintenance requests
+    // Round robin among plain maintenance requests. Whether grants at other
+    // priorities move the pointer is left open, so only two plain grants to
+    // one source with no other maintenance grant between them are checked.
     for (int s = 0; s < NumMntSrc; s++) begin
       if (elig[SrcMnt+s] == No || grant == SrcMnt + s) rr_eligible_since[s] = -1;
       else if (rr_eligible_since[s] < 0) rr_eligible_since[s] = now;
     end
-    if (grant >= SrcMnt && grant < SrcBack && level_of(grant) == 5) begin
+    if (grant >= SrcMnt && grant < SrcBack) begin
       int s;
       s = grant - SrcMnt;
-      for (int other = 0; other < NumMntSrc; other++) begin
-        if (other == s || rr_last_grant[s] < 0 || rr_eligible_since[other] < 0) continue;
-        if (rr_eligible_since[other] <= rr_last_grant[s])
-          error($sformatf("round robin gave maintenance %0d two slots while %0d waited", s, other));
+      if (level_of(grant) == 5 && last_mnt_grant == s) begin
+        for (int other = 0; other < NumMntSrc; other++) begin
+          if (other == s || rr_last_grant[s] < 0 || rr_eligible_since[other] < 0) continue;
+          if (rr_eligible_since[other] <= rr_last_grant[s])
+            error($sformatf("round robin gave maintenance %0d two slots while %0d waited", s, other
+                  ));
+        end
       end
       rr_last_grant[s] = now;
+      last_mnt_grant   = s;
     end
   endfunction
 
@@ -504,32 +537,52 @@ module tb_hf_bank_pipe;
     int    phys;
     code_t expected;
     if (grant == SrcNone) begin
-      if (sram_req && sram_we) error($sformatf("array write to row %0d with no access in L", sram_addr));
+      if (sram_req && sram_we)
+        error($sformatf("array write to row %0d with no access in L", sram_addr));
       return;
     end
     if (grant == SrcBack) return;
     if (logical(grant) && int'(lookup_row) != row_of(grant))
-      error($sformatf("%s lookup row %0d, expected %0d", source_name(grant), lookup_row,
-                      row_of(grant)));
+      error($sformatf(
+            "%s lookup row %0d, expected %0d", source_name(grant), lookup_row, row_of(grant)));
     phys = logical(grant) ? phys_of(row_of(grant)) : row_of(grant);
     if (grant == SrcRead || (grant == SrcWrite && host_wr_strb != '1)
         || (grant >= SrcMnt && !mnt_req[grant-SrcMnt].write)) begin
       if (!sram_req || sram_we || int'(sram_addr) != phys)
-        error($sformatf("%s: array req=%0d we=%0d row=%0d, expected a read of row %0d",
-                        source_name(grant), sram_req, sram_we, sram_addr, phys));
+        error($sformatf(
+              "%s: array req=%0d we=%0d row=%0d, expected a read of row %0d",
+              source_name(
+                  grant
+              ),
+              sram_req,
+              sram_we,
+              sram_addr,
+              phys
+              ));
       return;
     end
     if (grant == SrcWrite) expected = hsiao_encode(host_wr_data);
     else expected = mnt_req[grant-SrcMnt].wdata;
-    if (grant >= SrcMnt && mnt_req[grant-SrcMnt].cond
-        && !(watch_armed && watch_row == row_of(grant))) begin
+    if (grant >= SrcMnt && mnt_req[grant-SrcMnt].cond && !(watch_armed && watch_row == row_of(
+            grant
+        ))) begin
       if (sram_req && sram_we)
         error($sformatf("%s: dropped conditional write reached the array", source_name(grant)));
       return;
     end
     if (!sram_req || !sram_we || int'(sram_addr) != phys || sram_wdata !== expected)
-      error($sformatf("%s: array req=%0d we=%0d row=%0d data=%018h, expected a write of %018h to row %0d",
-                      source_name(grant), sram_req, sram_we, sram_addr, sram_wdata, expected, phys));
+      error($sformatf(
+            "%s: array req=%0d we=%0d row=%0d data=%018h, expected a write of %018h to row %0d",
+            source_name(
+                grant
+            ),
+            sram_req,
+            sram_we,
+            sram_addr,
+            sram_wdata,
+            expected,
+            phys
+            ));
   endfunction
 
   // Model state after the access in L
@@ -571,8 +624,12 @@ module tb_hf_bank_pipe;
     if (grant == SrcWrite) begin
       if (watch_armed && watch_row == row) watch_armed = 1'b0;
       if (host_wr_strb == '1) return;
+      // A dropped write-back in its release cycle counts as free once used
       free = -1;
       for (int i = WifDepth - 1; i >= 0; i--) if (!wif[i].valid) free = i;
+      if (free < 0)
+        for (int i = WifDepth - 1; i >= 0; i--)
+        if (wif[i].unsure && now >= wif[i].free_cycle) free = i;
       if (free < 0) begin
         error("model table overflow");
         return;
@@ -598,9 +655,9 @@ module tb_hf_bank_pipe;
       seq_start = now;
     end
     if (req.first && req.lock && !req.phys) begin
-      lock_held = 1'b1;
+      lock_held  = 1'b1;
       lock_owner = grant;
-      held_row = row;
+      held_row   = row;
       lock_taken = now;
       if (watch_armed && watch_row == row) watch_armed = 1'b0;
     end
@@ -617,7 +674,7 @@ module tb_hf_bank_pipe;
       item.kind = KindMntRead;
       if (req.watch && !req.phys) begin
         watch_armed = 1'b1;
-        watch_row = row;
+        watch_row   = row;
       end
     end
     pending_results.push_back(item);
@@ -634,9 +691,9 @@ module tb_hf_bank_pipe;
     result_t host_item;
     result_t rmw_item;
     result_t mnt_item;
-    want_host = 0;
-    want_rmw = 0;
-    want_mnt = 0;
+    want_host  = 0;
+    want_rmw   = 0;
+    want_mnt   = 0;
     want_event = 0;
     maint_read = 0;
     while (pending_results.size() > 0 && pending_results[0].due == now) begin
@@ -651,16 +708,19 @@ module tb_hf_bank_pipe;
           rmw_item = item;
         end
         default: begin
-          want_mnt = 1;
-          mnt_item = item;
+          want_mnt   = 1;
+          mnt_item   = item;
           maint_read = item.kind == KindMntRead;
         end
       endcase
     end
 
-    if (host_rsp_valid !== want_host) error($sformatf("host_rsp_valid %0d, expected %0d", host_rsp_valid, want_host));
-    if (rmw_rsp_valid !== want_rmw) error($sformatf("rmw_rsp_valid %0d, expected %0d", rmw_rsp_valid, want_rmw));
-    if (mnt_rsp_valid !== want_mnt) error($sformatf("mnt_rsp_valid %0d, expected %0d", mnt_rsp_valid, want_mnt));
+    if (host_rsp_valid !== want_host)
+      error($sformatf("host_rsp_valid %0d, expected %0d", host_rsp_valid, want_host));
+    if (rmw_rsp_valid !== want_rmw)
+      error($sformatf("rmw_rsp_valid %0d, expected %0d", rmw_rsp_valid, want_rmw));
+    if (mnt_rsp_valid !== want_mnt)
+      error($sformatf("mnt_rsp_valid %0d, expected %0d", mnt_rsp_valid, want_mnt));
 
     if (want_host && host_rsp_valid) begin
       bit    fail;
@@ -671,10 +731,19 @@ module tb_hf_bank_pipe;
       count_status(host_item.result.status);
       if (host_rsp.error !== fail || host_rsp.data !== data
           || host_rsp.status !== ecc_status_e'(host_item.result.status))
-        error($sformatf("host read row %0d (phys %0d, raw %018h, detect %0d): data=%016h status=%0d error=%0d, expected data=%016h status=%0d error=%0d",
-                        host_item.row, host_item.phys, host_item.raw, host_item.detect,
-                        host_rsp.data, host_rsp.status, host_rsp.error, data,
-                        host_item.result.status, fail));
+        error($sformatf(
+              "host read row %0d (phys %0d, raw %018h, detect %0d): data=%016h status=%0d error=%0d, expected data=%016h status=%0d error=%0d",
+              host_item.row,
+              host_item.phys,
+              host_item.raw,
+              host_item.detect,
+              host_rsp.data,
+              host_rsp.status,
+              host_rsp.error,
+              data,
+              host_item.result.status,
+              fail
+              ));
       if (host_item.result.status != StClean) begin
         want_event = 1;
         check_event(EvHostRead, host_item);
@@ -689,8 +758,14 @@ module tb_hf_bank_pipe;
           || (rmw_item.detect && rmw_item.result.status != StClean);
       count_status(rmw_item.result.status);
       if (rmw_rsp.error !== fail || int'(rmw_rsp.tag) != rmw_item.tag)
-        error($sformatf("RMW row %0d tag %0d: rsp tag=%0d error=%0d, expected error=%0d",
-                        rmw_item.row, rmw_item.tag, rmw_rsp.tag, rmw_rsp.error, fail));
+        error($sformatf(
+              "RMW row %0d tag %0d: rsp tag=%0d error=%0d, expected error=%0d",
+              rmw_item.row,
+              rmw_item.tag,
+              rmw_rsp.tag,
+              rmw_rsp.error,
+              fail
+              ));
       if (rmw_item.result.status != StClean) begin
         want_event = 1;
         check_event(EvHostRmw, rmw_item);
@@ -703,8 +778,8 @@ module tb_hf_bank_pipe;
       end else begin
         merged = rmw_item.result.code[63:0];
         for (int lane = 0; lane < 8; lane++)
-          if (rmw_item.strb[lane]) merged[lane*8+:8] = rmw_item.data[lane*8+:8];
-        back.row = rmw_item.row;
+        if (rmw_item.strb[lane]) merged[lane*8+:8] = rmw_item.data[lane*8+:8];
+        back.row   = rmw_item.row;
         back.entry = rmw_item.entry;
         back.wdata = hsiao_encode(merged);
         back.ready = now + 1;
@@ -717,21 +792,41 @@ module tb_hf_bank_pipe;
         error($sformatf("mnt_rsp src %0d, expected %0d", mnt_rsp.src, mnt_item.src - SrcMnt));
       if (mnt_item.kind == KindMntWrite) begin
         if (mnt_rsp.dropped !== mnt_item.dropped)
-          error($sformatf("maintenance %0d write row %0d: dropped=%0d, expected %0d",
-                          mnt_item.src - SrcMnt, mnt_item.row, mnt_rsp.dropped, mnt_item.dropped));
+          error($sformatf(
+                "maintenance %0d write row %0d: dropped=%0d, expected %0d",
+                mnt_item.src - SrcMnt,
+                mnt_item.row,
+                mnt_rsp.dropped,
+                mnt_item.dropped
+                ));
       end else begin
         code_t fixed;
         fixed = mnt_item.result.status == StUncorr ? mnt_item.raw : mnt_item.result.code;
         count_status(mnt_item.result.status);
         if (int'(mnt_rsp.row) != mnt_item.phys || mnt_rsp.raw !== mnt_item.raw
-            || mnt_rsp.fixed !== fixed || mnt_rsp.syndrome !== hsiao_syndrome(mnt_item.raw)
-            || mnt_rsp.status !== ecc_status_e'(mnt_item.result.status)
-            || (mnt_item.result.status == StCorrected && int'(mnt_rsp.bitpos) != mnt_item.result.bitpos))
-          error($sformatf("maintenance %0d read phys %0d: row=%0d raw=%018h fixed=%018h syn=%02h status=%0d bit=%0d, expected raw=%018h fixed=%018h syn=%02h status=%0d bit=%0d",
-                          mnt_item.src - SrcMnt, mnt_item.phys, mnt_rsp.row, mnt_rsp.raw,
-                          mnt_rsp.fixed, mnt_rsp.syndrome, mnt_rsp.status, mnt_rsp.bitpos,
-                          mnt_item.raw, fixed, hsiao_syndrome(mnt_item.raw),
-                          mnt_item.result.status, mnt_item.result.bitpos));
+            || mnt_rsp.fixed !== fixed || mnt_rsp.syndrome !== hsiao_syndrome(
+                mnt_item.raw
+            ) || mnt_rsp.status !== ecc_status_e'(mnt_item.result.status) ||
+                (mnt_item.result.status == StCorrected &&
+                 int'(mnt_rsp.bitpos) != mnt_item.result.bitpos))
+          error($sformatf(
+                "maintenance %0d read phys %0d: row=%0d raw=%018h fixed=%018h syn=%02h status=%0d bit=%0d, expected raw=%018h fixed=%018h syn=%02h status=%0d bit=%0d",
+                mnt_item.src - SrcMnt,
+                mnt_item.phys,
+                mnt_rsp.row,
+                mnt_rsp.raw,
+                mnt_rsp.fixed,
+                mnt_rsp.syndrome,
+                mnt_rsp.status,
+                mnt_rsp.bitpos,
+                mnt_item.raw,
+                fixed,
+                hsiao_syndrome(
+                    mnt_item.raw
+                ),
+                mnt_item.result.status,
+                mnt_item.result.bitpos
+                ));
       end
     end
 
@@ -754,31 +849,51 @@ module tb_hf_bank_pipe;
     if (event_out.origin !== origin || int'(event_out.row) != item.row
         || int'(event_out.phys) != item.phys
         || event_out.status !== ecc_status_e'(item.result.status)
-        || event_out.syndrome !== hsiao_syndrome(item.raw)
-        || (item.result.status == StCorrected && int'(event_out.bitpos) != item.result.bitpos))
-      error($sformatf("event origin=%0d row=%0d phys=%0d status=%0d syn=%02h bit=%0d, expected origin=%0d row=%0d phys=%0d status=%0d syn=%02h bit=%0d",
-                      event_out.origin, event_out.row, event_out.phys, event_out.status,
-                      event_out.syndrome, event_out.bitpos, origin, item.row, item.phys,
-                      item.result.status, hsiao_syndrome(item.raw), item.result.bitpos));
+        || event_out.syndrome !== hsiao_syndrome(
+            item.raw
+        ) || (item.result.status == StCorrected && int'(event_out.bitpos) != item.result.bitpos))
+      error($sformatf(
+            "event origin=%0d row=%0d phys=%0d status=%0d syn=%02h bit=%0d, expected origin=%0d row=%0d phys=%0d status=%0d syn=%02h bit=%0d",
+            event_out.origin,
+            event_out.row,
+            event_out.phys,
+            event_out.status,
+            event_out.syndrome,
+            event_out.bitpos,
+            origin,
+            item.row,
+            item.phys,
+            item.result.status,
+            hsiao_syndrome(
+                item.raw
+            ),
+            item.result.bitpos
+            ));
   endfunction
 
   // Status outputs follow the model one cycle after the L slot
-  bit          model_lock_q;
-  int          model_lock_row_q;
-  bit          model_seq_q;
+  bit model_lock_q;
+  int model_lock_row_q;
+  bit model_seq_q;
 
   function automatic void check_status_outputs();
     if (lock_valid !== model_lock_q || (model_lock_q && int'(lock_row) != model_lock_row_q))
-      error($sformatf("lock_valid=%0d row=%0d, expected %0d row %0d", lock_valid, lock_row,
-                      model_lock_q, model_lock_row_q));
-    if (seq_open !== model_seq_q) error($sformatf("seq_open=%0d, expected %0d", seq_open, model_seq_q));
+      error($sformatf(
+            "lock_valid=%0d row=%0d, expected %0d row %0d",
+            lock_valid,
+            lock_row,
+            model_lock_q,
+            model_lock_row_q
+            ));
+    if (seq_open !== model_seq_q)
+      error($sformatf("seq_open=%0d, expected %0d", seq_open, model_seq_q));
   endfunction
 
   // ==========================================================================
   // Cycle process
   // ==========================================================================
 
-  code_t       read_data_q;
+  code_t read_data_q;
 
   always @(posedge clk_i) begin
     cycle++;
@@ -786,9 +901,18 @@ module tb_hf_bank_pipe;
     if (!rst_ni) begin
       if (host_rd_ready || host_wr_ready || mnt_ready != 0 || host_rsp_valid || rmw_rsp_valid
           || mnt_rsp_valid || event_valid || sram_req)
-        error($sformatf("in reset: rd_ready=%0d wr_ready=%0d mnt_ready=%b host_rsp=%0d rmw_rsp=%0d mnt_rsp=%0d event=%0d sram_req=%0d we=%0d",
-                        host_rd_ready, host_wr_ready, mnt_ready, host_rsp_valid, rmw_rsp_valid,
-                        mnt_rsp_valid, event_valid, sram_req, sram_we));
+        error($sformatf(
+              "in reset: rd_ready=%0d wr_ready=%0d mnt_ready=%b host_rsp=%0d rmw_rsp=%0d mnt_rsp=%0d event=%0d sram_req=%0d we=%0d",
+              host_rd_ready,
+              host_wr_ready,
+              mnt_ready,
+              host_rsp_valid,
+              rmw_rsp_valid,
+              mnt_rsp_valid,
+              event_valid,
+              sram_req,
+              sram_we
+              ));
       sram_rdata <= code_t'({rng.next(), rng.next()});
     end else begin
       cycle_checks(cycle);
@@ -837,15 +961,26 @@ module tb_hf_bank_pipe;
         grant = SrcBack;
         match = -1;
         foreach (write_backs[i])
-          if (match < 0 && write_backs[i].ready <= now && int'(sram_addr) == phys_of(write_backs[i].row))
-            match = i;
+        if (match < 0 && write_backs[i].ready <= now && int'(sram_addr) == phys_of(
+                write_backs[i].row
+            ))
+          match = i;
         if (match < 0) begin
-          error($sformatf("write-back to row %0d, none due there (first due row %0d)", sram_addr,
-                          phys_of(write_backs[0].row)));
+          error($sformatf(
+                "write-back to row %0d, none due there (first due row %0d)",
+                sram_addr,
+                phys_of(
+                    write_backs[0].row
+                )
+                ));
         end else begin
           if (sram_wdata !== write_backs[match].wdata)
-            error($sformatf("write-back row %0d data %018h, expected %018h", sram_addr, sram_wdata,
-                            write_backs[match].wdata));
+            error($sformatf(
+                  "write-back row %0d data %018h, expected %018h",
+                  sram_addr,
+                  sram_wdata,
+                  write_backs[match].wdata
+                  ));
           if (match != 0) begin
             write_back_t back;
             back = write_backs[match];
@@ -895,7 +1030,8 @@ module tb_hf_bank_pipe;
         error("fault_full pulse without a refused set");
     end
     if (fault_full_expect >= 0 && now == fault_full_expect + 1) begin
-      if (fault_full_seen != 1) error($sformatf("refused fault set gave %0d full pulses", fault_full_seen));
+      if (fault_full_seen != 1)
+        error($sformatf("refused fault set gave %0d full pulses", fault_full_seen));
       fault_full_expect = -1;
     end
 
@@ -908,11 +1044,24 @@ module tb_hf_bank_pipe;
 
   function automatic void trace_cycle(longint now, int grant, int elig[SrcBack+1]);
     string line;
-    line = $sformatf("TRACE %0d grant=%s seq=%0d/%0d lock=%0d/%0d watch=%0d/%0d dut_lock=%0d/%0d dut_seq=%0d wif:",
-                     now, source_name(grant), seq_valid, seq_owner - SrcMnt, lock_held, held_row,
-                     watch_armed, watch_row, lock_valid, lock_row, seq_open);
+    line = $sformatf(
+        "TRACE %0d grant=%s seq=%0d/%0d lock=%0d/%0d watch=%0d/%0d dut_lock=%0d/%0d dut_seq=%0d wif:",
+        now,
+        source_name(
+            grant
+        ),
+        seq_valid,
+        seq_owner - SrcMnt,
+        lock_held,
+        held_row,
+        watch_armed,
+        watch_row,
+        lock_valid,
+        lock_row,
+        seq_open
+    );
     for (int i = 0; i < WifDepth; i++)
-      if (wif[i].valid) line = {line, $sformatf(" %0d%s", wif[i].row, wif[i].unsure ? "?" : "")};
+    if (wif[i].valid) line = {line, $sformatf(" %0d%s", wif[i].row, wif[i].unsure ? "?" : "")};
     if (host_wr_valid) line = {line, $sformatf(" wstrb=%02h", host_wr_strb)};
     for (int src = 0; src <= SrcBack; src++) begin
       if (src < NumReq && !offered(src)) continue;
@@ -920,10 +1069,18 @@ module tb_hf_bank_pipe;
       line = {line, $sformatf(" | %s", source_name(src))};
       if (src < NumReq) line = {line, $sformatf(" row=%0d", row_of(src))};
       if (src >= SrcMnt && src < NumReq)
-        line = {line, $sformatf(" f%0d l%0d k%0d w%0d p%0d age=%0d", mnt_req[src-SrcMnt].first,
-                                mnt_req[src-SrcMnt].last, mnt_req[src-SrcMnt].lock,
-                                mnt_req[src-SrcMnt].write, mnt_req[src-SrcMnt].phys,
-                                mnt_age[src-SrcMnt])};
+        line = {
+          line,
+          $sformatf(
+              " f%0d l%0d k%0d w%0d p%0d age=%0d",
+              mnt_req[src-SrcMnt].first,
+              mnt_req[src-SrcMnt].last,
+              mnt_req[src-SrcMnt].lock,
+              mnt_req[src-SrcMnt].write,
+              mnt_req[src-SrcMnt].phys,
+              mnt_age[src-SrcMnt]
+          )
+        };
       line = {line, $sformatf(" elig=%0d lvl=%0d", elig[src], level_of(src))};
     end
     $display("%s", line);
@@ -937,7 +1094,7 @@ module tb_hf_bank_pipe;
   // Stimulus
   // ==========================================================================
 
-  int          hot_set[16];
+  int hot_set[16];
 
   function automatic int draw_row();
     if (hot_rows > 0 && rng.chance(hot_pct)) return hot_set[rng.below(hot_rows)];
@@ -975,6 +1132,16 @@ module tb_hf_bank_pipe;
     row = draw_row();
     physical = rng.chance(phys_pct);
 
+    // Clean slot that ends after its read, and a conditional write that may
+    // meet the watch armed on another row
+    if (s == int'(MntScrub) && rng.chance(25)) begin
+      step = plain_step(rng.chance(50), row);
+      step.watch = !step.write;
+      step.cond = step.write;
+      mnt_script[s].push_back(step);
+      return;
+    end
+
     // Scrub slot: watched read, then a conditional write of the word
     if (s == int'(MntScrub) && rng.chance(70)) begin
       step = plain_step(1'b0, row);
@@ -994,7 +1161,7 @@ module tb_hf_bank_pipe;
       step = plain_step(rng.chance(40), row);
       if (physical) begin
         step.phys = 1'b1;
-        step.row = rng.chance(50) ? HomeRows + rng.below(NumSpares) : row;
+        step.row  = rng.chance(50) ? HomeRows + rng.below(NumSpares) : row;
       end
       step.lock = rng.chance(lock_pct);
       mnt_script[s].push_back(step);
@@ -1011,7 +1178,7 @@ module tb_hf_bank_pipe;
       // A logical sequence takes the lock, so no RMW entry can stall its steps
       if (physical) begin
         step.phys = 1'b1;
-        step.row = HomeRows + (row % NumSpares);
+        step.row  = HomeRows + (row % NumSpares);
       end else begin
         step.lock = 1'b1;
       end
@@ -1019,18 +1186,26 @@ module tb_hf_bank_pipe;
     end
   endfunction
 
+  // Request fields with valid low, which the bank must ignore
+  function automatic mnt_req_t random_request();
+    logic [191:0] bits;
+    bits = {rng.next(), rng.next(), rng.next()};
+    return bits[$bits(mnt_req_t)-1:0];
+  endfunction
+
   task automatic drive_cycle(longint now);
     // Host read, held until taken
     if (host_rd_valid && host_rd_ready) begin
       host_rd_since = -1;
-      host_rd_wait = rng.below(host_gap_max + 1);
+      host_rd_wait  = rng.below(host_gap_max + 1);
     end
     if (!(host_rd_valid && !host_rd_ready)) begin
       host_rd_valid <= 1'b0;
+      if (scramble_idle) host_rd_row <= row_t'(rng.next());
       if (host_rd_wait > 0) host_rd_wait--;
       else if (!quiet && host_left > 0 && rng.chance(host_rd_pct)) begin
         host_rd_valid <= 1'b1;
-        host_rd_row <= row_t'(draw_row());
+        host_rd_row   <= row_t'(draw_row());
         host_rd_since = now + 1;
         host_left--;
       end
@@ -1039,17 +1214,23 @@ module tb_hf_bank_pipe;
     // Host write
     if (host_wr_valid && host_wr_ready) begin
       host_wr_since = -1;
-      host_wr_wait = rng.below(host_gap_max + 1);
+      host_wr_wait  = rng.below(host_gap_max + 1);
     end
     if (!(host_wr_valid && !host_wr_ready)) begin
       host_wr_valid <= 1'b0;
+      if (scramble_idle) begin
+        host_wr_row  <= row_t'(rng.next());
+        host_wr_data <= rng.next();
+        host_wr_strb <= strb_t'(rng.next());
+        host_wr_tag  <= wr_tag_t'(rng.next());
+      end
       if (host_wr_wait > 0) host_wr_wait--;
       else if (!quiet && host_left > 0 && rng.chance(host_wr_pct)) begin
         host_wr_valid <= 1'b1;
-        host_wr_row <= row_t'(draw_row());
-        host_wr_data <= rng.next();
-        host_wr_strb <= rng.chance(partial_pct) ? strb_t'(rng.next()) : '1;
-        host_wr_tag <= wr_tag_t'(rng.next());
+        host_wr_row   <= row_t'(draw_row());
+        host_wr_data  <= rng.next();
+        host_wr_strb  <= !rng.chance(partial_pct) ? '1 : rng.chance(5) ? '0 : strb_t'(rng.next());
+        host_wr_tag   <= wr_tag_t'(rng.next());
         host_wr_since = now + 1;
         host_left--;
       end
@@ -1063,6 +1244,7 @@ module tb_hf_bank_pipe;
       end
       if (mnt_valid[s] && !mnt_ready[s]) continue;
       mnt_valid[s] <= 1'b0;
+      if (scramble_idle) mnt_req[s] <= random_request();
       if (mnt_script[s].size() == 0 && !quiet && jobs_left > 0 && rng.chance(mnt_pct[s])) begin
         new_job(s);
         jobs_left--;
@@ -1092,8 +1274,8 @@ module tb_hf_bank_pipe;
     if (rng.below(1000) < flip_pct) begin
       int row;
       row = phys_of(draw_row());
-      array_cells[row] = cell_read(row) ^ (code_t'(1) << rng.below(CodeW))
-                       ^ (rng.chance(25) ? (code_t'(1) << rng.below(CodeW)) : '0);
+      array_cells[row] = cell_read(row) ^ (code_t'(1) << rng.below(CodeW)) ^
+          (rng.chance(25) ? (code_t'(1) << rng.below(CodeW)) : '0);
     end
 
     sram_rdata <= read_data_q;
@@ -1109,7 +1291,7 @@ module tb_hf_bank_pipe;
     busy = host_rd_valid || host_wr_valid || mnt_valid != 0 || write_backs.size() > 0
         || pending_results.size() > 0 || seq_valid;
     for (int s = 0; s < NumMntSrc; s++)
-      if (mnt_script[s].size() > 0 && !mnt_script[s][0].first) busy = 1'b1;
+    if (mnt_script[s].size() > 0 && !mnt_script[s][0].first) busy = 1'b1;
     return busy;
   endfunction
 
@@ -1133,20 +1315,21 @@ module tb_hf_bank_pipe;
   endtask
 
   task automatic fault_operation();
-    int        row;
-    int        p;
-    int        q;
-    int        slot;
-    int        used;
-    bit        clear;
+    int row;
+    int p;
+    int q;
+    int slot;
+    int used;
+    bit clear;
     drain();
     clear = rng.chance(30);
-    row = phys_of(hot_rows > 0 ? hot_set[rng.below(hot_rows)] : rng.below(HomeRows));
+    row   = phys_of(hot_rows > 0 ? hot_set[rng.below(hot_rows)] : rng.below(HomeRows));
     @(negedge clk_i);
     if (clear) begin
       fault_clr_valid = 1'b1;
-      fault_clr_row = phys_row_t'(row);
-      for (int i = 0; i < FaultDepth; i++) if (faults[i].valid && int'(faults[i].row) == row) faults[i].valid = 1'b0;
+      fault_clr_row   = phys_row_t'(row);
+      for (int i = 0; i < FaultDepth; i++)
+      if (faults[i].valid && int'(faults[i].row) == row) faults[i].valid = 1'b0;
     end else begin
       p = rng.below(CodeW);
       do q = rng.below(CodeW); while (q == p);
@@ -1160,12 +1343,11 @@ module tb_hf_bank_pipe;
         if (faults[i].valid) used++;
         if (faults[i].valid && int'(faults[i].row) == row) slot = i;
       end
-      if (slot < 0)
-        for (int i = FaultDepth - 1; i >= 0; i--) if (!faults[i].valid) slot = i;
+      if (slot < 0) for (int i = FaultDepth - 1; i >= 0; i--) if (!faults[i].valid) slot = i;
       if (slot < 0) begin
         fault_refused++;
         fault_full_expect = int'(cycle) + 1;
-        fault_full_seen = 0;
+        fault_full_seen   = 0;
       end else begin
         faults[slot].valid = 1'b1;
         faults[slot].row = phys_row_t'(row);
@@ -1173,7 +1355,7 @@ module tb_hf_bank_pipe;
         faults[slot].q = q;
       end
       // Stick both bits opposite to the stored word so reads see the pair
-      stuck_mask[row] = (code_t'(1) << p) | (code_t'(1) << q);
+      stuck_mask[row]  = (code_t'(1) << p) | (code_t'(1) << q);
       stuck_value[row] = ~cell_read(row);
       cell_write(row, cell_read(row));
     end
@@ -1203,6 +1385,7 @@ module tb_hf_bank_pipe;
     detect_toggle_pct = 0;
     remap_count = 12;
     check_priority = 1'b0;
+    scramble_idle = 1'b0;
     host_gap_max = 2;
     fault_ops = 0;
     jobs_left = 300;
@@ -1214,7 +1397,7 @@ module tb_hf_bank_pipe;
       int row;
       row = i < hot_rows && rng.chance(50) ? hot_set[i] : rng.below(HomeRows);
       if (remap_hit.exists(row)) continue;
-      remap_hit[row] = 1'b1;
+      remap_hit[row]   = 1'b1;
       remap_index[row] = rng.below(NumSpares);
     end
   endtask
@@ -1239,7 +1422,7 @@ module tb_hf_bank_pipe;
       mnt_step_t step;
       drain();
       quiet = 1'b0;
-      row = hot_set[rng.below(hot_rows)];
+      row   = hot_set[rng.below(hot_rows)];
       steps = rng.range(4, 8);
       for (int k = 0; k < steps; k++) begin
         step = plain_step(k > 0 && rng.chance(50), row);
@@ -1256,14 +1439,14 @@ module tb_hf_bank_pipe;
       @(negedge clk_i);
       if (rng.chance(50)) begin
         host_rd_valid = 1'b1;
-        host_rd_row = row_t'(row);
+        host_rd_row   = row_t'(row);
         host_rd_since = cycle + 1;
       end else begin
         host_wr_valid = 1'b1;
-        host_wr_row = row_t'(row);
-        host_wr_data = rng.next();
-        host_wr_strb = rng.chance(50) ? '1 : strb_t'(rng.next());
-        host_wr_tag = wr_tag_t'(rng.next());
+        host_wr_row   = row_t'(row);
+        host_wr_data  = rng.next();
+        host_wr_strb  = rng.chance(50) ? '1 : strb_t'(rng.next());
+        host_wr_tag   = wr_tag_t'(rng.next());
         host_wr_since = cycle + 1;
       end
       if (rng.chance(60)) begin
@@ -1274,7 +1457,7 @@ module tb_hf_bank_pipe;
         step.gap = 0;
         mnt_script[MntRemap].push_back(step);
         step.first = 1'b0;
-        step.last = 1'b1;
+        step.last  = 1'b1;
         mnt_script[MntRemap].push_back(step);
         mnt_wait[MntRemap] = 0;
       end
@@ -1368,10 +1551,18 @@ module tb_hf_bank_pipe;
         for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 40;
         host_rd_pct = 70;
         host_wr_pct = 70;
-        jobs_left = 600;
+        jobs_left   = 600;
         set_remaps();
         run_traffic();
         if (count_aged == 0) error("no aged maintenance grant");
+      end
+      "idle_payload": begin
+        check_priority = 1'b1;
+        scramble_idle  = 1'b1;
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 30;
+        jobs_left = 500;
+        set_remaps();
+        run_traffic();
       end
       "lock": begin
         for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
@@ -1390,9 +1581,9 @@ module tb_hf_bank_pipe;
         if (count_dropped == 0) error("no conditional write was dropped");
       end
       "fault": begin
-        flip_pct = 0;
-        hot_rows = 8;
-        hot_pct = 90;
+        flip_pct  = 0;
+        hot_rows  = 8;
+        hot_pct   = 90;
         fault_ops = 40;
         set_remaps();
         run_traffic();
@@ -1428,9 +1619,18 @@ module tb_hf_bank_pipe;
           #1;
           if (host_rd_ready || host_wr_ready || mnt_ready != 0 || host_rsp_valid || rmw_rsp_valid
               || mnt_rsp_valid || event_valid || sram_req)
-            error($sformatf("right after reset assertion: rd_ready=%0d wr_ready=%0d mnt_ready=%b host_rsp=%0d rmw_rsp=%0d mnt_rsp=%0d event=%0d sram_req=%0d we=%0d",
-                            host_rd_ready, host_wr_ready, mnt_ready, host_rsp_valid,
-                            rmw_rsp_valid, mnt_rsp_valid, event_valid, sram_req, sram_we));
+            error($sformatf(
+                  "right after reset assertion: rd_ready=%0d wr_ready=%0d mnt_ready=%b host_rsp=%0d rmw_rsp=%0d mnt_rsp=%0d event=%0d sram_req=%0d we=%0d",
+                  host_rd_ready,
+                  host_wr_ready,
+                  mnt_ready,
+                  host_rsp_valid,
+                  rmw_rsp_valid,
+                  mnt_rsp_valid,
+                  event_valid,
+                  sram_req,
+                  sram_we
+                  ));
           // Requests stay offered through the reset and must not be taken
           reset_model();
           repeat (rng.range(1, 3)) @(posedge clk_i);
@@ -1481,6 +1681,7 @@ module tb_hf_bank_pipe;
     watch_armed = 1'b0;
     last_both_host = 1'b0;
     last_host_grant = SrcNone;
+    last_mnt_grant = -1;
     model_lock_q = 1'b0;
     model_lock_row_q = 0;
     model_seq_q = 1'b0;

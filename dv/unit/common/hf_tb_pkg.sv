@@ -42,7 +42,7 @@ package hf_tb_pkg;
     endfunction
 
     function logic [71:0] word72();
-      return {next()[7:0], next()};
+      return {next() [7:0], next()};
     endfunction
   endclass
 
@@ -72,7 +72,7 @@ package hf_tb_pkg;
   endfunction
 
   logic [7:0] column_table[72];
-  bit         column_ready = 1'b0;
+  bit column_ready = 1'b0;
 
   function automatic logic [7:0] hsiao_column(int unsigned bit_index);
     if (!column_ready) begin
@@ -123,15 +123,15 @@ package hf_tb_pkg;
     for (int i = 0; i < 72; i++) begin
       if (syndrome == hsiao_column(i)) begin
         result.code[i] = ~code[i];
-        result.status = StCorrected;
-        result.bitpos = i;
+        result.status  = StCorrected;
+        result.bitpos  = i;
         return result;
       end
     end
     if (pair_valid && p != q && syndrome == (hsiao_column(p) ^ hsiao_column(q))) begin
       result.code[p] = ~code[p];
       result.code[q] = ~code[q];
-      result.status = StPair;
+      result.status  = StPair;
     end
     return result;
   endfunction

@@ -38,39 +38,39 @@ module tb_hf_ecc;
   end
 
   hf_ecc_enc u_enc (
-    .data_i(enc_data),
-    .code_o(enc_code)
+      .data_i(enc_data),
+      .code_o(enc_code)
   );
 
   hf_ecc_syndrome u_syndrome (
-    .code_i    (syn_code),
-    .syndrome_o(syn_out)
+      .code_i    (syn_code),
+      .syndrome_o(syn_out)
   );
 
   hf_ecc_correct u_correct (
-    .code_i         (cor_code_in),
-    .syndrome_i     (cor_syndrome),
-    .pair_valid_i   (pair_valid),
-    .pair_syndrome_i(pair_syndrome),
-    .pair_p_i       (pair_p),
-    .pair_q_i       (pair_q),
-    .code_o         (cor_code_out),
-    .status_o       (cor_status),
-    .bitpos_o       (cor_bitpos)
+      .code_i         (cor_code_in),
+      .syndrome_i     (cor_syndrome),
+      .pair_valid_i   (pair_valid),
+      .pair_syndrome_i(pair_syndrome),
+      .pair_p_i       (pair_p),
+      .pair_q_i       (pair_q),
+      .code_o         (cor_code_out),
+      .status_o       (cor_status),
+      .bitpos_o       (cor_bitpos)
   );
 
   // ==========================================================================
   // Test state
   // ==========================================================================
 
-  string           test_name;
-  int unsigned     seed;
-  bit              verbose;
-  tb_rand          rng;
-  int unsigned     cycles;
-  int unsigned     errors;
-  int unsigned     checks;
-  string           first_error;
+  string       test_name;
+  int unsigned seed;
+  bit          verbose;
+  tb_rand      rng;
+  int unsigned cycles;
+  int unsigned errors;
+  int unsigned checks;
+  string       first_error;
 
   always @(posedge clk_i) begin
     cycles <= cycles + 1;
@@ -128,17 +128,27 @@ module tb_hf_ecc;
     expected = hsiao_decode(word, with_pair, p, q);
     checks++;
     if (syn_out !== model_syndrome)
-      error($sformatf("%s word %018h: syndrome %02h, expected %02h", label, word, syn_out,
-                      model_syndrome));
+      error($sformatf(
+            "%s word %018h: syndrome %02h, expected %02h", label, word, syn_out, model_syndrome));
     if (cor_status !== ecc_status_e'(expected.status)) begin
-      error($sformatf("%s word %018h pair=%0d(%0d,%0d): status %0d, expected %0d", label, word,
-                      with_pair, p, q, cor_status, expected.status));
+      error($sformatf(
+            "%s word %018h pair=%0d(%0d,%0d): status %0d, expected %0d",
+            label,
+            word,
+            with_pair,
+            p,
+            q,
+            cor_status,
+            expected.status
+            ));
     end else if (expected.status != StUncorr && cor_code_out !== expected.code) begin
-      error($sformatf("%s word %018h: corrected %018h, expected %018h", label, word,
-                      cor_code_out, expected.code));
+      error(
+          $sformatf(
+          "%s word %018h: corrected %018h, expected %018h", label, word, cor_code_out, expected.code
+          ));
     end else if (expected.status == StCorrected && int'(cor_bitpos) != expected.bitpos) begin
-      error($sformatf("%s word %018h: bitpos %0d, expected %0d", label, word, cor_bitpos,
-                      expected.bitpos));
+      error($sformatf(
+            "%s word %018h: bitpos %0d, expected %0d", label, word, cor_bitpos, expected.bitpos));
     end
   endtask
 
@@ -151,11 +161,11 @@ module tb_hf_ecc;
     for (int i = 0; i < 72; i++) begin
       checks++;
       if (hf_ecc_pkg::HColumn[i] !== hsiao_column(i))
-        error($sformatf("HColumn[%0d] %02h, rule gives %02h", i, hf_ecc_pkg::HColumn[i],
-                        hsiao_column(i)));
+        error($sformatf(
+              "HColumn[%0d] %02h, rule gives %02h", i, hf_ecc_pkg::HColumn[i], hsiao_column(i)));
       if ($countones(hsiao_column(i)) % 2 != 1) error($sformatf("column %0d has even weight", i));
       for (int j = 0; j < i; j++)
-        if (hsiao_column(i) == hsiao_column(j)) error($sformatf("columns %0d and %0d equal", i, j));
+      if (hsiao_column(i) == hsiao_column(j)) error($sformatf("columns %0d and %0d equal", i, j));
     end
   endtask
 
@@ -220,8 +230,15 @@ module tb_hf_ecc;
       do begin
         other_p = rng.below(72);
         do other_q = rng.below(72); while (other_q == other_p);
-      end while ((hsiao_column(other_p) ^ hsiao_column(other_q))
-                 == (hsiao_column(p) ^ hsiao_column(q)));
+      end while ((hsiao_column(
+          other_p
+      ) ^ hsiao_column(
+          other_q
+      )) == (hsiao_column(
+          p
+      ) ^ hsiao_column(
+          q
+      )));
       check_word(base ^ (code_t'(1) << p) ^ (code_t'(1) << q), 1'b1, other_p, other_q,
                  "pair mismatch");
       check_word(base ^ (code_t'(1) << rng.below(72)), 1'b1, p, q, "single with pair");
@@ -249,7 +266,7 @@ module tb_hf_ecc;
     int    p;
     int    q;
     for (int n = 0; n < 6000; n++) begin
-      base = hsiao_encode(rng.next());
+      base  = hsiao_encode(rng.next());
       flips = '0;
       repeat (rng.range(0, 5)) flips[rng.below(72)] = 1'b1;
       if (rng.chance(20)) flips = rng.word72();

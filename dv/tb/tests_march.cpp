@@ -1,0 +1,1493 @@
+// ----------------------------------------------------------------------------
+// tests_march.cpp : March coverage campaign, boot and element tests
+// ----------------------------------------------------------------------------
+
+#include "tests_march.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+
+namespace {
+
+// ============================================================================
+// Common steps
+// ============================================================================
+
+[[noreturn]] void fail(const std::string& reason) { throw std::runtime_error(reason); }
+
+void expect(bool condition, const std::string& reason) {
+  if (!condition) fail(reason);
+}
+
+void metric(const std::string& name, double value) {
+  std::printf("METRIC %s %.4g\n", name.c_str(), value);
+}
+
+uint32_t word_index(int bank, int row) { return uint32_t(row) * kBanks + uint32_t(bank); }
+
+std::string hex32(uint32_t value) { return "0x" + hex64(value).substr(8); }
+
+// Codeword bit groups of the elements: E holds the even bits, O the odd ones
+const Code72 kEven = {0x5555555555555555ULL, 0x55};
+const Code72 kOdd  = {0xAAAAAAAAAAAAAAAAULL, 0xAA};
+const Code72 kOnes = {~0ULL, 0xFF};
+const Code72 kZero = {0, 0};
+
+Code72 operator^(const Code72& left, const Code72& right) {
+  return {left.data ^ right.data, uint8_t(left.check ^ right.check)};
+}
+
+int popcount(const Code72& value) {
+  return __builtin_popcountll(value.data) + __builtin_popcount(uint32_t(value.check));
+}
+
+void set_policy(Bench& bench, uint32_t policy) { bench.apb_write(reg::kRepairCtrl, policy); }
+
+uint32_t fail_count(Bench& bench) { return bench.apb_read(reg::kMarchFailCount); }
+
+// ============================================================================
+// Registers of the repair loop
+// ============================================================================
+
+struct DiagLast {
+  int      bank  = 0;
+  int      row   = 0;
+  int      count = 0;
+  int      klass = 0;
+  uint32_t raw   = 0;
+};
+
+DiagLast read_diag_last(Bench& bench) {
+  DiagLast last;
+  last.raw   = bench.apb_read(reg::kDiagLast);
+  last.bank  = int((last.raw & HF_BISR_DIAG_LAST_BANK_MASK) >> HF_BISR_DIAG_LAST_BANK_SHIFT);
+  last.row   = int((last.raw & HF_BISR_DIAG_LAST_ROW_MASK) >> HF_BISR_DIAG_LAST_ROW_SHIFT);
+  last.count = int((last.raw & HF_BISR_DIAG_LAST_COUNT_MASK) >> HF_BISR_DIAG_LAST_COUNT_SHIFT);
+  last.klass = int((last.raw & HF_BISR_DIAG_LAST_CLASS_MASK) >> HF_BISR_DIAG_LAST_CLASS_SHIFT);
+  return last;
+}
+
+struct Entry {
+  int      index = 0;
+  uint32_t row   = 0;
+  uint32_t state = 0;
+  bool     multi = false;
+  bool     cancellable = false;
+  int      rc2f  = 0;
+  int      rc1f  = 0;
+};
+
+Entry read_entry(Bench& bench, int bank, int index) {
+  bench.apb_write(reg::kRemapIndex,
+                  uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
+  uint32_t value = bench.apb_read(reg::kRemapEntry);
+  Entry entry;
+  entry.index = index;
+  entry.row   = (value & HF_BISR_REMAP_ENTRY_ROW_MASK) >> HF_BISR_REMAP_ENTRY_ROW_SHIFT;
+  entry.state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
+  entry.multi = (value & HF_BISR_REMAP_ENTRY_MULTI_MASK) != 0;
+  entry.cancellable = (value & HF_BISR_REMAP_ENTRY_CANCEL_MASK) != 0;
+  entry.rc2f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT));
+  entry.rc1f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT));
+  return entry;
+}
+
+std::vector<Entry> read_bank_table(Bench& bench, int bank) {
+  std::vector<Entry> table;
+  for (int index = 0; index < 64; ++index) table.push_back(read_entry(bench, bank, index));
+  return table;
+}
+
+const char* state_name(uint32_t state) {
+  switch (state) {
+    case HF_BISR_REMAP_STATE_FREE: return "free";
+    case HF_BISR_REMAP_STATE_VALID: return "valid";
+    case HF_BISR_REMAP_STATE_RETIRED: return "retired";
+    default: return "bad";
+  }
+}
+
+// Each logical row at most once among valid entries, valid multi entries
+// below RC2F and valid single entries above RC1F.
+void check_table(const std::vector<Entry>& table, int bank, const std::string& where) {
+  std::set<uint32_t> rows;
+  for (const auto& entry : table) {
+    std::string name = where + ": bank " + std::to_string(bank) + " entry " +
+                       std::to_string(entry.index);
+    expect(entry.state <= HF_BISR_REMAP_STATE_RETIRED, name + " has state 3");
+    if (entry.state != HF_BISR_REMAP_STATE_VALID) continue;
+    expect(rows.insert(entry.row).second,
+           name + " maps row " + std::to_string(entry.row) + " a second time");
+    if (entry.multi) {
+      expect(entry.index < entry.rc2f, name + " multi entry at or above RC2F " +
+                                           std::to_string(entry.rc2f));
+    } else {
+      expect(entry.index > entry.rc1f, name + " single entry at or below RC1F " +
+                                           std::to_string(entry.rc1f));
+    }
+  }
+}
+
+// Allocation through REMAP_ALLOC, waiting while an earlier one is queued.
+void request_alloc(Bench& bench, int bank, int row, bool multi) {
+  int64_t start = bench.cycle;
+  while (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) {
+    expect(bench.cycle - start < 20000, "REMAP_ALLOC stays busy");
+  }
+  uint32_t value = (uint32_t(row) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
+                   (uint32_t(bank) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
+                   (multi ? HF_BISR_REMAP_ALLOC_MULTI_MASK : 0u);
+  bench.apb_write(reg::kRemapAlloc, value);
+}
+
+uint32_t wait_repairs(Bench& bench, uint32_t count, int64_t limit, const std::string& what) {
+  int64_t start = bench.cycle;
+  uint32_t done = 0;
+  while ((done = bench.apb_read(reg::kRepairCount)) < count) {
+    expect(bench.cycle - start < limit, what + ": REPAIR_COUNT " + std::to_string(done) +
+                                            ", expected " + std::to_string(count));
+  }
+  return done;
+}
+
+// ============================================================================
+// Fault drawing
+// ============================================================================
+
+enum class Family { StuckAt, Transition, Inversion, Idempotent, State };
+
+const char* family_name(Family family) {
+  switch (family) {
+    case Family::StuckAt: return "stuck_at";
+    case Family::Transition: return "transition";
+    case Family::Inversion: return "coupling_inversion";
+    case Family::Idempotent: return "coupling_idempotent";
+    default: return "coupling_state";
+  }
+}
+
+enum class Region { Home, MappedSpare, FreeSpare };
+
+const char* region_name(Region region) {
+  switch (region) {
+    case Region::Home: return "home";
+    case Region::MappedSpare: return "mapped_spare";
+    default: return "free_spare";
+  }
+}
+
+CellFault draw_fault(Bench& bench, Family family) {
+  CellFault fault;
+  fault.bit = int(bench.random_below(72));
+  switch (family) {
+    case Family::StuckAt:
+      fault.kind  = FaultKind::StuckAt;
+      fault.value = bench.random_below(2) != 0;
+      break;
+    case Family::Transition:
+      fault.kind = bench.random_below(2) ? FaultKind::RiseFail : FaultKind::FallFail;
+      break;
+    default: {
+      fault.kind = family == Family::Inversion    ? FaultKind::CouplingInv
+                   : family == Family::Idempotent ? FaultKind::CouplingIdem
+                                                  : FaultKind::CouplingState;
+      bool up = fault.bit == 0 || (fault.bit < 71 && bench.random_below(2));
+      fault.aggressor       = up ? fault.bit + 1 : fault.bit - 1;
+      fault.aggressor_rise  = bench.random_below(2) != 0;
+      fault.value           = bench.random_below(2) != 0;
+      fault.aggressor_value = bench.random_below(2) != 0;
+      break;
+    }
+  }
+  return fault;
+}
+
+std::string describe(const CellFault& fault) {
+  char text[96];
+  switch (fault.kind) {
+    case FaultKind::StuckAt:
+      std::snprintf(text, sizeof(text), "bit %d stuck-at-%d", fault.bit, int(fault.value));
+      break;
+    case FaultKind::RiseFail:
+      std::snprintf(text, sizeof(text), "bit %d fails to rise", fault.bit);
+      break;
+    case FaultKind::FallFail:
+      std::snprintf(text, sizeof(text), "bit %d fails to fall", fault.bit);
+      break;
+    case FaultKind::CouplingInv:
+      std::snprintf(text, sizeof(text), "bit %d inverted on %s of bit %d", fault.bit,
+                    fault.aggressor_rise ? "rise" : "fall", fault.aggressor);
+      break;
+    case FaultKind::CouplingIdem:
+      std::snprintf(text, sizeof(text), "bit %d forced to %d on %s of bit %d", fault.bit,
+                    int(fault.value), fault.aggressor_rise ? "rise" : "fall", fault.aggressor);
+      break;
+    default:
+      std::snprintf(text, sizeof(text), "bit %d reads %d while bit %d is %d", fault.bit,
+                    int(fault.value), fault.aggressor, int(fault.aggressor_value));
+      break;
+  }
+  return text;
+}
+
+// ============================================================================
+// Expected detection
+// ============================================================================
+
+// One row with one fault, written and read as the element engine or the
+// spare test would, with the fault effects of the cell model.
+class RowProbe {
+ public:
+  RowProbe(const CellFault& fault, const Code72& stored) {
+    faults_.add(0, 0, fault);
+    cell_ = faults_.settle(0, 0, stored);
+  }
+
+  const Code72& cell() const { return cell_; }
+
+  // write, then read back and compare
+  bool write_read(const Code72& value) {
+    cell_ = faults_.write_effect(0, 0, cell_, value);
+    return cell_ != value;
+  }
+
+  // The base is the raw first read. A correctable base is restored
+  // corrected, anything else restored raw.
+  bool element(bool second) {
+    Code72  base    = cell_;
+    Decoded decoded = hsiao::decode(base);
+    Code72  restore = decoded.klass == EccClass::Corrected ? hsiao::encode(decoded.data) : base;
+    const Code72& first = second ? kEven : kOdd;
+    const Code72& third = second ? kOdd : kEven;
+    bool failed = false;
+    failed |= write_read(base ^ first);
+    failed |= write_read(base ^ kOnes);
+    failed |= write_read(base ^ third);
+    failed |= write_read(restore);
+    return failed;
+  }
+
+  bool spare_test() {
+    bool failed = false;
+    failed |= write_read(kZero);
+    failed |= write_read(kOnes);
+    failed |= write_read(kEven);
+    failed |= write_read(kOdd);
+    return failed;
+  }
+
+ private:
+  FaultMap faults_;
+  Code72   cell_;
+};
+
+bool element_pair_detects(const CellFault& fault, const Code72& stored) {
+  RowProbe probe(fault, stored);
+  bool first = probe.element(false);
+  return probe.element(true) || first;
+}
+
+bool spare_test_detects(const CellFault& fault, const Code72& stored) {
+  RowProbe probe(fault, stored);
+  return probe.spare_test();
+}
+
+// ============================================================================
+// Host traffic beside the March
+// ============================================================================
+
+struct SideTraffic {
+  std::vector<uint32_t> hot_words;   // faulty words, a share of all accesses
+  int      per_mille   = 120;        // chance of a new transaction in a cycle
+  size_t   window      = 3;
+  uint32_t lowest_word = 0;          // uniform part of the traffic
+  uint32_t word_span   = kWords;
+  std::function<uint32_t()> near_word;  // a word the March reaches soon
+  std::set<uint32_t> written;
+  uint64_t issued = 0;
+
+  void step(Bench& bench) {
+    if (bench.axi.reads_pending() + bench.axi.writes_pending() >= window) return;
+    if (int(bench.random_below(1000)) >= per_mille) return;
+    uint32_t word;
+    uint64_t pick = bench.random_below(100);
+    if (pick < 25 && !hot_words.empty()) word = hot_words[bench.random_below(hot_words.size())];
+    else if (pick < 45 && near_word) word = near_word();
+    else word = lowest_word + uint32_t(bench.random_below(word_span));
+    word %= kWords;
+
+    TxnPtr   txn;
+    uint32_t beats = 1 + uint32_t(bench.random_below(2) ? 0 : bench.random_below(4));
+    if (bench.random_below(2)) {
+      std::vector<uint64_t> data;
+      std::vector<uint8_t>  strb;
+      for (uint32_t beat = 0; beat < beats; ++beat) {
+        data.push_back(bench.random());
+        strb.push_back(bench.random_below(5) == 0 ? uint8_t(bench.random()) : uint8_t(0xFF));
+        written.insert((word + beat) % kWords);
+      }
+      txn = bench.make_write(bench.address_of(word), data, strb, 3, BurstIncr,
+                             uint32_t(bench.random_below(16)));
+    } else {
+      txn = bench.make_read(bench.address_of(word), beats - 1, 3, BurstIncr,
+                            uint32_t(bench.random_below(16)));
+    }
+    bench.submit(txn);
+    ++issued;
+  }
+
+  void finish(Bench& bench) {
+    bench.drain();
+    bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+  }
+};
+
+// ============================================================================
+// Report collection
+// ============================================================================
+
+struct Report {
+  int64_t  cycle = 0;
+  DiagLast last;
+  uint32_t step  = 1;  // MARCH_FAIL_COUNT increase seen with this report
+};
+
+// Polls MARCH_FAIL_COUNT and reads DIAG_LAST after every increase, so that
+// each report can be tied to its word.
+class ReportLog {
+ public:
+  explicit ReportLog(Bench& bench) : bench_(bench) { count_ = fail_count(bench); }
+
+  void poll() {
+    uint32_t count = fail_count(bench_);
+    if (count == count_) return;
+    Report report;
+    report.cycle = bench_.cycle;
+    report.last  = read_diag_last(bench_);
+    report.step  = count - count_;
+    if (report.step > 1) ++merged_steps;
+    count_ = count;
+    reports.push_back(report);
+  }
+
+  std::vector<Report> reports;
+  uint32_t            merged_steps = 0;
+
+ private:
+  Bench&   bench_;
+  uint32_t count_ = 0;
+};
+
+// ============================================================================
+// Coverage campaign
+// ============================================================================
+
+struct Placed {
+  Family    family;
+  Region    region;
+  CellFault fault;
+  int       bank      = 0;
+  int       row       = 0;   // physical row
+  uint32_t  word      = 0;   // logical word, home and mapped spares
+  int       entry     = -1;  // spare entry
+  bool      expected  = true;
+  bool      detected  = false;
+  int64_t   found_cycle = -1;
+  int       reports   = 0;
+  std::string anomaly;
+};
+
+struct CampaignPlan {
+  std::vector<Family> families;
+  uint32_t window_words  = 7168;   // words visited from the start of the pass
+  int      slot_words    = 8;      // one fault at most per slot of words
+  int      fill_pct      = 95;     // share of slots that get a fault
+  int      mapped_per_bank = 2;
+  int      free_per_bank   = 6;
+  uint32_t interval      = 16;
+};
+
+void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& name) {
+  // reset with the March held off, so that the pass starts after injection
+  bench.power_up();
+  bench.ticks(2);
+  bench.apb_write(reg::kMarchCtrl, 0);
+  bench.wait_init_done(8000);
+  bench.set_march(false, plan.interval);
+  bool spare_while_last = bench.seed % 2 == 1;
+  set_policy(bench, spare_while_last ? HF_BISR_POLICY_SPARE_WHILE_LAST : HF_BISR_POLICY_UE_ONLY);
+  expect(fail_count(bench) == 0, "MARCH_FAIL_COUNT not zero before the pass");
+
+  // words that live in a spare before the pass
+  std::vector<std::pair<int, int>> mapped;
+  for (int bank = 0; bank < kBanks; ++bank) {
+    for (int count = 0; count < plan.mapped_per_bank; ++count) {
+      int row = int(bench.random_below(plan.window_words / kBanks));
+      bool taken = false;
+      for (auto& item : mapped) taken |= item.first == bank && item.second == row;
+      if (taken) continue;
+      request_alloc(bench, bank, row, false);
+      mapped.push_back({bank, row});
+    }
+  }
+  wait_repairs(bench, uint32_t(mapped.size()), 60000, "software allocations");
+  std::vector<std::vector<Entry>> tables;
+  for (int bank = 0; bank < kBanks; ++bank) {
+    tables.push_back(read_bank_table(bench, bank));
+    check_table(tables.back(), bank, "after allocation");
+  }
+  std::map<uint32_t, int> spare_of;  // mapped word to entry
+  for (auto& item : mapped) {
+    int found = -1;
+    for (const auto& entry : tables[size_t(item.first)]) {
+      if (entry.state == HF_BISR_REMAP_STATE_VALID && int(entry.row) == item.second) found = entry.index;
+    }
+    expect(found >= 0, "allocated row " + std::to_string(item.second) + " of bank " +
+                           std::to_string(item.first) + " has no valid entry");
+    uint32_t word = word_index(item.first, item.second);
+    spare_of[word] = found;
+    bench.model.touch(word);
+  }
+
+  // random contents in the window, so that bases differ from word to word
+  SideTraffic traffic;
+  traffic.lowest_word = 0;
+  traffic.word_span   = plan.window_words;
+  for (uint32_t start = 0; start < plan.window_words; start += 256) {
+    std::vector<uint64_t> data;
+    std::vector<uint8_t>  strb;
+    for (int beat = 0; beat < 256; ++beat) {
+      data.push_back(bench.random());
+      strb.push_back(0xFF);
+    }
+    bench.submit(bench.make_write(bench.address_of(start), data, strb));
+    bench.drain();
+  }
+  bench.ticks(20);
+
+  // placement: one fault in each mapped spare, a few free spares a bank, and
+  // the home rows of words spread over the window
+  std::vector<Placed> placed;
+  auto next_family = [&]() { return plan.families[bench.random_below(plan.families.size())]; };
+  for (auto& item : spare_of) {
+    Placed fault;
+    fault.family = next_family();
+    fault.region = Region::MappedSpare;
+    fault.bank   = RefModel::bank_of(item.first);
+    fault.entry  = item.second;
+    fault.row    = kHomeRows + item.second;
+    fault.word   = item.first;
+    placed.push_back(fault);
+  }
+  // The entries at the two pointers were tested ahead of need before the
+  // injection, so a fault there is a spare failing after its test. It is
+  // found once the spare serves a word, as in the mapped spares.
+  for (int bank = 0; bank < kBanks; ++bank) {
+    std::vector<int> free_entries;
+    for (const auto& entry : tables[size_t(bank)]) {
+      if (entry.state == HF_BISR_REMAP_STATE_FREE && entry.index != entry.rc1f &&
+          entry.index != entry.rc2f) {
+        free_entries.push_back(entry.index);
+      }
+    }
+    for (int count = 0; count < plan.free_per_bank && !free_entries.empty(); ++count) {
+      size_t pick = bench.random_below(free_entries.size());
+      Placed fault;
+      fault.family = next_family();
+      fault.region = Region::FreeSpare;
+      fault.bank   = bank;
+      fault.entry  = free_entries[pick];
+      fault.row    = kHomeRows + fault.entry;
+      placed.push_back(fault);
+      free_entries.erase(free_entries.begin() + long(pick));
+    }
+  }
+  // Faulty words keep three words apart, so that reports of two words never
+  // fall between two polls.
+  int64_t previous = -8;
+  for (uint32_t slot = 0; slot + uint32_t(plan.slot_words) <= plan.window_words;
+       slot += uint32_t(plan.slot_words)) {
+    if (int(bench.random_below(100)) >= plan.fill_pct) continue;
+    uint32_t word = slot + uint32_t(bench.random_below(uint64_t(plan.slot_words)));
+    if (int64_t(word) - previous < 3 || spare_of.count(word)) continue;
+    previous = word;
+    Placed fault;
+    fault.family = next_family();
+    fault.region = Region::Home;
+    fault.bank   = RefModel::bank_of(word);
+    fault.row    = RefModel::row_of(word);
+    fault.word   = word;
+    placed.push_back(fault);
+  }
+  std::map<uint32_t, size_t> by_word;
+  for (size_t index = 0; index < placed.size(); ++index) {
+    Placed& item = placed[index];
+    item.fault = draw_fault(bench, item.family);
+    Code72 stored = bench.cells.peek(item.bank, item.row);
+    item.expected = item.region == Region::FreeSpare ? spare_test_detects(item.fault, stored)
+                                                     : element_pair_detects(item.fault, stored);
+    bench.cells.inject(item.bank, item.row, item.fault);
+    if (item.region == Region::Home) {
+      bench.model.note_cells_changed(item.bank, item.row);
+      traffic.hot_words.push_back(item.word);
+    }
+    if (item.region == Region::MappedSpare) traffic.hot_words.push_back(item.word);
+    if (item.region != Region::FreeSpare) by_word[item.word] = index;
+  }
+
+  // one pass over the window at the shortest interval, with host traffic
+  int64_t start = bench.cycle;
+  bench.set_march(true, plan.interval);
+  int64_t element_cycles = 2 * int64_t(plan.interval);
+  traffic.near_word = [&]() {
+    int64_t position = (bench.cycle - start) / element_cycles;
+    return uint32_t(position + 2 + int64_t(bench.random_below(4)));
+  };
+  ReportLog log(bench);
+  int64_t end = start + element_cycles * int64_t(plan.window_words) + 3000;
+  while (bench.cycle < end) {
+    traffic.step(bench);
+    log.poll();
+  }
+  bench.set_march(false, plan.interval);
+  for (int settle = 0; settle < 40; ++settle) log.poll();
+
+  // reports against the placed faults
+  int false_alarms = 0;
+  for (const auto& report : log.reports) {
+    uint32_t word  = word_index(report.last.bank, report.last.row);
+    auto     found = by_word.find(word);
+    if (found == by_word.end()) {
+      ++false_alarms;
+      std::printf("report on a fault-free word: bank %d row %d count %d class %d at cycle %lld\n",
+                  report.last.bank, report.last.row, report.last.count, report.last.klass,
+                  static_cast<long long>(report.cycle));
+      continue;
+    }
+    Placed& item = placed[found->second];
+    item.detected = true;
+    if (item.found_cycle < 0) item.found_cycle = report.cycle;
+    ++item.reports;
+    if (report.last.count != 1 || report.last.klass != 1) {
+      item.anomaly = "report with count " + std::to_string(report.last.count) + " class " +
+                     std::to_string(report.last.klass);
+    }
+  }
+
+  // free spares: the spare test retires a failing entry
+  for (int bank = 0; bank < kBanks; ++bank) {
+    tables[size_t(bank)] = read_bank_table(bench, bank);
+    check_table(tables[size_t(bank)], bank, "after the pass");
+  }
+  for (auto& item : placed) {
+    if (item.region != Region::FreeSpare) continue;
+    const Entry& entry = tables[size_t(item.bank)][size_t(item.entry)];
+    item.detected = entry.state == HF_BISR_REMAP_STATE_RETIRED;
+    if (entry.state == HF_BISR_REMAP_STATE_VALID && item.expected) {
+      item.anomaly = "free spare taken into use (row " + std::to_string(entry.row) +
+                     ") although its test sensitizes the fault";
+    }
+  }
+
+  // Repairs that followed: none but the allocations under UE_ONLY, and under
+  // SPARE_WHILE_LAST every single-fault word found while its bank still has
+  // free entries. Words found in the last cycles may still be on their way.
+  int in_spare = 0;
+  int left_to_ecc = 0;
+  int free_left = 0;
+  std::string unrepaired_banks;
+  for (int bank = 0; bank < kBanks; ++bank) {
+    std::set<uint32_t> valid_rows;
+    int bank_free = 0;
+    for (const auto& entry : tables[size_t(bank)]) {
+      if (entry.state == HF_BISR_REMAP_STATE_VALID) valid_rows.insert(entry.row);
+      if (entry.state == HF_BISR_REMAP_STATE_FREE) ++bank_free;
+    }
+    free_left += bank_free;
+    int skipped = 0;
+    int found   = 0;
+    int at_home = 0;
+    for (const auto& item : placed) {
+      if (item.bank != bank || item.region != Region::Home || !item.detected) continue;
+      ++found;
+      if (valid_rows.count(uint32_t(item.row))) continue;
+      ++at_home;
+      if (item.found_cycle < end - 2000) ++skipped;
+    }
+    std::printf("bank %d: %d faulty words found, %d left in their home row, %d entries free\n",
+                bank, found, at_home, bank_free);
+    in_spare    += found - at_home;
+    left_to_ecc += at_home;
+    if (spare_while_last && bank_free > 2 && skipped > 0) {
+      unrepaired_banks += " bank " + std::to_string(bank) + " (" + std::to_string(skipped) +
+                          " words, " + std::to_string(bank_free) + " entries free)";
+    }
+    for (uint32_t row : valid_rows) {
+      bool allocated = spare_of.count(word_index(bank, int(row))) != 0;
+      expect(spare_while_last || allocated,
+             "UE_ONLY, but bank " + std::to_string(bank) + " row " + std::to_string(row) +
+                 " was moved to a spare");
+    }
+  }
+  metric(name + "_found_words_in_spare", in_spare);
+  metric(name + "_found_words_left_to_ecc", left_to_ecc);
+  metric(name + "_free_entries_left", free_left);
+
+  // contents after the pass
+  traffic.finish(bench);
+  std::vector<uint32_t> faulty;
+  for (auto& item : by_word) faulty.push_back(item.first);
+  bench.read_back(faulty);
+
+  // figures and misses
+  std::map<Family, std::pair<int, int>> tally;
+  std::map<Region, std::pair<int, int>> region_tally;
+  int unexpected_misses = 0;
+  int anomalies = 0;
+  for (const auto& item : placed) {
+    auto& family = tally[item.family];
+    auto& region = region_tally[item.region];
+    ++family.first;
+    ++region.first;
+    if (item.detected) {
+      ++family.second;
+      ++region.second;
+    } else {
+      if (item.expected) ++unexpected_misses;
+      std::printf("MISS %s bank %d row %d%s %s (%s), %s\n", family_name(item.family), item.bank,
+                  item.row, item.region == Region::Home ? "" : (" entry " + std::to_string(item.entry)).c_str(),
+                  describe(item.fault).c_str(), region_name(item.region),
+                  item.expected ? "the patterns sensitize it" : "the patterns cannot sensitize it");
+    }
+    if (!item.anomaly.empty()) {
+      ++anomalies;
+      std::printf("ANOMALY %s bank %d row %d %s: %s\n", family_name(item.family), item.bank,
+                  item.row, describe(item.fault).c_str(), item.anomaly.c_str());
+    }
+  }
+  metric(name + "_faults", double(placed.size()));
+  metric(name + "_reports", double(log.reports.size()));
+  metric(name + "_merged_count_steps", double(log.merged_steps));
+  metric(name + "_repairs", double(bench.apb_read(reg::kRepairCount)));
+  metric(name + "_host_transactions", double(traffic.issued));
+  for (const auto& item : region_tally) {
+    metric(name + "_" + region_name(item.first) + "_coverage_pct",
+           100.0 * item.second.second / std::max(1, item.second.first));
+  }
+  std::string shortfall;
+  int coupling_total = 0;
+  int coupling_found = 0;
+  for (const auto& item : tally) {
+    double coverage = 100.0 * item.second.second / std::max(1, item.second.first);
+    metric(std::string("march_coverage_") + family_name(item.first) + "_pct", coverage);
+    metric(std::string("march_faults_") + family_name(item.first), item.second.first);
+    bool coupling = item.first != Family::StuckAt && item.first != Family::Transition;
+    if (coupling) {
+      coupling_total += item.second.first;
+      coupling_found += item.second.second;
+    }
+    double target = coupling ? 90.0 : 99.0;
+    if (coverage < target) {
+      shortfall += std::string(" ") + family_name(item.first) + " " + std::to_string(coverage) + "%";
+    }
+  }
+  if (coupling_total > 0) {
+    double coverage = 100.0 * coupling_found / coupling_total;
+    metric("march_coverage_coupling_pct", coverage);
+    if (coverage < 90.0) shortfall += " coupling " + std::to_string(coverage) + "%";
+  }
+  expect(shortfall.empty(), "coverage below target:" + shortfall);
+  expect(false_alarms == 0, std::to_string(false_alarms) + " reports on fault-free words");
+  expect(anomalies == 0, std::to_string(anomalies) + " faults with a wrong report or spare use");
+  expect(unexpected_misses == 0,
+         std::to_string(unexpected_misses) + " faults missed that the element patterns sensitize");
+  expect(unrepaired_banks.empty(),
+         "SPARE_WHILE_LAST, but single-fault words were left to ECC with spares free in" +
+             unrepaired_banks);
+}
+
+void test_cov_stuck(Bench& bench) {
+  CampaignPlan plan;
+  plan.families = {Family::StuckAt};
+  run_campaign(bench, plan, "cov_stuck");
+}
+
+void test_cov_transition(Bench& bench) {
+  CampaignPlan plan;
+  plan.families = {Family::Transition};
+  run_campaign(bench, plan, "cov_transition");
+}
+
+void test_cov_coupling(Bench& bench) {
+  CampaignPlan plan;
+  plan.families = {Family::Inversion, Family::Idempotent, Family::State};
+  run_campaign(bench, plan, "cov_coupling");
+}
+
+// ============================================================================
+// Boot March
+// ============================================================================
+
+// Which of the four boot patterns each row was seen to hold, and the first
+// cycle a home row was touched.
+class BootWatch {
+ public:
+  explicit BootWatch(Bench& bench) : bench_(bench), seen_(size_t(kBanks) * kPhysRows, 0) {
+    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
+      if (!write) return;
+      if (row < kHomeRows && first_home_cycle < 0) first_home_cycle = bench_.cycle;
+      uint8_t mark = value == kZero ? 1 : value == kOnes ? 2 : value == kEven ? 4 : value == kOdd ? 8 : 0;
+      if (row >= kHomeRows && first_home_cycle >= 0) spare_writes_after_home.push_back(bench_.cycle);
+      uint8_t& slot = seen_[size_t(bank) * kPhysRows + size_t(row)];
+      if (row >= kHomeRows && first_home_cycle < 0) slot = uint8_t(slot | mark);
+      if (row < kHomeRows) slot = uint8_t(slot | mark);
+    };
+  }
+  ~BootWatch() { bench_.cells.observer = nullptr; }
+
+  // every pattern of both backgrounds, for spares before any home row
+  bool covered(int bank, int row) const { return seen_[size_t(bank) * kPhysRows + size_t(row)] == 15; }
+
+  int64_t              first_home_cycle = -1;
+  std::vector<int64_t> spare_writes_after_home;
+
+ private:
+  Bench&               bench_;
+  std::vector<uint8_t> seen_;
+};
+
+// Boot with the strap high. BOOT_DONE must not be set while the boot March
+// runs, and INIT_DONE only after it.
+int64_t boot(Bench& bench, int64_t limit, int64_t* boot_done_cycle = nullptr) {
+  bench.top->boot_march_en_i = 1;
+  bench.power_up();
+  int64_t  start = bench.cycle;
+  uint32_t first = bench.apb_read(reg::kMarchStatus);
+  expect((first & HF_BISR_MARCH_STATUS_BOOT_DONE_MASK) == 0,
+         "MARCH_STATUS " + hex32(first) + " right after reset with the boot strap high");
+  for (;;) {
+    expect(bench.cycle - start < limit, "boot March and sweep not done within " +
+                                            std::to_string(limit) + " cycles");
+    uint32_t status = bench.apb_read(reg::kStatus);
+    uint32_t march  = bench.apb_read(reg::kMarchStatus);
+    if (boot_done_cycle && *boot_done_cycle < 0 && (march & HF_BISR_MARCH_STATUS_BOOT_DONE_MASK)) {
+      *boot_done_cycle = bench.cycle;
+    }
+    if (status & HF_BISR_STATUS_INIT_DONE_MASK) {
+      expect((march & 3) == 3, "MARCH_STATUS " + hex32(march) + " once INIT_DONE is set");
+      break;
+    }
+    bench.ticks(16);
+  }
+  bench.top->boot_march_en_i = 0;
+  return bench.cycle - start;
+}
+
+// R handshakes in order, from the port pins
+struct RBeat {
+  int64_t  cycle = 0;
+  uint64_t data  = 0;
+  uint32_t resp  = 0;
+};
+
+class RCapture {
+ public:
+  explicit RCapture(Bench& bench) : bench_(bench) {
+    bench.monitor = [this](Bench& state) {
+      if (state.in_reset) return;
+      if (state.top->axi_rvalid_o && state.top->axi_rready_i) {
+        beats.push_back({state.cycle, uint64_t(state.top->axi_rdata_o), uint32_t(state.top->axi_rresp_o)});
+      }
+      if (extra) extra(state);
+    };
+  }
+  ~RCapture() { bench_.monitor = nullptr; }
+
+  std::vector<RBeat>          beats;
+  std::function<void(Bench&)> extra;
+
+ private:
+  Bench& bench_;
+};
+
+// Whole memory in long bursts: every beat must be zero with OKAY, except the
+// words listed, which may instead be flagged (SLVERR with zero data).
+void expect_zero_memory(Bench& bench, const std::set<uint32_t>& may_flag, const std::string& where) {
+  bench.drain();
+  RCapture capture(bench);
+  for (uint32_t start = 0; start < kWords; start += 256) {
+    bench.submit(bench.make_read(start << 3, 255, 3, BurstIncr, uint32_t(bench.random_below(16))));
+    while (bench.axi.reads_pending() > 4) bench.tick();
+  }
+  bench.drain();
+  expect(capture.beats.size() == kWords, where + ": " + std::to_string(capture.beats.size()) +
+                                             " read beats for the whole memory");
+  int flagged = 0;
+  for (uint32_t word = 0; word < kWords; ++word) {
+    const RBeat& beat = capture.beats[word];
+    if (beat.resp == RespSlvErr && beat.data == 0 && may_flag.count(word)) {
+      ++flagged;
+      continue;
+    }
+    expect(beat.resp == RespOkay && beat.data == 0,
+           where + ": bank " + std::to_string(RefModel::bank_of(word)) + " row " +
+               std::to_string(RefModel::row_of(word)) + " read " + hex64(beat.data) + " resp " +
+               std::to_string(beat.resp) + ", expected zero with OKAY");
+  }
+  metric("flagged_words_" + where, flagged);
+}
+
+CellFault stuck(int bit, bool value) {
+  CellFault fault;
+  fault.kind  = FaultKind::StuckAt;
+  fault.bit   = bit;
+  fault.value = value;
+  return fault;
+}
+
+// Spare rows are marched with both backgrounds before any home row, so a
+// repair during the boot never writes a row still under test.
+void test_boot_repair_order(Bench& bench) {
+  // faults are in place before reset is released
+  std::set<std::pair<int, int>> multi_rows;
+  std::set<std::pair<int, int>> single_rows;
+  std::map<std::pair<int, int>, CellFault> bad_spares;
+  for (int bank = 0; bank < kBanks; ++bank) {
+    for (int count = 0; count < 2; ++count) {
+      int row = int(bench.random_below(kHomeRows));
+      if (multi_rows.count({bank, row})) continue;
+      int first  = int(bench.random_below(72));
+      int second = (first + 1 + int(bench.random_below(71))) % 72;
+      bench.cells.inject(bank, row, stuck(first, bench.random_below(2) != 0));
+      bench.cells.inject(bank, row, stuck(second, bench.random_below(2) != 0));
+      multi_rows.insert({bank, row});
+    }
+    int row = int(bench.random_below(kHomeRows));
+    if (!multi_rows.count({bank, row})) {
+      bench.cells.inject(bank, row, stuck(int(bench.random_below(72)), bench.random_below(2) != 0));
+      single_rows.insert({bank, row});
+    }
+    int entry = 1 + int(bench.random_below(62));
+    CellFault fault = draw_fault(bench, bench.random_below(2) ? Family::StuckAt : Family::Transition);
+    bench.cells.inject(bank, kHomeRows + entry, fault);
+    bad_spares[{bank, entry}] = fault;
+  }
+
+  BootWatch watch(bench);
+  int64_t boot_done = -1;
+  int64_t cycles = boot(bench, 400000, &boot_done);
+  metric("boot_march_and_init_cycles", double(cycles));
+  expect(watch.first_home_cycle >= 0, "the boot March wrote no home row");
+  expect(boot_done > watch.first_home_cycle, "BOOT_DONE seen before the home rows were marched");
+
+  // two-fault rows are dispatched at once, so spares are written while the
+  // March is still on the home rows
+  int during = 0;
+  for (int64_t cycle : watch.spare_writes_after_home) during += cycle < boot_done - 20 ? 1 : 0;
+  metric("boot_spare_writes_during_home_phase", during);
+  expect(during > 0, "no repair wrote a spare while the boot March ran on the home rows");
+  for (int bank = 0; bank < kBanks; ++bank) {
+    for (int entry = 0; entry < 64; ++entry) {
+      if (bad_spares.count({bank, entry})) continue;
+      expect(watch.covered(bank, kHomeRows + entry),
+             "spare row " + std::to_string(kHomeRows + entry) + " of bank " + std::to_string(bank) +
+                 " did not hold both backgrounds and their complements before the first home row");
+    }
+    for (int row = 0; row < kHomeRows; ++row) {
+      if (multi_rows.count({bank, row}) || single_rows.count({bank, row})) continue;
+      expect(watch.covered(bank, row), "home row " + std::to_string(row) + " of bank " +
+                                           std::to_string(bank) + " missed a boot pattern");
+    }
+  }
+
+  // the single-fault rows are dispatched when the boot March ends
+  uint32_t wanted  = uint32_t(multi_rows.size() + single_rows.size());
+  int64_t  waited  = bench.cycle;
+  uint32_t repairs = 0;
+  while ((repairs = bench.apb_read(reg::kRepairCount)) < wanted && bench.cycle - waited < 20000) {
+    bench.ticks(32);
+  }
+  metric("boot_repairs", repairs);
+  uint32_t unrepaired = bench.apb_read(reg::kUnrepairCount);
+  expect(unrepaired == 0, "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " after the boot");
+
+  for (int bank = 0; bank < kBanks; ++bank) {
+    auto table = read_bank_table(bench, bank);
+    check_table(table, bank, "after the boot");
+    for (const auto& entry : table) {
+      std::string name = "bank " + std::to_string(bank) + " entry " + std::to_string(entry.index);
+      bool bad = bad_spares.count({bank, entry.index}) != 0;
+      if (bad) {
+        expect(entry.state == HF_BISR_REMAP_STATE_RETIRED,
+               name + " holds " + describe(bad_spares[{bank, entry.index}]) + " but is " +
+                   state_name(entry.state));
+        continue;
+      }
+      expect(entry.state != HF_BISR_REMAP_STATE_RETIRED, name + " is healthy but retired");
+      if (entry.state != HF_BISR_REMAP_STATE_VALID) continue;
+      std::pair<int, int> key = {bank, int(entry.row)};
+      if (entry.multi) {
+        expect(multi_rows.count(key) != 0, name + " maps row " + std::to_string(entry.row) +
+                                               " as multi-fault, which has not two faults");
+      } else {
+        expect(single_rows.count(key) != 0, name + " maps row " + std::to_string(entry.row) +
+                                                " as single-fault, which has not one fault");
+      }
+      multi_rows.erase(key);
+      single_rows.erase(key);
+    }
+  }
+  auto listing = [](const std::set<std::pair<int, int>>& rows) {
+    std::string text;
+    for (const auto& row : rows) {
+      text += " " + std::to_string(row.first) + "/" + std::to_string(row.second);
+    }
+    return text;
+  };
+  expect(multi_rows.empty(), std::to_string(multi_rows.size()) +
+                                 " two-fault rows not in a spare (bank/row):" + listing(multi_rows));
+  expect(single_rows.empty(), std::to_string(single_rows.size()) +
+                                  " single-fault rows not in a spare (bank/row):" + listing(single_rows));
+  expect(repairs == wanted, "REPAIR_COUNT " + std::to_string(repairs) + ", expected " +
+                                std::to_string(wanted));
+
+  expect_zero_memory(bench, {}, "after_boot");
+}
+
+// A bit line stuck over one macro of one bank floods diagnosis with
+// single-fault rows while two-fault words of another bank wait for repair.
+// Every two-fault word must end in a spare or in UNREPAIRED_COUNT.
+void run_stuck_column(Bench& bench, int two_fault_words, const std::string& name) {
+  int  column_bank = int(bench.random_below(kBanks));
+  int  column_bit  = int(bench.random_below(72));
+  int  first_row   = bench.random_below(2) ? 0 : kHomeRows / 2;
+  for (int row = first_row; row < first_row + kHomeRows / 2; ++row) {
+    bench.cells.inject(column_bank, row, stuck(column_bit, true));
+  }
+  int multi_bank = (column_bank + 1 + int(bench.random_below(kBanks - 1))) % kBanks;
+  std::set<int> multi_rows;
+  while (int(multi_rows.size()) < two_fault_words) multi_rows.insert(int(bench.random_below(kHomeRows)));
+  std::set<uint32_t> may_flag;
+  for (int row : multi_rows) {
+    int first  = int(bench.random_below(72));
+    int second = (first + 1 + int(bench.random_below(71))) % 72;
+    bench.cells.inject(multi_bank, row, stuck(first, true));
+    bench.cells.inject(multi_bank, row, stuck(second, true));
+    may_flag.insert(word_index(multi_bank, row));
+  }
+
+  int64_t cycles = boot(bench, 600000);
+  metric(name + "_boot_and_init_cycles", double(cycles));
+  bench.ticks(4000);
+
+  // outcome of every two-fault word
+  auto table = read_bank_table(bench, multi_bank);
+  check_table(table, multi_bank, "two-fault bank after the boot");
+  int in_spare = 0;
+  int retired  = 0;
+  int unused   = 0;
+  for (const auto& entry : table) {
+    if (entry.state == HF_BISR_REMAP_STATE_RETIRED) ++retired;
+    if (entry.state == HF_BISR_REMAP_STATE_FREE) ++unused;
+    if (entry.state != HF_BISR_REMAP_STATE_VALID) continue;
+    expect(multi_rows.count(int(entry.row)) != 0 && entry.multi,
+           "two-fault bank maps row " + std::to_string(entry.row) + " multi=" +
+               std::to_string(entry.multi) + ", which is not a two-fault row");
+    may_flag.erase(word_index(multi_bank, int(entry.row)));
+    ++in_spare;
+  }
+  expect(retired == 0, std::to_string(retired) + " healthy spares retired in the two-fault bank");
+  uint32_t unrepaired = bench.apb_read(reg::kUnrepairCount);
+  metric(name + "_two_fault_in_spare", in_spare);
+  metric(name + "_unrepaired_count", unrepaired);
+  int expected_in_spare = std::min(two_fault_words, 64);
+  expect(in_spare == expected_in_spare,
+         std::to_string(in_spare) + " of " + std::to_string(two_fault_words) +
+             " two-fault words in a spare with " + std::to_string(unused) +
+             " entries free, expected " + std::to_string(expected_in_spare));
+  expect(int(unrepaired) == two_fault_words - in_spare,
+         "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " with " +
+             std::to_string(two_fault_words - in_spare) + " two-fault words left unrepaired");
+
+  auto column_table = read_bank_table(bench, column_bank);
+  check_table(column_table, column_bank, "stuck-column bank after the boot");
+  int column_repairs = 0;
+  for (const auto& entry : column_table) {
+    if (entry.state != HF_BISR_REMAP_STATE_VALID) continue;
+    expect(!entry.multi && int(entry.row) >= first_row && int(entry.row) < first_row + kHomeRows / 2,
+           "stuck-column bank maps row " + std::to_string(entry.row) + " multi=" +
+               std::to_string(entry.multi));
+    ++column_repairs;
+  }
+  metric(name + "_column_rows_in_spare", column_repairs);
+
+  expect_zero_memory(bench, may_flag, name);
+}
+
+void test_boot_stuck_column(Bench& bench) { run_stuck_column(bench, 1, "stuck_column"); }
+void test_boot_cam_overflow(Bench& bench) { run_stuck_column(bench, 70, "cam_overflow"); }
+
+// ============================================================================
+// Transparent element on chosen words
+// ============================================================================
+
+// Reset with the March held, so that the pass starts at word 0 once the
+// words are prepared and the elements reach word w about 32 w cycles later.
+void quiet_start(Bench& bench) {
+  bench.power_up();
+  bench.ticks(2);
+  bench.apb_write(reg::kMarchCtrl, 0);
+  bench.wait_init_done(8000);
+  bench.set_march(false, 16);
+}
+
+void write_and_wait(Bench& bench, uint32_t word, uint64_t data) {
+  bench.submit(bench.make_write(bench.address_of(word), {data}, {0xFF}));
+  bench.drain();
+  bench.ticks(8);
+}
+
+struct Probe {
+  uint32_t word = 0;
+  uint64_t data = 0;
+  int      reports = 0;
+  int      max_count = 0;
+  int      max_class = 0;
+  int      bad = 0;    // reads that were not the data with OKAY
+  int      reads = 0;
+};
+
+// Reads the words again and again while the pass goes over them, and
+// checks each beat for the written data with OKAY. Every report is tied to
+// its word.
+void watch_words(Bench& bench, std::vector<Probe>& probes, int64_t cycles) {
+  RCapture capture(bench);
+  std::vector<size_t> order;
+  ReportLog log(bench);
+  int64_t end = bench.cycle + cycles;
+  size_t  next = 0;
+  while (bench.cycle < end) {
+    if (bench.axi.reads_pending() < 6) {
+      size_t pick = next++ % probes.size();
+      bench.submit(bench.make_read(bench.address_of(probes[pick].word), 0, 3, BurstIncr,
+                                   uint32_t(bench.random_below(16))));
+      order.push_back(pick);
+    }
+    log.poll();
+  }
+  bench.drain();
+  for (int settle = 0; settle < 20; ++settle) log.poll();
+  for (size_t index = 0; index < capture.beats.size() && index < order.size(); ++index) {
+    Probe& probe = probes[order[index]];
+    ++probe.reads;
+    if (capture.beats[index].resp != RespOkay || capture.beats[index].data != probe.data) ++probe.bad;
+  }
+  for (const auto& report : log.reports) {
+    for (auto& probe : probes) {
+      if (word_index(report.last.bank, report.last.row) != probe.word) continue;
+      ++probe.reports;
+      probe.max_count = std::max(probe.max_count, report.last.count);
+      probe.max_class = std::max(probe.max_class, report.last.klass);
+    }
+  }
+}
+
+// Bit p is stuck opposite the data and bit q fails to rise from a 1 that the
+// element lowers. The element must list the pair before it releases the
+// word, so every read after it returns the data with OKAY, and the word is
+// then served from a spare.
+void test_transition_restore(Bench& bench) {
+  quiet_start(bench);
+  std::vector<Probe> probes;
+  std::map<uint32_t, std::pair<int, int>> bits;
+  for (int count = 0; count < 4; ++count) {
+    Probe probe;
+    probe.word = 40 + uint32_t(count) * 9 + uint32_t(bench.random_below(4));
+    probe.data = bench.random();
+    write_and_wait(bench, probe.word, probe.data);
+    Code72 code = hsiao::encode(probe.data);
+    int q;
+    do q = int(bench.random_below(72)); while (!code.bit(q));
+    int p;
+    do p = int(bench.random_below(72)); while (p == q);
+    int bank = RefModel::bank_of(probe.word);
+    int row  = RefModel::row_of(probe.word);
+    bench.cells.inject(bank, row, stuck(p, !code.bit(p)));
+    CellFault rise;
+    rise.kind = FaultKind::RiseFail;
+    rise.bit  = q;
+    bench.cells.inject(bank, row, rise);
+    bench.model.note_cells_changed(bank, row);
+    bits[probe.word] = {p, q};
+    probes.push_back(probe);
+  }
+
+  bench.set_march(true, 16);
+  watch_words(bench, probes, 32 * 90 + 600);
+  bench.set_march(false, 16);
+
+  uint32_t repairs = wait_repairs(bench, uint32_t(probes.size()), 2000, "two-fault words after the element");
+  metric("transition_restore_repairs", repairs);
+  for (const auto& probe : probes) {
+    std::string name = "word " + std::to_string(probe.word) + " (stuck bit " +
+                       std::to_string(bits[probe.word].first) + ", no-rise bit " +
+                       std::to_string(bits[probe.word].second) + ")";
+    expect(probe.reports > 0, name + ": no element report");
+    expect(probe.max_count == 2 && probe.max_class == 2,
+           name + ": DIAG_LAST count " + std::to_string(probe.max_count) + " class " +
+               std::to_string(probe.max_class) + ", expected 2 and multi");
+    expect(probe.bad == 0, name + ": " + std::to_string(probe.bad) + " of " +
+                               std::to_string(probe.reads) + " reads not the data with OKAY");
+  }
+  for (int bank = 0; bank < kBanks; ++bank) check_table(read_bank_table(bench, bank), bank, "after the repairs");
+}
+
+// A soft flip in the base and a transition fault: the restore writes the
+// corrected word, so the word keeps one bad bit and stays readable.
+void test_correctable_restore(Bench& bench) {
+  quiet_start(bench);
+  std::vector<Probe> probes;
+  std::vector<std::pair<int, int>> bits;
+  for (int count = 0; count < 4; ++count) {
+    Probe probe;
+    probe.word = 40 + uint32_t(count) * 9 + uint32_t(bench.random_below(4));
+    probe.data = bench.random();
+    write_and_wait(bench, probe.word, probe.data);
+    Code72 code = hsiao::encode(probe.data);
+    bool rise = count % 2 == 0;
+    int  q;
+    do q = int(bench.random_below(72)); while (code.bit(q) != rise);
+    int s;
+    do s = int(bench.random_below(72)); while (s == q);
+    int bank = RefModel::bank_of(probe.word);
+    int row  = RefModel::row_of(probe.word);
+    CellFault transition;
+    transition.kind = rise ? FaultKind::RiseFail : FaultKind::FallFail;
+    transition.bit  = q;
+    bench.cells.inject(bank, row, transition);
+    bench.model.note_cells_changed(bank, row);
+    bench.cells.flip(bank, row, s);
+    bench.model.note_flip(bank, row, s);
+    bits.push_back({s, q});
+    probes.push_back(probe);
+  }
+
+  set_policy(bench, HF_BISR_POLICY_UE_ONLY);
+  bench.set_march(true, 16);
+  watch_words(bench, probes, 32 * 90 + 600);
+  bench.set_march(false, 16);
+
+  for (size_t index = 0; index < probes.size(); ++index) {
+    const Probe& probe = probes[index];
+    int bank = RefModel::bank_of(probe.word);
+    int row  = RefModel::row_of(probe.word);
+    std::string name = "word " + std::to_string(probe.word) + " (soft flip bit " +
+                       std::to_string(bits[index].first) + ", transition bit " +
+                       std::to_string(bits[index].second) + ")";
+    expect(probe.bad == 0, name + ": " + std::to_string(probe.bad) + " of " +
+                               std::to_string(probe.reads) + " reads not the data with OKAY");
+    expect(probe.reports > 0 && probe.max_count == 1,
+           name + ": " + std::to_string(probe.reports) + " reports, count " +
+               std::to_string(probe.max_count) + ", expected the transition bit alone");
+    Code72 stored = bench.cells.peek(bank, row);
+    Code72 clean  = hsiao::encode(probe.data);
+    expect(stored.bit(bits[index].first) == clean.bit(bits[index].first),
+           name + ": the soft flip is still in the row after the elements");
+    expect(popcount(stored ^ clean) <= 1, name + ": row holds " + std::to_string(popcount(stored ^ clean)) +
+                                               " bad bits after the elements");
+  }
+}
+
+// Idempotent couplings that force the victim to its base value on the
+// aggressor's return to its base. One element alone sees only half of them.
+void test_coupling_idempotent(Bench& bench) {
+  quiet_start(bench);
+  set_policy(bench, HF_BISR_POLICY_UE_ONLY);
+  std::vector<Probe> probes;
+  std::vector<CellFault> faults;
+  int first_element_blind = 0;
+  for (int count = 0; count < 16; ++count) {
+    Probe probe;
+    probe.word = 24 + uint32_t(count) * 5 + uint32_t(bench.random_below(2));
+    probe.data = bench.random();
+    write_and_wait(bench, probe.word, probe.data);
+    Code72 code = hsiao::encode(probe.data);
+    CellFault fault;
+    fault.kind = FaultKind::CouplingIdem;
+    int aggressor;
+    do aggressor = int(bench.random_below(72)); while (aggressor % 2 != count % 2);
+    fault.aggressor      = aggressor;
+    fault.bit            = aggressor == 71 ? 70 : aggressor == 0 ? 1 : aggressor + (bench.random_below(2) ? 1 : -1);
+    fault.aggressor_rise = code.bit(aggressor);
+    fault.value          = code.bit(fault.bit);
+    int bank = RefModel::bank_of(probe.word);
+    int row  = RefModel::row_of(probe.word);
+    bench.cells.inject(bank, row, fault);
+    bench.model.note_cells_changed(bank, row);
+    RowProbe single(fault, code);
+    if (!single.element(false)) ++first_element_blind;
+    faults.push_back(fault);
+    probes.push_back(probe);
+  }
+
+  bench.set_march(true, 16);
+  watch_words(bench, probes, 32 * 110 + 600);
+  bench.set_march(false, 16);
+
+  int found = 0;
+  for (size_t index = 0; index < probes.size(); ++index) {
+    const Probe& probe = probes[index];
+    if (probe.reports > 0) {
+      ++found;
+    } else {
+      std::printf("MISS coupling_idempotent word %u %s\n", probe.word, describe(faults[index]).c_str());
+    }
+    expect(probe.bad == 0, "word " + std::to_string(probe.word) + ": " + std::to_string(probe.bad) +
+                               " reads not the data with OKAY");
+  }
+  metric("idempotent_to_base_found", found);
+  metric("idempotent_to_base_first_element_blind", first_element_blind);
+  expect(first_element_blind > 0, "no coupling that the first element alone misses was placed");
+  expect(found == int(probes.size()), std::to_string(probes.size() - size_t(found)) + " of " +
+                                          std::to_string(probes.size()) +
+                                          " couplings to the base value missed");
+}
+
+// ============================================================================
+// Host hold and throughput
+// ============================================================================
+
+// Element starts seen at the array: a read of a home row followed two
+// cycles later by a write of that row.
+class ElementSpotter {
+ public:
+  explicit ElementSpotter(Bench& bench) : bench_(bench), last_read_(size_t(kBanks) * kHomeRows, -100) {
+    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
+      if (row >= kHomeRows) return;
+      size_t  slot = size_t(bank) * kHomeRows + size_t(row);
+      int64_t now  = bench_.cycle;
+      if (!write) {
+        last_read_[slot] = now;
+        return;
+      }
+      uint32_t word = word_index(bank, row);
+      writes[word].push_back({now, value});
+      if (now - last_read_[slot] == 2 && (starts.empty() || starts.back().second != word ||
+                                          now - starts.back().first > 8)) {
+        starts.push_back({last_read_[slot], word});
+      }
+    };
+  }
+  ~ElementSpotter() { bench_.cells.observer = nullptr; }
+
+  std::vector<std::pair<int64_t, uint32_t>>                       starts;  // R1 cycle, word
+  std::map<uint32_t, std::vector<std::pair<int64_t, Code72>>>     writes;
+
+ private:
+  Bench&               bench_;
+  std::vector<int64_t> last_read_;
+};
+
+// Host beats aimed at the word the next element locks, at every offset from
+// a few cycles before its first read to after its close. The hold is the
+// read latency beyond the uncontended 5 cycles, and for writes the time from
+// the later of AW and W to the array write beyond the quickest write seen.
+void test_host_hold(Bench& bench) {
+  quiet_start(bench);
+  std::vector<int64_t> w_handshakes;
+  RCapture capture(bench);
+  capture.extra = [&w_handshakes](Bench& state) {
+    if (!state.in_reset && state.top->axi_wvalid_i && state.top->axi_wready_o) {
+      w_handshakes.push_back(state.cycle);
+    }
+  };
+  ElementSpotter spotter(bench);
+  bench.axi.record = true;
+  bench.axi.done.clear();
+
+  bench.set_march(true, 16);
+  struct Shot {
+    int64_t  at   = 0;
+    uint32_t word = 0;
+    bool     write = false;
+    int      offset = 0;
+  };
+  std::vector<Shot> planned;
+  std::vector<Shot> fired;
+  size_t seen_starts = 0;
+  int    shot_count  = 0;
+  int64_t end = bench.cycle + 32 * 700;
+  while (bench.cycle < end) {
+    // the next word's first element follows this word's first by 32 cycles
+    while (seen_starts < spotter.starts.size()) {
+      auto start = spotter.starts[seen_starts++];
+      bool first_element = seen_starts < 2 || spotter.starts[seen_starts - 2].second != start.second;
+      if (!first_element || !bench.axi.idle() || !planned.empty()) continue;
+      Shot shot;
+      shot.offset = int(bench.random_below(17)) - 3;
+      shot.at     = start.first + 32 + shot.offset - 1;
+      shot.word   = (start.second + 1) % kWords;
+      shot.write  = (shot_count++ % 2) == 1;
+      planned.push_back(shot);
+    }
+    if (!planned.empty() && bench.cycle >= planned.front().at) {
+      Shot shot = planned.front();
+      planned.erase(planned.begin());
+      if (shot.write) {
+        bench.submit(bench.make_write(bench.address_of(shot.word), {bench.random()}, {0xFF}));
+      } else {
+        bench.submit(bench.make_read(bench.address_of(shot.word)));
+      }
+      fired.push_back(shot);
+    }
+    bench.tick();
+  }
+  bench.drain();
+  bench.set_march(false, 16);
+  bench.ticks(40);
+
+  // reads: latency beyond 5 cycles
+  int64_t read_hold = 0;
+  int     held      = 0;
+  int     reads     = 0;
+  for (const auto& txn : bench.axi.done) {
+    if (txn->write) continue;
+    ++reads;
+    int64_t extra = txn->first_valid_cycle - txn->addr_cycle - 5;
+    read_hold = std::max(read_hold, extra);
+    if (extra > 0) ++held;
+  }
+
+  // writes: array write of the host data against the accept cycle
+  std::vector<int64_t> write_delays;
+  size_t w_index = 0;
+  int    inside  = 0;  // host writes that reached the array between R1 and the restore
+  for (const auto& txn : bench.axi.done) {
+    if (!txn->write) continue;
+    expect(w_index < w_handshakes.size(), "W handshakes missing");
+    int64_t accept = std::max(txn->addr_cycle, w_handshakes[w_index++]);
+    uint32_t word  = RefModel::word_of(txn->addr);
+    Code72   code  = hsiao::encode(txn->data[0]);
+    int64_t  landed = -1;
+    for (const auto& write : spotter.writes[word]) {
+      if (write.first >= accept && write.second == code) {
+        landed = write.first;
+        break;
+      }
+    }
+    expect(landed >= 0, "host write to word " + std::to_string(word) + " never reached the array");
+    write_delays.push_back(landed - accept);
+    for (const auto& start : spotter.starts) {
+      if (start.second == word && landed >= start.first && landed <= start.first + 8) ++inside;
+    }
+  }
+  expect(!write_delays.empty() && reads > 0, "no host beats fired");
+  int64_t quickest   = *std::min_element(write_delays.begin(), write_delays.end());
+  int64_t write_hold = *std::max_element(write_delays.begin(), write_delays.end()) - quickest;
+  int     write_held = 0;
+  for (int64_t delay : write_delays) write_held += delay > quickest ? 1 : 0;
+
+  metric("host_hold_max", double(std::max(read_hold, write_hold)));
+  metric("host_hold_read_max", double(read_hold));
+  metric("host_hold_write_max", double(write_hold));
+  metric("host_held_reads", held);
+  metric("host_held_writes", write_held);
+  expect(held >= 20 && write_held >= 20,
+         "too few beats met a locked word (" + std::to_string(held) + " reads, " +
+             std::to_string(write_held) + " writes)");
+  expect(read_hold <= 12, "a read was held " + std::to_string(read_hold) + " cycles");
+  expect(write_hold <= 12, "a write was held " + std::to_string(write_hold) + " cycles");
+  expect(inside == 0, std::to_string(inside) + " host writes reached the array inside an element");
+  bench.axi.record = false;
+  std::vector<uint32_t> words;
+  for (const auto& shot : fired) words.push_back(shot.word);
+  bench.read_back(words);
+}
+
+// Mixed uniform random full-word reads and writes with the March at its
+// reset interval and at the shortest one.
+void test_throughput(Bench& bench) {
+  bench.power_up();
+  bench.wait_init_done(8000);
+  bench.axi.pacing = AxiPacing{};
+  double worst = 2.0;
+  for (uint32_t interval : {256u, 16u}) {
+    bench.set_march(true, interval);
+    for (int kind = 0; kind < 2; ++kind) {
+      TrafficMix reads;
+      reads.max_beats = kind == 0 ? 1 : 16;
+      reads.write_pct = 0;
+      TrafficMix writes = reads;
+      writes.write_pct  = 100;
+      auto keep_busy = [&]() {
+        while (bench.axi.reads_pending() < 24) bench.submit(bench.random_txn(reads));
+        while (bench.axi.writes_pending() < 24) bench.submit(bench.random_txn(writes));
+      };
+      for (int warm = 0; warm < 500; ++warm) {
+        keep_busy();
+        bench.tick();
+      }
+      uint64_t read_beats  = bench.axi.r_beats;
+      uint64_t write_beats = bench.axi.w_beats;
+      const int64_t window = 20000;
+      for (int64_t step = 0; step < window; ++step) {
+        keep_busy();
+        bench.tick();
+      }
+      double rate = double(bench.axi.r_beats - read_beats + bench.axi.w_beats - write_beats) /
+                    double(window);
+      bench.drain();
+      metric("throughput_march_" + std::to_string(interval) + (kind == 0 ? "_single" : "_burst") +
+                 "_beats_per_cycle", rate);
+      worst = std::min(worst, rate);
+    }
+  }
+  uint32_t failures = bench.apb_read(reg::kMarchFailCount);
+  expect(failures == 0, std::to_string(failures) + " element reports without any fault");
+  expect(worst >= 0.9, "mixed traffic with the March on: " + std::to_string(worst) + " beats per cycle");
+}
+
+// ============================================================================
+// Test table
+// ============================================================================
+
+struct MarchCase {
+  const char* name;
+  int64_t     budget;
+  void (*body)(Bench&);
+};
+
+const MarchCase kCases[] = {
+    {"march_cov_stuck",      700000, test_cov_stuck},
+    {"march_cov_transition", 700000, test_cov_transition},
+    {"march_cov_coupling",   700000, test_cov_coupling},
+    {"boot_march_repair_order", 600000, test_boot_repair_order},
+    {"boot_march_stuck_column", 800000, test_boot_stuck_column},
+    {"boot_march_cam_overflow", 800000, test_boot_cam_overflow},
+    {"march_transition_restore", 100000, test_transition_restore},
+    {"march_correctable_restore", 100000, test_correctable_restore},
+    {"march_coupling_idempotent", 100000, test_coupling_idempotent},
+    {"march_host_hold",          100000, test_host_hold},
+    {"march_throughput",         200000, test_throughput},
+};
+
+}  // namespace
+
+bool march_test(const std::string& name, Bench& bench, int& status) {
+  for (const auto& test : kCases) {
+    if (name != test.name) continue;
+    bench.set_budget(test.budget);
+    test.body(bench);
+    status = 0;
+    return true;
+  }
+  return false;
+}
