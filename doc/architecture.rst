@@ -29,70 +29,72 @@ The figure below shows the units of the top level, ``hf_bisr``.
                 |   +-- hf_bank x8 --------------------------------------+
                 +---| hf_bank_pipe  L > A > S > C                        |
                     |   lock, in-flight write table, fault table         |
-                    | hf_remap: CAM 64, pointers, repair sequencer       |
-                    | March element engine: base, masks, compare         |
+                    | hf_bank_events: 2-entry event queue                |
+                    | hf_remap: CAM 64, 6 lookups, repair sequencer      |
+                    | hf_march_elem: base, masks, compare                |
                     | hf_ecc: encode, syndrome, correct                  |
                     | hf_sram_wrap: 4,160 x 72, one port                 |
-                    +----^-------------^-------------------+-------------+
-                         |             |                   | events
-                     hf_tmarch      hf_scrub               v
-                         |             |            hf_diag: CAM 32, policy
-                         +-------------+-----------------> |
-                                                           v
+                    +----^-------------------------------+---------------+
+                         | elements, sweep, boot March   | events, reports
+                     hf_tmarch <----- diagnostic pairs --+
+                         |                               v
+                         +-----------------------> hf_diag: CAM 32, policy,
+                                                   dispatch ---> hf_remap
    APB4 ------------------------------------------> hf_regs ---> irq_o
 
 The table below lists the instances of the top level and what each holds.
 
-+---------------+--------+----------------------------------------------+------------+
-| Instance      | Count  | Holds                                        | State      |
-+===============+========+==============================================+============+
-| hf_axi_port   | 1      | AR and AW queues, W FIFO, read and write     | built      |
-|               |        | issue registers, R buffer, B queue           |            |
-+---------------+--------+----------------------------------------------+------------+
-| hf_bank       | 8      | hf_bank_pipe, hf_ecc instances and           | built      |
-|               |        | hf_sram_wrap                                 |            |
-+---------------+--------+----------------------------------------------+------------+
-|               |        | hf_remap and the March element engine        | planned    |
-+---------------+--------+----------------------------------------------+------------+
-| hf_tmarch     | 1      | initialization sweep                         | built      |
-+---------------+--------+----------------------------------------------+------------+
-|               |        | pass scheduler, element control, boot March  | planned    |
-+---------------+--------+----------------------------------------------+------------+
-| hf_scrub      | 1      | patrol timer and pointer, demand queue, one  | planned    |
-|               |        | slot in flight                               |            |
-+---------------+--------+----------------------------------------------+------------+
-| hf_diag       | 1      | event intake, diagnosis CAM, repair policy,  | planned    |
-|               |        | dispatch                                     |            |
-+---------------+--------+----------------------------------------------+------------+
-| hf_regs       | 1      | APB4 slave, controls, status, host error     | built      |
-|               |        | counters, ``INIT_CTRL``                      |            |
-+---------------+--------+----------------------------------------------+------------+
-|               |        | error-log FIFO, interrupt, remap table       | planned    |
-|               |        | interface                                    |            |
-+---------------+--------+----------------------------------------------+------------+
++----------------+---------+----------------------------------------------------+------------+
+| Instance       | Count   | Holds                                              | State      |
++================+=========+====================================================+============+
+| hf_axi_port    | 1       | AR and AW queues, W FIFO, read and write issue     | built      |
+|                |         | registers, R buffer, B queue                       |            |
++----------------+---------+----------------------------------------------------+------------+
+| hf_bank        | 8       | hf_bank_pipe, hf_bank_events, hf_remap,            | built      |
+|                |         | hf_march_elem, hf_ecc instances and hf_sram_wrap   |            |
++----------------+---------+----------------------------------------------------+------------+
+| hf_tmarch      | 1       | initialization sweep, boot March (hf_boot_march),  | built      |
+|                |         | pass scheduler, diagnostic pair queue, report      |            |
+|                |         | forwarding                                         |            |
++----------------+---------+----------------------------------------------------+------------+
+| hf_diag        | 1       | event intake, diagnosis CAM, repair policy,        | built      |
+|                |         | dispatch                                           |            |
++----------------+---------+----------------------------------------------------+------------+
+| hf_regs        | 1       | APB4 slave, controls, status, counters, remap      | built      |
+|                |         | read-out and allocation                            |            |
++----------------+---------+----------------------------------------------------+------------+
+| hf_scrub       | 1       | patrol timer and pointer, demand queue, one slot   | not built  |
+|                |         | in flight                                          |            |
++----------------+---------+----------------------------------------------------+------------+
+|                |         | error-log FIFO and interrupt sources in hf_regs    | not built  |
++----------------+---------+----------------------------------------------------+------------+
 
 The element engine and the remap sequencer are placed in each bank because
 their data paths (base word, masked write data, compare) must meet the array
 within one cycle. hf_tmarch chooses the words, paces the elements and
-collects their reports.
+forwards their reports.
 
 -------------------------------------
 2 Clock, reset and initialization
 -------------------------------------
 
-The reset clears all control state. The arrays have no reset, so after
-release hf_tmarch writes the zero codeword to every logical word, which is a
-valid codeword, through the bank maintenance port ``MntInit``. The eight
-banks are swept in lockstep, one row per cycle, and the next row starts when
-every bank has taken the current one. The AXI port is enabled by the sweep's
-done flag, which is also ``STATUS.INIT_DONE``. The APB port runs from the
-first cycle after release.
+The reset clears all control state, the remap and diagnosis CAMs included.
+The arrays have no reset. After release hf_tmarch runs the boot March when
+its strap is set (section 7.4) and then writes the zero codeword to every
+logical word through the bank maintenance port ``MntInit``. The eight banks
+are swept in lockstep, one row per cycle, and the next row starts when every
+bank has taken the current one. The AXI port is enabled by the sweep's done
+flag, which is also ``STATUS.INIT_DONE``, and hf_tmarch issues no element
+before it. The APB port runs from the first cycle after release.
 
-The strap ``init_hold_i`` parks the sweep until ``INIT_CTRL.GO`` is written.
-This gives software the time to restore a saved remap table first. The
-restore migrations may copy meaningless home-row contents into the spares,
-and the sweep then overwrites them with zeros through the restored mappings,
-so no word starts out holding the data of a bad home row (design rule, S-5).
+The strap ``init_hold_i`` parks the sweep until ``INIT_CTRL.GO`` is written,
+which gives software time to restore a saved remap table through
+``REMAP_ALLOC``. While parked, hf_tmarch writes no home row. The remap may
+test and write spare rows (its tests ahead of need and the restore
+migrations). A restore migration copies meaningless home-row contents into a
+spare, and the sweep then overwrites them with zeros through the new
+mapping (design rule, S-5). The sweep start is latched in hf_tmarch, so a
+later write of ``GO`` neither stops nor restarts it.
 
 -------------
 3 AXI port
@@ -122,6 +124,8 @@ one burst that fall in the same word are merged in the issue register before
 the word is offered.
 
 --------
+
+--------
 4 Bank
 --------
 
@@ -131,32 +135,42 @@ the word is offered.
 Every access of every source passes through four stages in order. The table
 below gives the work of each stage.
 
-+--------------+--------+----------------------------------------------------------------+
-| Stage        | Cycle  | Work                                                           |
-+==============+========+================================================================+
-| L, lookup    | 1      | arbitration, lock and hazard checks, remap lookup, fault-table |
-|              |        | pair selected, encode of write data, macro driven              |
-+--------------+--------+----------------------------------------------------------------+
-| A, array     | 2      | macro read data registered, fault-table lookup on the          |
-|              |        | registered physical row                                        |
-+--------------+--------+----------------------------------------------------------------+
-| S, syndrome  | 3      | syndrome registered with the raw codeword, March compare       |
-+--------------+--------+----------------------------------------------------------------+
-| C, correct   | 4      | correction and classification, result registered by its        |
-|              |        | consumer (R buffer, read-modify-write merge, maintenance       |
-|              |        | owner)                                                         |
-+--------------+--------+----------------------------------------------------------------+
++----------------+----------+--------------------------------------------------------------+
+| Stage          | Cycle    | Work                                                         |
++================+==========+==============================================================+
+| L, lookup      | 1        | arbitration, lock and hazard checks, choice among the        |
+|                |          | looked-up physical rows, encode of write data, macro driven  |
++----------------+----------+--------------------------------------------------------------+
+| A, array       | 2        | macro read data registered, fault-table lookup on the        |
+|                |          | registered physical row                                      |
++----------------+----------+--------------------------------------------------------------+
+| S, syndrome    | 3        | syndrome registered with the raw codeword, raw word offered  |
+|                |          | on the S tap                                                 |
++----------------+----------+--------------------------------------------------------------+
+| C, correct     | 4        | correction and classification, result registered by its      |
+|                |          | consumer (R buffer, read-modify-write merge, maintenance     |
+|                |          | owner, event queue)                                          |
++----------------+----------+--------------------------------------------------------------+
 
 An AR accepted in cycle 0 loads the issue register at the end of cycle 0 and
 passes L in cycle 1. Its data is registered in the R buffer at the end of
 cycle 4, so ``axi_rvalid_o`` rises in cycle 5 whether or not the word was
 corrected. The macro input registers act as the L/A boundary.
 
+The remap CAM is not placed behind the grant. hf_remap answers six lookups
+in parallel, each fed from a register: the host read row and the host write
+row (the port issue registers) and the row of each of the four maintenance
+requests (every source drives its request from flops). The grant then picks
+one of the six physical rows with a small mux. A read-modify-write
+write-back uses the physical row stored in its in-flight entry at its read,
+which is safe because a row's mapping cannot change while it has an entry.
+This replaced the plan's single lookup on the granted row, which left the
+macro address path about 290 ps short of the clock in synthesis.
+
 The bank decides in L whether it takes a host beat in the same cycle it is
 offered. The decision uses only registered bank state and 12-bit compares of
 the beat row with the lock row and the in-flight write rows, and it returns
-to the port issue register in the same cycle. This loop and the CAM path to
-the macro address pins are the two paths to watch in L.
+to the port issue register in the same cycle.
 
 4.2 Arbitration
 ===============
@@ -164,33 +178,64 @@ the macro address pins are the two paths to watch in L.
 One access enters L per cycle. The table below gives the priority, highest
 first.
 
-+------------+--------------------------------------------------------------+
-| Priority   | Source                                                       |
-+============+==============================================================+
-| 1          | next step of the open sequence (requests from the source     |
-|            | that owns it)                                                |
-+------------+--------------------------------------------------------------+
-| 2          | read-modify-write write-back                                 |
-+------------+--------------------------------------------------------------+
-| 3          | the start of a remap sequence, or any maintenance request    |
-|            | that has waited 8 cycles or more                             |
-+------------+--------------------------------------------------------------+
-| 4          | host read and host write beats, alternating when both want   |
-|            | the bank                                                     |
-+------------+--------------------------------------------------------------+
-| 5          | other maintenance requests, round robin over ``MntInit``,    |
-|            | ``MntMarch``, ``MntRemap`` and ``MntScrub``                  |
-+------------+--------------------------------------------------------------+
++------------+--------------------------------------------------------------------+
+| Priority   | Source                                                             |
++============+====================================================================+
+| 1          | the next step of the open sequence, then a host beat that waited   |
+|            | on a lock until it has passed (a waiting read before a waiting     |
+|            | write)                                                             |
++------------+--------------------------------------------------------------------+
+| 2          | read-modify-write write-back                                       |
++------------+--------------------------------------------------------------------+
+| 3          | the first request of a repair sequence (``first`` and ``repair``   |
+|            | set), or any maintenance request that has waited 8 cycles or more  |
++------------+--------------------------------------------------------------------+
+| 4          | host read and host write beats, alternating when both want the     |
+|            | bank                                                               |
++------------+--------------------------------------------------------------------+
+| 5          | other maintenance requests, round robin over ``MntInit``,          |
+|            | ``MntMarch``, ``MntRemap`` and ``MntScrub``                        |
++------------+--------------------------------------------------------------------+
+
+Two rules of the plan were replaced here. The plan gave priority 3 to the
+start of any remap sequence. The background spare tests then ranked above
+the host and, started for all free spares at a pass start, held reads for
+over 100 cycles, so only repair sequences (migration, cancellation with its
+home-row test, re-home, and the test of an untested target inside a repair)
+now set ``repair``, and background tests run at priority 5 and age like any
+other maintenance. The plan also let a host beat that waited on a lock go at
+priority 4 once the lock was released. Aged maintenance and a remap start
+could then overtake it, or a waiting partial write could pass first and hold
+a waiting read behind its in-flight entry, and the host was held for more
+than 12 cycles (protocol models, cases 7 and 8). A held beat now ranks right
+below the sequence step, the read first, and no new lock is taken on the
+word until both have passed.
+
+The host accept is decided from registered state and the host row's own
+compares, so it never waits on the maintenance compares. To allow this, a
+request at priority 1 or 3 claims the slot in the cycle it is offered unless
+it was already waiting in the previous cycle and is still blocked. A first
+request that waits on another source's open sequence never claims. The
+maintenance grant itself is exact: the owner's request if eligible, else the
+write-back, else a round robin over eligible priority-3 claims, else, when no
+host beat passes, a round robin over all eligible requests. A claim that
+turns out to be blocked therefore only holds the host off for that cycle.
+From the second cycle of waiting the ranking of the table is exact.
 
 4.3 Sequences
 =============
 
 A bank runs at most one sequence at a time (a March element, a remap
 sequence or a scrub slot). A maintenance request with ``first`` set opens a
-sequence for its source, whose requests then have priority 1 until the
-request with ``last`` set passes L. A request with ``first`` set from another
-source waits while a sequence is open. A single access may carry both flags.
-An assertion checks that no sequence is longer than 12 cycles.
+sequence for its source, whose requests then have priority 1. The sequence
+ends when the owner's request with ``last`` set passes L, or when the owner
+pulses its close input (``mnt_close_i``), which applies after an access of
+the same cycle. The close lets a March element keep its lock past its last
+read until its last compare is known, and lets a copy-back end without its
+write. A request with ``first`` set from another source waits while a
+sequence is open. While the owner offers nothing, other sources use L
+normally. An assertion checks that no sequence is longer than 12 cycles from
+its first access to its end.
 
 4.4 Partial writes and the in-flight write table
 ================================================
@@ -202,12 +247,13 @@ merged word is encoded and written back in a later L slot at priority 2. If
 the read was uncorrectable, or showed any error in detect-only mode, the
 write-back is dropped and the beat reports SLVERR through its write slot.
 
-Each bank keeps an in-flight write table of 4 entries, keyed by logical row.
-A read-modify-write holds an entry from the L slot of its read until the L
-slot of its write-back. Any logical access to a row with an entry, from any
-source, waits in L, and a partial write waits while the table is full.
-Maintenance accesses with ``phys`` set skip the lookup, the lock and the
-table, which is used for spare rows and the boot March.
+Each bank keeps an in-flight write table of 4 entries, keyed by logical row,
+which also stores the physical row found at the read. A read-modify-write
+holds an entry from the L slot of its read until the L slot of its
+write-back. Any logical access to a row with an entry, from any source, waits
+in L, and a partial write waits while the table is full. Maintenance
+accesses with ``phys`` set skip the lookup, the lock and the table, which is
+used for spare rows and the boot March.
 
 4.5 Word lock
 =============
@@ -215,11 +261,11 @@ table, which is used for spare rows and the boot March.
 A bank holds at most one lock, a logical row and an owner. The lock is taken
 in the cycle the first request of a locked sequence passes L, and only when
 the in-flight write table has no entry for that row and no host beat to that
-row is being offered. While it is held, every access to that row from another
-source waits in L. A host access that waited on a lock therefore passes
-before any new lock on that row is taken, so the host is held for one
-sequence at most, 12 cycles. The lock is released when the request with
-``last`` set passes L.
+row is offered or held. While it is held, every access to that row from
+another source waits in L. The lock is released with the end of its
+sequence (section 4.3). With the held-host rank of section 4.2, a host beat
+passes L within 12 cycles of the first cycle it waited on a lock, which the
+pipeline model proves at its sizes.
 
 4.6 Scrub watch
 ===============
@@ -229,7 +275,8 @@ write accepted to that row, full or partial, or a lock taken on it, disarms
 the watch. A maintenance write with ``cond`` set is performed only while the
 watch is armed on its row, and otherwise it is dropped and answered with
 ``dropped`` set. The conditional write also disarms the watch. This is how a
-scrub write-back loses to a host write.
+scrub write-back will lose to a host write. No unit drives ``MntScrub`` in
+this release.
 
 4.7 Fault table
 ===============
@@ -238,11 +285,18 @@ Each bank keeps a fault table of 4 entries, each a physical row with two
 known hard-fault bit positions p and q. The entry for the accessed row is
 looked up in A, and C corrects a read whose syndrome equals ``H[p] ^ H[q]``
 at both bits, with the status ``EccPair``. Every other syndrome is decoded as
-usual. A set for a listed row updates it, a set with the table full is
-refused and reported on ``fault_full_o``, and an entry is cleared when its
-row leaves service through migration. The March element engine sets an entry
-before it releases its lock, and hf_diag sets one when merged reports reach a
-second hard bit for a row.
+usual. A set for a listed row updates it, and a set with the table full is
+refused and reported on ``fault_full_o``.
+
+Two units set entries. The March element engine sets one in its close cycle
+when two or more bits failed, visible to any access that enters L from slot
+12. hf_diag sets one when merged reports reach a second hard bit for a row,
+four cycles after it takes the report, and holds the dispatch to that bank
+for two more cycles. When both sets meet in one cycle the element's wins and
+the other is applied a cycle later. hf_remap clears an entry: a migration
+clears the old row's entry in the step that releases the lock, and a
+cancellation clears the freed spare's entry in the step of its copy-back
+(protocol models, decision 5).
 
 With the table, a word found with two hard faults stays readable, and no
 write to it is lost, until it is served from a spare and for as long as it
@@ -252,42 +306,54 @@ alone.
 4.8 Maintenance ports
 =====================
 
-Each bank has four maintenance request ports, one per source, and one shared
-response bus. The table below gives the fields of a request.
+Each bank has four maintenance sources (``MntInit``, ``MntMarch``,
+``MntRemap`` and ``MntScrub``) and one shared response bus. ``MntInit`` and
+``MntScrub`` are bank ports, and the March engine and hf_remap drive the
+other two inside the bank. The table below gives the fields of a request.
 
-+----------+----------------------------------------------------------------+
-| Field    | Meaning                                                        |
-+==========+================================================================+
-| write    | write ``wdata``, otherwise read                                |
-+----------+----------------------------------------------------------------+
-| phys     | ``row`` is physical, with no lookup, lock or table check       |
-+----------+----------------------------------------------------------------+
-| row      | logical row, or physical row when ``phys`` is set              |
-+----------+----------------------------------------------------------------+
-| wdata    | raw 72-bit codeword, written as given                          |
-+----------+----------------------------------------------------------------+
-| first    | opens a sequence, and takes the lock when ``lock`` is set      |
-+----------+----------------------------------------------------------------+
-| last     | closes the sequence and frees its lock                         |
-+----------+----------------------------------------------------------------+
-| lock     | the sequence holds the word lock                               |
-+----------+----------------------------------------------------------------+
-| watch    | arms the scrub watch with this read                            |
-+----------+----------------------------------------------------------------+
-| cond     | write only while the scrub watch is still armed                |
-+----------+----------------------------------------------------------------+
++------------+------------------------------------------------------------------+
+| Field      | Meaning                                                          |
++============+==================================================================+
+| write      | write ``wdata``, otherwise read                                  |
++------------+------------------------------------------------------------------+
+| phys       | ``row`` is physical, with no lookup, lock or table check         |
++------------+------------------------------------------------------------------+
+| row        | logical row, or physical row when ``phys`` is set                |
++------------+------------------------------------------------------------------+
+| wdata      | raw 72-bit codeword, written as given                            |
++------------+------------------------------------------------------------------+
+| first      | opens a sequence, and takes the lock when ``lock`` is set        |
++------------+------------------------------------------------------------------+
+| last       | ends the sequence and frees its lock                             |
++------------+------------------------------------------------------------------+
+| lock       | the sequence holds the word lock                                 |
++------------+------------------------------------------------------------------+
+| watch      | arms the scrub watch with this read                              |
++------------+------------------------------------------------------------------+
+| cond       | write only while the scrub watch is still armed                  |
++------------+------------------------------------------------------------------+
+| repair     | the first request opens a repair sequence, priority 3            |
++------------+------------------------------------------------------------------+
 
 Every maintenance access answers once, in C, on the response bus with its
 source, physical row, raw and corrected codewords, syndrome, bit position,
-status and, for a write, the ``dropped`` flag.
+status and, for a write, the ``dropped`` flag. The S tap offers the raw word
+of every maintenance access in S (zero for writes) with its source, one
+cycle before C, which the element engine needs for its base.
 
 4.9 Events
 ==========
 
 Each host read or read-modify-write read whose status is not clean raises an
 event in C with the logical and physical row, status, syndrome and bit
-position. The top level counts these events in ``HOST_CE_COUNT`` and
-``HOST_UE_COUNT``. Once hf_diag is built the events feed its intake.
+position. The bank counts it at once for ``HOST_CE_COUNT`` or
+``HOST_UE_COUNT`` and puts it in a 2-entry event queue towards hf_diag.
+Uncorrectable events sit ahead of correctable ones. When the queue is full,
+an uncorrectable event replaces the youngest correctable one, and a
+correctable event is dropped. A third uncorrectable event is also dropped,
+which takes repeated reads of failing words and loses nothing, because the
+queued event of the same kind already starts the diagnosis.
+
 
 ------
 5 ECC
@@ -307,121 +373,162 @@ nonzero syndrome as an error and return no corrected data. The mode is
 sampled per host beat in L. Sweep, scrub, test and repair keep correcting in
 that mode.
 
-----------------------
-6 Remap (planned)
-----------------------
 
-6.1 Entries and pointers
-========================
+--------
+6 Remap
+--------
+
+6.1 Entries, pointers and lookup
+================================
 
 The hf_remap of each bank holds 64 entries. Entry i owns spare row
-4,096 + i and is free, valid (logical row, class and a cancellable flag) or retired. RC2F is
-the next index for a multi-fault word, counting up from 0, and RC1F the next
-index for a single-fault word, counting down from 63, following "Reliability
-of ECC-Based Memory Architectures with Online Self-Repair Capabilities",
-section "Remap CAM Strategy". Valid multi-fault entries lie below RC2F and
-valid single-fault entries above RC1F, and the CAM is full when RC2F exceeds
-RC1F. Allocation skips retired entries and moves the pointer past them.
+4,096 + i and is free, valid (logical row, class and a cancellable flag) or
+retired, and a free entry also carries a tested flag. RC2F is the next index
+for a multi-fault word, counting up from 0, and RC1F the next index for a
+single-fault word, counting down from 63, following "Reliability of
+ECC-Based Memory Architectures with Online Self-Repair Capabilities",
+section "Remap CAM Strategy". Both are signed 8-bit values, so RC2F reaches 64
+and RC1F -1. Valid multi-fault entries lie below RC2F and valid single-fault
+entries above RC1F, and the CAM is full when RC2F exceeds RC1F. Allocation
+skips retired entries and moves the pointer past them.
 
-A lookup in L compares the row with every valid entry and yields one
+Each of the six lookup ports compares its row with every valid entry (one
+12-bit compare per entry and port, the valid decode shared) and returns one
 physical row. Entries hold logical rows only, so a lookup never leads to
-another entry and no chain can form. An allocation request for a row that
-already has a valid entry is ignored unless it is a re-home.
+another entry and no chain can form. A new entry turns valid at the edge
+that ends the cycle in which its spare write passes L. An allocation for a
+row that already has a valid entry is reported as ignored unless it is a
+re-home. A read-out port gives one entry (registered), both pointers and a
+16-bit change counter for hf_regs.
 
 6.2 Sequences
 =============
 
-The sequencer keeps the free entry at each pointer tested ahead of need, and
-it tests every free spare once per transparent pass. Every sequence below
-runs at priority 1 once started, lasts at most 12 cycles and takes the lock
-only where it moves data. The table below lists them.
+hf_remap takes one command at a time from hf_diag (row, class, re-home) and
+reports its outcome (repaired, unrepaired or ignored, with the entry). Its
+sequences run on ``MntRemap`` with the request fields held in flops. Each
+lasts at most 12 cycles and takes the lock only where it moves data. The
+table below lists them.
 
-+----------------+--------------------------------------------------------------+
-| Sequence       | Steps                                                        |
-+================+==============================================================+
-| Spare test     | Eight accesses on an unused row: write zeros, read, write    |
-|                | ones, read, write ``0x55`` pattern, read, write its          |
-|                | complement, read. Any mismatch in a spare retires its entry. |
-+----------------+--------------------------------------------------------------+
-| Migration      | Lock the word, read its current row (corrected, or raw when  |
-|                | uncorrectable so that the error stays flagged), write a      |
-|                | tested spare and set the entry valid in the cycle the spare  |
-|                | write passes L. Clear the fault-table entry of the old row   |
-|                | and release.                                                 |
-+----------------+--------------------------------------------------------------+
-| Cancellation   | Used when a multi-fault word needs an entry and the CAM is   |
-|                | full. The victim is the valid entry with the lowest index    |
-|                | above RC1F. Its home row is first given the spare test. Then |
-|                | lock the victim, read its spare, write its home row, free    |
-|                | the entry, move RC1F past it and release. The freed spare is |
-|                | tested before reuse.                                         |
-+----------------+--------------------------------------------------------------+
-| Re-home        | Migrate from the old spare to a tested spare chosen by the   |
-|                | new fault class, and in one cycle set the new entry valid    |
-|                | and retire the old one.                                      |
-+----------------+--------------------------------------------------------------+
++------------------+--------------------------------------------------------------------+
+| Sequence         | Steps                                                              |
++==================+====================================================================+
+| Spare test       | Eight raw accesses on an unused row: write zeros, read, write      |
+|                  | ones, read, write the ``0x55`` pattern, read, write its            |
+|                  | complement, read. Any mismatch retires the entry.                  |
++------------------+--------------------------------------------------------------------+
+| Migration        | Lock the word, read it through the lookup and the fault table,     |
+|                  | write a tested spare, set the entry valid in the cycle the spare   |
+|                  | write passes L, clear the old row's fault-table entry and release. |
+|                  | If the read is uncorrectable, release without writing and report   |
+|                  | the word as not copied.                                            |
++------------------+--------------------------------------------------------------------+
+| Cancellation     | The victim is the valid entry with the lowest index above RC1F.    |
+|                  | Spare-test its home row, then lock the word, read the spare, write |
+|                  | the home row, free the entry with RC1F moved to it, clear the      |
+|                  | spare's fault-table entry and release. The freed spare is tested   |
+|                  | before reuse.                                                      |
++------------------+--------------------------------------------------------------------+
+| Re-home          | Migrate from the old spare to a tested spare of the new class, and |
+|                  | in one cycle set the new entry valid and retire the old one.       |
++------------------+--------------------------------------------------------------------+
 
-A victim is skipped, and joins the multi region with RC2F and RC1F moved past
-it, in three cases: its home row shows two or more failing bits in the spare
-test, its entry is not cancellable, or the spare read of its copy-back is
-uncorrectable. In the last case nothing is written and the mapping stays,
-because copying an uncorrectable word onto a row with a stuck bit could
-later miscorrect silently (design rule, S-2). The next victim is then tried.
+A victim is skipped, and joins the multi-fault region with RC1F set to it and
+RC2F to it plus one, in three cases: its home row shows two or more failing
+bits in the test, its entry is not cancellable, or the spare read of the
+copy-back is uncorrectable. In the last case nothing is written, the mapping
+stays and the sequence ends by the close input (design rule, S-2). The next
+victim is then tried. A multi-fault word with no victim left is reported
+unrepaired and keeps its fault-table entry. A single-fault command that finds
+no free entry is reported unrepaired too, and hf_diag leaves the word to ECC.
 
-A mapped word whose home row is later found multi-fault is marked not
-cancellable. A multi-fault word that finds the CAM full with no entry to
-cancel is not repaired. It is reported as unrepaired, which is logged and
-raises the interrupt, and its fault-table entry stays.
+The plan's migration copied the raw word when its read was uncorrectable, so
+that the error stayed flagged. The protocol models showed three ways that
+loses a word (cases 1 to 3): a write that opposes two unlisted stuck cells,
+a single-fault repair that meets a second cell, and a soft flip before the
+copy into a spare that failed after its test. A migration now never copies
+an uncorrectable word, and hf_diag keeps the entry and retries once a clean
+or corrected read or a host write shows the word readable (decision 1). The
+plan's cancellation only said that the victim joins the multi region, and
+decisions 2 and 6 fix how the pointers move.
 
-6.3 Faults in a spare
+6.3 Spare tests ahead of need and per pass
+==========================================
+
+The sequencer keeps the free entry at each pointer tested, starting a test as
+soon as an allocation or a retirement moves a pointer onto an untested
+entry. These tests are not paced. A pass start from hf_tmarch marks every
+free spare for a retest, and the retests are started at most one per 1,024
+cycles, so 64 of them take 65,536 cycles, well inside the shortest pass of
+about 1.05 million cycles. Background tests carry ``repair`` clear and run at
+priority 5, while the test of an untested target inside a repair carries it,
+because it lies on the 256-cycle path. The input ``hold_i`` keeps new
+sequences from starting while the boot March tests the spare rows.
+
+6.4 Faults in a spare
 =====================
 
-A mapped word is re-homed only for hard bits proven in its spare, by a March
-element or by a scrub verify read. An uncorrectable read of a spare alone is
-logged and triggers a March element on that spare, so a soft error cannot
-use up the spares of a bank one re-home at a time (design rule, S-3).
+A mapped word is re-homed only for cells that a March element proved in its
+spare. An uncorrectable read of the word, or (once built) a recurring scrub
+correction, asks hf_diag for a diagnostic pair on the spare first, so a soft
+error cannot use up the spares of a bank one re-home at a time. The plan
+also accepted a scrub verify read as proof, and the protocol models showed a
+soft flip that lands between the write-back and the verify read retiring a
+spare with no faulty cell (case 5, decision 3).
 
----------------------
-7 Test (planned)
----------------------
+--------
+7 Test
+--------
 
-7.1 Transparent March
-=====================
+7.1 Element engine
+==================
 
-hf_tmarch walks the logical words, bank-interleaved, and starts one element
-every MARCH_INTERVAL cycles while enabled. Each word gets two elements, with
-E the even bits and O the odd bits of the 72-bit codeword. The first writes B
-xor O, B xor all ones, B xor E and then the restore value. The second writes
-B xor E, B xor all ones, B xor O and then the restore value. A read follows
-every write, and each read is compared in S with the value written before
-it. Neighbouring bits have opposite parity, so each pair sees every
-transition of either bit with the other held at either value, which
-idempotent, inversion and state coupling faults need.
+``hf_march_elem`` in each bank runs one element at a time on ``MntMarch``.
+Each element has two variants. With E the even bits and O the odd bits of
+the 72-bit codeword, element 0 writes B xor O, B xor all ones, B xor E and
+the restore value, and element 1 writes B xor E, B xor all ones, B xor O and
+the restore value. A read follows every write. Neighbouring bits have
+opposite parity, so each pair sees every transition of either bit with the
+other held at either value, which idempotent, inversion and state coupling
+faults need.
 
-An element takes the word lock with its first read R1 on the physical row
-the lookup gives. The base B is the raw R1 codeword, so the masked writes
-never depend on correction, and an uncorrectable word keeps its error. The
-restore value is B when R1 is clean or uncorrectable. When R1 is
-correctable, the restore writes the corrected codeword and the last read is
-compared with it, so a soft flip in B is not written back next to a
-transition fault (design rule, S-4). The element keeps its length either
-way.
+R1 passes L at slot 0 with ``first`` and ``lock`` set, on the row the lookup
+gives. The base B is the raw R1 word taken from the S tap at slot 2, where it
+feeds the first write in the same cycle through one XOR, so the masked
+writes never depend on correction. The writes go at slots 2, 4, 6 and 8 and
+the reads at 3, 5, 7 and 9. Each read is compared with the value written
+before it, and failing bits collect into a 72-bit mask with a count per
+polarity. The R1 status is known at slot 3 and registered by slot 4, in time
+for the restore at slot 8. The engine closes at slot 11 after its last
+compare and, when two or more bits failed, writes the fault table in the
+same cycle with p < q the two lowest failing bits. The host is therefore held
+12 cycles at most. The engine then offers its report and takes no new
+element until it is taken, so the March stalls rather than drops.
 
-With R1 at slot 0 the writes go at slots 2, 4, 6 and 8 and the reads at 3, 5,
-7 and 9. A bit that reads wrong counts as a hard fault in the polarity that
-was expected. The last compare is known in slot 11, when the engine writes
-the fault table if two or more bits failed and releases the lock, so the
-host is held for at most 12 cycles. After any element with a failing bit the
-word mask and per-polarity counts go to hf_diag, which merges the two
-elements of a word. A host write that waited on the lock lands after the
-restore.
+The restore value is the corrected codeword when R1 was correctable (single
+bit or listed pair) and B otherwise (decision 4). The plan always restored B.
+A soft flip in B next to a no-rise cell then left two errors in a word that
+had been correctable (case 6, design rule S-4).
+
+7.2 Pass scheduler
+==================
+
+hf_tmarch starts one element every ``MARCH_CTRL.INTERVAL`` cycles (16 at the
+least) while ``ENABLE`` is set and ``INIT_DONE`` has risen. Word w is row
+w div 8 of bank w mod 8, computed with shifts, and each word gets element 0
+and then element 1. Diagnostic pairs from hf_diag wait in a one-entry queue
+and go ahead of the pass, both elements back to back on one word, whatever
+``ENABLE`` says. Each pass start pulses ``pass_start`` to every hf_remap,
+and the end of a pass advances ``PASS_COUNT``. Element reports go to hf_diag
+in order, and each taken report drives ``MARCH_FAIL_COUNT`` and
+``DIAG_LAST``.
 
 A transparent pass covers every logical word (home rows in service and
-mapped spares) and, through the remap spare tests, every free spare. Retired
-rows and home rows of mapped words are out of service and are not tested
-until a cancellation needs them.
+mapped spares) and, through the remap retests, every free spare. Retired
+rows and home rows of mapped words are out of service and are tested only
+when a cancellation needs them.
 
-7.2 Fault models
+7.3 Fault models
 ================
 
 The testbench injects single-cell stuck-at faults, transition faults (a cell
@@ -431,92 +538,99 @@ write-triggered coupling acts after the word write completes. A pass must
 detect 99% of the first two kinds and 90% of the third, counted over faults
 placed in rows that are in service or free.
 
-7.3 Boot March and initialization
-=================================
+7.4 Boot March
+==============
 
-When ``boot_march_en_i`` is high at reset release, hf_tmarch first runs a
-destructive March C- on the raw 72-bit rows of all banks at once, with
-backgrounds of zeros and the ``0x55`` pattern. It runs completely, with both
-backgrounds, over the 64 spare rows first and only then over the 4,096 home
-rows. A failing spare row is retired in the first part. A failing home row is
-sent to hf_diag with its bit mask, and the March stalls while an event
-waits. Multi-fault home rows are dispatched at once and single-fault rows
-when the March ends. Because the spares are finished before any home row is
-tested, repairs and spare tests never write a row that is still under March
-(design rule, S-6).
+``hf_boot_march`` runs a destructive March C- on the raw 72-bit rows of all
+banks at once through ``MntInit`` with ``phys`` set, with backgrounds of
+zeros and the ``0x55`` pattern. It runs completely, with both backgrounds,
+over the 64 spare rows first, with ``remap_hold`` keeping hf_remap idle, and
+only then over the 4,096 home rows. A failing spare row is retired at once.
+A failing home row goes to hf_diag as a boot event with the failing bits of
+one read, hf_diag merges the reads of a row, and the March stalls while an
+event waits in its 2-entry queue. Multi-fault home rows are dispatched at
+once and single-fault rows when ``boot_done`` rises. Because the spares are
+finished before any home row is tested, repairs and spare tests never write
+a row still under March (design rule, S-6).
 
-The initialization sweep of section 2 follows. With the strap low only the
-sweep runs.
+---------------------
+8 Scrub (not built)
+---------------------
 
-------------------
-8 Scrub (planned)
-------------------
+hf_scrub will start a patrol slot every SCRUB_INTERVAL cycles on the next
+logical word, bank-interleaved, and serve a 4-entry demand queue of words
+that host reads found correctable ahead of the patrol. A slot reads the word
+with the watch armed, writes a correctable word back with ``cond`` set and
+reads it again. A correctable verify read will ask hf_diag for a diagnostic
+pair, not count as a hard fault by itself. The bank already provides the
+watch, the conditional write and the ``MntScrub`` port with its close input.
 
-hf_scrub starts a patrol slot every SCRUB_INTERVAL cycles on the next logical
-word, bank-interleaved, while patrol is enabled. A host read that returns a
-correctable word puts the word in a 4-entry demand queue, which merges
-duplicates, drops on full with a counter, and is served ahead of the patrol.
-One slot is in flight at a time.
+-------------------------------
+9 Diagnosis and repair policy
+-------------------------------
 
-A slot reads the word with the watch armed. A clean word ends the slot. A
-correctable word is written back corrected with ``cond`` set and then read
-again, so the write-back is dropped if a host write to the word was accepted
-or a lock on it was taken since the read. A correctable verify read means the
-error came back after the write-back, and the slot reports a hard fault at
-that bit. An uncorrectable read is reported and not written back.
+9.1 Intake
+==========
 
--------------------------------------------
-9 Diagnosis and repair policy (planned)
--------------------------------------------
+hf_diag takes one event per cycle. Uncorrectable bank events go first, round
+robin among the banks. Everything else is round robin over the eight bank
+queues, hf_tmarch (element reports and boot events), the eight remap
+completions and the software allocation from hf_regs. Every source except
+the bank queues waits while it is not taken, so the intake itself drops
+nothing. Under a sustained stream of uncorrectable reads on several banks
+the other sources wait for as long as it lasts.
 
-hf_diag takes one event per cycle from a round-robin arbiter over the bank
-event FIFOs (2 entries each), hf_scrub, hf_tmarch, hf_remap completions and
-software restore requests. An uncorrectable event is never dropped. It
-displaces a queued correctable event in a full bank FIFO and is taken first.
-A correctable event that finds its FIFO full is dropped and counted, and the
-other sources wait. Every event also becomes an error-log record.
+9.2 Diagnosis CAM
+=================
 
-The 32-entry diagnosis CAM is keyed by bank and row. An entry holds the
-failing-bit mask, so the count of distinct hard faults is exact, a class
-(hard single, hard multi, uncorrectable, unrepaired), whether the word lives
-in a spare, and a dispatch state. A word is multi-fault when it has two or
-more hard faults or was read uncorrectable. Under the policy UE_ONLY only
-multi-fault words are repaired. Under SPARE_WHILE_LAST single-fault words are
-also repaired while the remap CAM has room, and a multi-fault word may cancel
-a single-fault one. A single-fault word that finds the remap CAM full is left
-to ECC.
+The 32-entry CAM is keyed by bank and row. An entry holds the physical row,
+the mask of distinct failing bits proven on it (so the count is exact), a
+class (hard single, hard multi, uncorrectable, unrepaired) and a state (idle,
+diagnostic pair wanted, pair running, repair pending, repair dispatched, held
+until readable). Reports of the two elements of a word merge into one mask.
+When a merge reaches a second bit and the element has not listed the pair,
+hf_diag sets the bank's fault table with the two lowest bits.
 
-A multi-fault repair whose row has no fault-table entry starts with a March
-element on the row. The element records the pair in the fault table before
-the migration reads the word, so the migration copies corrected data even
-when a full host write has landed since the read that found the word (design
-rule, S-1).
+An uncorrectable read of a word without a fault-table entry puts the entry in
+the pair-wanted state (design rule S-1, integrated as the diagnostic pair).
+The class then comes from the bits the pair proves: two or more make a
+multi-fault repair with the pair already listed, one a single-fault repair
+once the word is readable, and none no repair. For a mapped word the pair
+runs on the spare, and proven bits make a re-home. A completion that reports
+a word not copied sends the entry to the held state until a clean or
+corrected read or a host write of the word arrives.
 
-hf_diag dispatches one repair per bank at a time, multi-fault words before
-single-fault ones, and frees the entry when the remap reports completion.
-When a new event needs an entry and the CAM is full, it replaces the oldest
-entry that needs no action, then the oldest pending single-fault entry. A
-multi-fault event that still finds no room is logged as unrepaired and
-raises the interrupt.
+9.3 Policy and dispatch
+=======================
+
+Under UE_ONLY only multi-fault entries are dispatched. Under
+SPARE_WHILE_LAST single-fault entries are dispatched too, and a
+single-fault word that the remap reports unrepaired is left to ECC without a
+count. Software allocations are dispatched whatever the policy and never as a
+re-home. The policy and ``boot_done`` are registered, so a change acts from
+the decision after the next cycle. hf_diag dispatches one repair per bank at
+a time, multi-fault entries first, and frees the entry on completion. A
+completion for a word whose home row meanwhile proved multi-fault marks the
+remap entry not cancellable.
+
+When a new finding needs an entry and the CAM is full, hf_diag replaces a
+free entry, then the oldest idle one, then the oldest pending single-fault
+one that is not a software allocation. A multi-fault finding that still finds
+no room is reported unrepaired. Software allocations are held back while
+fewer than 5 entries are free or idle, so they never displace a finding.
 
 ------------------------------------------
 10 Registers, error log and interrupt
 ------------------------------------------
 
-hf_regs is an APB4 slave with 32-bit data and no wait states. This release
-holds the registers of the interface specification, section 9.1. The planned
-part adds the controls (repair policy, patrol enable and interval, demand
-enable, March enable and interval), status (boot March done, March pass
-count), event counters, the interrupt enable and W1C status registers, a
-32-record error-log FIFO read in two words with the second read popping it,
-and the remap table interface.
-
-Software saves a table by reading each bank's entries and pointers through an
-index register, with a change counter read before and after, so that it can
-retry a save that a repair overlapped. It restores a table by writing
-allocation requests (bank, row, class), which go through hf_diag and the
-normal repair path, so the CAM invariants hold throughout. ``irq_o`` is the
-OR of the enabled status bits.
+hf_regs is an APB4 slave with 32-bit data and no wait states. It holds the
+registers of the interface specification, section 9.1. The event counters
+are one saturating counter module each, fed by per-bank pulses that are
+summed in the cycle. ``REMAP_INDEX`` drives the read-out of one bank's
+hf_remap, whose registered answer is ready for the next APB transfer.
+``REMAP_ALLOC`` holds one allocation request until hf_diag takes it, and a
+write while it is held is refused with PSLVERR. The error-log FIFO and the
+interrupt sources are not built, and ``irq_o`` is tied low.
 
 ----------------
 11 SRAM macros
@@ -545,68 +659,134 @@ the C++ testbench, which can pin bits stuck, fail transitions, couple
 neighbouring cells and flip bits between accesses.
 
 -----------
+
+-----------
 12 Budgets
 -----------
 
-The table below gives each target and how the plan meets it.
+The table below gives each target and how the design meets it.
 
-+--------------------------------+----------------------------------------------+
-| Target                         | Plan                                         |
-+================================+==============================================+
-| 425 MHz in ASAP7               | at most one CAM compare, one ECC tree or one |
-|                                | 12-bit compare loop per stage                |
-+--------------------------------+----------------------------------------------+
-| Read latency exactly 5 cycles  | the stages of section 4.1, fixed in every    |
-| without contention             | case                                         |
-+--------------------------------+----------------------------------------------+
-| 0.9 beats per cycle or more    | one read and one write beat per cycle over 8 |
-| under uniform random full-word | banks, maintenance under 1% of bank slots at |
-| traffic                        | the default rates                            |
-+--------------------------------+----------------------------------------------+
-| March pass detects 99% of      | two Gray-ordered elements per word, free     |
-| stuck-at and transition faults | spares tested every pass                     |
-| and 90% of intra-word coupling |                                              |
-| faults                         |                                              |
-+--------------------------------+----------------------------------------------+
-| Two-fault word served from a   | fault table, spares tested ahead, repair     |
-| spare within 256 cycles, no    | sequences at priority 1, multi-fault work    |
-| write lost                     | first                                        |
-+--------------------------------+----------------------------------------------+
-| Host held on a locked word 12  | one sequence per bank of 12 cycles at most,  |
-| cycles at most                 | host first after release                     |
-+--------------------------------+----------------------------------------------+
++----------------------------------+----------------------------------------------------+
+| Target                           | Design                                             |
++==================================+====================================================+
+| 425 MHz in ASAP7                 | at most one CAM compare, one ECC tree or one       |
+|                                  | 12-bit compare loop per stage, and the CAM fed     |
+|                                  | from registers beside the arbitration              |
++----------------------------------+----------------------------------------------------+
+| Read latency exactly 5 cycles    | the stages of section 4.1, fixed in every case     |
+| without contention               |                                                    |
++----------------------------------+----------------------------------------------------+
+| 0.9 beats per cycle or more      | one read and one write beat per cycle over 8       |
+| under uniform random full-word   | banks, maintenance under 1% of bank slots at the   |
+| traffic                          | default rates                                      |
++----------------------------------+----------------------------------------------------+
+| March pass detects 99% of        | two Gray-ordered elements per word, free spares    |
+| stuck-at and transition faults   | retested every pass                                |
+| and 90% of intra-word coupling   |                                                    |
+| faults                           |                                                    |
++----------------------------------+----------------------------------------------------+
+| Two-fault word served from a     | fault table, spares tested ahead, repair sequences |
+| spare within 256 cycles, no      | at priority 1 once started and at priority 3 to    |
+| write lost                       | start, multi-fault work first                      |
++----------------------------------+----------------------------------------------------+
+| Host held on a locked word 12    | one sequence per bank of 12 cycles at most, held   |
+| cycles at most                   | host beats right below the sequence                |
++----------------------------------+----------------------------------------------------+
 
-At the default intervals a bank sees one March element every 2,048 cycles
-and one scrub slot every 8,192 cycles, so maintenance takes well under 1% of
-its slots. A transparent pass of 65,536 elements takes about 16.8 million
-cycles (40 ms at 425 MHz).
+At the default interval a bank sees one element every 2,048 cycles, 12 of its
+slots, and at most one spare retest every 1,024 cycles, so maintenance takes
+under 1% of its slots. A pass of 65,536 elements takes about 16.8 million
+cycles (40 ms at 425 MHz). A scrub verify read, or the write-back of a
+partial write to another word, can wait up to 8 cycles behind the priority-1
+steps of an element (protocol models, decision 8), which adds to the B
+latency of that write but to no bound of the interface.
 
 The repair bound is met with a wide margin. The table below adds up the
-worst case of a read-found two-fault word, with the remap CAM full and under
-saturating host traffic, from the bounds of the sections above.
+worst case of a two-fault word found by a host read, with no fault-table
+entry, the remap CAM full and saturating host traffic, from the bounds of
+the sections above.
 
-+------------------------------------------------------+----------+
-| Step                                                 | Cycles   |
-+======================================================+==========+
-| event FIFO and intake arbitration, uncorrectable     | 14       |
-| first                                                |          |
-+------------------------------------------------------+----------+
-| diagnosis CAM update and dispatch                    | 4        |
-+------------------------------------------------------+----------+
-| wait for the open sequence in the bank               | 12       |
-+------------------------------------------------------+----------+
-| March element on the row (S-1)                       | 12       |
-+------------------------------------------------------+----------+
-| spare test of the victim home row                    | 12       |
-+------------------------------------------------------+----------+
-| cancellation copy-back                               | 12       |
-+------------------------------------------------------+----------+
-| spare test of the freed spare                        | 12       |
-+------------------------------------------------------+----------+
-| migration into the spare                             | 12       |
-+------------------------------------------------------+----------+
-| delay of 5 sequence starts by aging or queued        | 60       |
-| write-backs, 12 each                                 |          |
-+------------------------------------------------------+----------+
-| total                                                | 150      |
-+------------------------------------------------------+----------+
++--------------------------------------------------------+----------+
+| Step                                                   | Cycles   |
++========================================================+==========+
+| event queue and intake, uncorrectable first            | 14       |
++--------------------------------------------------------+----------+
+| diagnosis update and pair request                      | 4        |
++--------------------------------------------------------+----------+
+| wait for the open sequence in the bank                 | 12       |
++--------------------------------------------------------+----------+
+| diagnostic pair, two elements and their reports        | 28       |
++--------------------------------------------------------+----------+
+| fault-table set and dispatch                           | 6        |
++--------------------------------------------------------+----------+
+| spare test of the victim home row                      | 12       |
++--------------------------------------------------------+----------+
+| cancellation copy-back                                 | 12       |
++--------------------------------------------------------+----------+
+| spare test of the freed spare                          | 12       |
++--------------------------------------------------------+----------+
+| migration into the spare                               | 12       |
++--------------------------------------------------------+----------+
+| delay of 6 sequence starts by held host beats,         | 72       |
+| write-backs or aged maintenance, 12 each               |          |
++--------------------------------------------------------+----------+
+| total                                                  | 184      |
++--------------------------------------------------------+----------+
+
+----------------------------------------
+13 Rules changed since the plan
+----------------------------------------
+
+The protocol models, synthesis and the first top-level runs changed some
+rules of the plan. The protocol models' decisions 1 to 8 replace the plan
+wherever the two differ. The table below lists every rule that changed and
+the section that now holds it.
+
++--------------------------------+--------------------------------+------------------------+
+| Plan rule                      | Now                            | Reason                 |
++================================+================================+========================+
+| Migration copies the raw word  | never copies an uncorrectable  | models, cases 1 to 3   |
+| when its read is uncorrectable | word, retried once the word is |                        |
+| (6)                            | readable (6.2)                 |                        |
++--------------------------------+--------------------------------+------------------------+
+| Cancellation skips a victim    | writes nothing, RC1F to the    | models, decisions 2    |
+| with an uncorrectable spare    | victim and RC2F one above      | and 6                  |
+| and moves the pointers past it | (6.2)                          |                        |
+| (6)                            |                                |                        |
++--------------------------------+--------------------------------+------------------------+
+| Re-home on hard bits shown by  | only on cells an element       | models, case 5         |
+| an element or a scrub verify   | proved in the spare (6.4)      |                        |
+| read (6.3)                     |                                |                        |
++--------------------------------+--------------------------------+------------------------+
+| Element restores the base B    | restores the corrected word    | models, case 6         |
+| (7.1)                          | when R1 was correctable (7.1)  |                        |
++--------------------------------+--------------------------------+------------------------+
+| Fault-table entry cleared when | migration clears at release,   | models, decision 5     |
+| the row leaves service         | cancellation at the copy-back  |                        |
+|                                | (4.7)                          |                        |
++--------------------------------+--------------------------------+------------------------+
+| Remap start at priority 3      | only repair sequences at       | host starved after a   |
+| (4.2)                          | priority 3, background spare   | pass start             |
+|                                | tests at 5 and paced (4.2,     |                        |
+|                                | 6.3)                           |                        |
++--------------------------------+--------------------------------+------------------------+
+| Host beat that waited on a     | right below the sequence step, | models, cases 7 and 8  |
+| lock at priority 4 after the   | read first (4.2)               |                        |
+| release (4.2)                  |                                |                        |
++--------------------------------+--------------------------------+------------------------+
+| One lookup on the granted row  | six lookups from registered    | synthesis, macro       |
+| in L (4.1)                     | rows, grant mux after the CAM  | address path           |
+|                                | (4.1)                          |                        |
++--------------------------------+--------------------------------+------------------------+
+| Lock released by the ``last``  | ``last`` or the owner's close  | element close at slot  |
+| request                        | input (4.3)                    | 11                     |
++--------------------------------+--------------------------------+------------------------+
+| Multi-fault repair of an       | both elements as a diagnostic  | class taken from the   |
+| unlisted row starts with one   | pair, for every uncorrectable  | proven cells           |
+| element (S-1)                  | read (9.2)                     |                        |
++--------------------------------+--------------------------------+------------------------+
+| Uncorrectable event never      | displaces a correctable one,   | 2-entry queue          |
+| dropped (DR-7)                 | only a third uncorrectable     |                        |
+|                                | event in a full queue is lost  |                        |
+|                                | (4.9)                          |                        |
++--------------------------------+--------------------------------+------------------------+

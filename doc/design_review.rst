@@ -19,142 +19,202 @@ could be shown with a failing case were kept, and the plan was fixed for each
 of them.
 
 Rows DR-1 to DR-11 come from the first review of the plan. Rows S-1 to S-6
-come from a second review of the repair, cancellation and test sequences,
-and their fixes are design rules of the architecture document. A row whose
-test belongs to a unit that is not built yet says so, and names the planned
-top-level test.
+come from a second review of the repair, cancellation and test sequences.
+Rows M-1 to M-8 are the counterexamples of the protocol models, checked
+before the RTL of the repair loop was written. Tests are top-level tests of
+the C++ testbench unless stated, and a test that is not written yet is
+marked planned.
 
 ----------
 2 Findings
 ----------
 
-The table below lists every finding with its severity, its fix and the test
-or run that covers it. Section numbers in the fix column refer to the
-architecture document.
+The table below lists every review finding with its severity, its fix and
+the test or run that covers it. Section numbers in the fix column refer to
+the architecture document.
 
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| ID    | Sev.   | Failing case                     | Fix                              | Covered by                       |
-+=======+========+==================================+==================================+==================================+
-| DR-1  | high   | A word has stuck bits p and q    | Each bank keeps a fault table of | Known-pair correction: unit test |
-|       |        | and its repair is pending. A     | rows with two known hard bits,   | of the bank pipeline. Top level  |
-|       |        | host write whose bits p and q    | and stage C corrects exactly     | not built yet. Planned test:     |
-|       |        | oppose the stuck values leaves   | that pair. Migration reads       | ``repair_write_during_window``,  |
-|       |        | the word uncorrectable.          | through it (4.7).                | also with the CAM full and the   |
-|       |        | Migration copies the raw word,   |                                  | word unrepaired.                 |
-|       |        | so every later read fails.       |                                  |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-2  | high   | Bit p is stuck opposite the data | The element base is the raw      | Not built yet. Planned test:     |
-|       |        | and bit q has a rise-transition  | first read, and the element      | ``march_transition_restore``,    |
-|       |        | fault. The element loses q, the  | writes the fault table before it | with host reads right after      |
-|       |        | restore cannot raise it, and     | releases the lock (7.1).         | release.                         |
-|       |        | after release the word reads     |                                  |                                  |
-|       |        | uncorrectable.                   |                                  |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-3  | high   | A March report sent only after   | Every element with a failing bit | Not built yet. Planned test:     |
-|       |        | the last element of a word comes | reports, and diagnosis merges    | ``repair_latency``, measured     |
-|       |        | two element intervals late and   | the reports of one word (7.1,    | from the last read of the        |
-|       |        | misses the 256-cycle repair      | 9).                              | failing element.                 |
-|       |        | bound.                           |                                  |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-4  | high   | Under contention a repair takes  | The free entry at each pointer   | Not built yet. Planned test:     |
-|       |        | 265 to 287 cycles. Aged          | is tested ahead of need. Repair  | ``repair_latency_contention``,   |
-|       |        | maintenance waits behind         | sequences run at priority 1 and  | with saturating partial writes   |
-|       |        | 13-cycle read-modify-writes, the | last at most 12 cycles, a remap  | to the bank, with the CAM full,  |
-|       |        | spare test runs inline, a        | start ranks above the host, and  | and with the next free spare     |
-|       |        | failing spare repeats the work,  | multi-fault work is dispatched   | faulty.                          |
-|       |        | and a single-fault repair blocks | first (4.2, 6, 9).               |                                  |
-|       |        | the bank.                        |                                  |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-5  | high   | A cancellation returns a word to | The home row of the victim gets  | Not built yet. Planned tests:    |
-|       |        | an untested home row, or to one  | the spare test before the        | ``cancel_home_row_faulty`` and   |
-|       |        | known to hold two faults. The    | copy-back. A row with two or     | ``cancel_not_cancellable``.      |
-|       |        | copy-back read is correctable    | more failing bits, or an entry   |                                  |
-|       |        | three times in four, so the      | marked not cancellable, joins    |                                  |
-|       |        | entry is freed and a later       | the multi region and the next    |                                  |
-|       |        | opposing write is lost.          | victim is tried (6.2).           |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-6  | high   | Two-fault reports are dropped    | Replacement takes entries that   | Not built yet. Planned test:     |
-|       |        | when the diagnosis CAM is full   | need no action, then pending     | ``boot_march_stuck_column``,     |
-|       |        | of pending single-fault entries  | single-fault entries.            | with a stuck column in one bank  |
-|       |        | (a stuck bit line at boot, a     | Multi-fault rows found at boot   | and a two-fault word in another. |
-|       |        | dispatch hold, a flood of        | are dispatched at once. The      |                                  |
-|       |        | demand-scrub reports). No        | March and scrub stall instead of |                                  |
-|       |        | unrepaired record or interrupt   | dropping. An unavoidable drop is |                                  |
-|       |        | follows.                         | logged as unrepaired and raises  |                                  |
-|       |        |                                  | the interrupt. Saves use a       |                                  |
-|       |        |                                  | change counter instead of        |                                  |
-|       |        |                                  | holding dispatch (7.3, 9, 10).   |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-7  | medium | An uncorrectable event is        | An uncorrectable event displaces | Not built yet. Planned test:     |
-|       |        | dropped from the event FIFO of a | a queued correctable one and is  | ``ue_in_ce_flood``.              |
-|       |        | bank during a flood of           | taken first (9).                 |                                  |
-|       |        | correctable reads.               |                                  |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-8  | high   | Three masked elements miss the   | Two Gray-ordered elements per    | Not built yet. Planned run:      |
-|       |        | 90% coupling target. The         | word, with a read after every    | ``make campaign`` (March         |
-|       |        | aggressor returns to its base    | write, 12 cycles under lock      | coverage by fault type, misses   |
-|       |        | only in the final write, which   | (7.1).                           | printed).                        |
-|       |        | also rewrites the victim, so 75% |                                  |                                  |
-|       |        | of idempotent couplings are      |                                  |                                  |
-|       |        | never seen.                      |                                  |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-9  | medium | Two locks on one word back to    | One sequence per bank, and a     | Not built yet. Planned test:     |
-|       |        | back (a cancellation, then an    | host access that waited on a     | ``lock_hold_back_to_back``, with |
-|       |        | aged March element) hold the     | lock passes before any new lock  | the hold measured.               |
-|       |        | host for 17 cycles.              | on that row (4.3, 4.5).          |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-10 | medium | Free spare rows are never        | The remap tests every free spare | Not built yet. Planned run:      |
-|       |        | tested, which caps stuck-at      | once per pass, and the boot      | ``make campaign`` with faults    |
-|       |        | coverage at 98.46% when faults   | March covers all 4,160 rows      | placed in free spares.           |
-|       |        | are placed over the whole array. | (6.2, 7.3).                      |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| DR-11 | medium | Two fakeram7_2048x39 side by     | Four of them two by two, and     | ``make synth``, which reports    |
-|       |        | side hold only 2,048 rows.       | three fakeram7_64x25 for the     | the macro count.                 |
-|       |        |                                  | spare rows, 56 macros in all     |                                  |
-|       |        |                                  | (11).                            |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| S-1   | high   | A host read, not the March,      | A multi-fault repair whose row   | Not built yet. Planned test:     |
-|       |        | finds a two-fault word with no   | has no fault-table entry first   | ``repair_read_found_pair``.      |
-|       |        | fault-table entry. A full host   | runs a March element on the row. |                                  |
-|       |        | write lands before migration,    | The element records the pair, so |                                  |
-|       |        | migration copies an              | migration copies corrected data  |                                  |
-|       |        | uncorrectable raw word, and the  | (9).                             |                                  |
-|       |        | acknowledged write is lost.      |                                  |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| S-2   | high   | A cancellation whose spare read  | When the spare read of the       | Not built yet. Planned test:     |
-|       |        | is uncorrectable copies raw data | copy-back is uncorrectable,      | ``cancel_spare_uncorrectable``.  |
-|       |        | to a home row with one stuck     | nothing is written. The mapping  |                                  |
-|       |        | bit. Three errors can then       | stays, the entry joins the multi |                                  |
-|       |        | miscorrect silently.             | region and the next victim is    |                                  |
-|       |        |                                  | tried (6.2).                     |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| S-3   | high   | One word in a spare with an      | A mapped word is re-homed only   | Not built yet. Planned test:     |
-|       |        | uncorrectable soft error is      | for hard bits proven in its      | ``soft_ue_no_rehome``.           |
-|       |        | re-homed on every read until the | spare by a March element or a    |                                  |
-|       |        | spares of the bank are used up.  | scrub verify read. An            |                                  |
-|       |        |                                  | uncorrectable read alone is      |                                  |
-|       |        |                                  | logged and triggers a March      |                                  |
-|       |        |                                  | element on that spare (6.3).     |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| S-4   | high   | A soft flip in the raw base plus | When the first read is           | Not built yet. Planned test:     |
-|       |        | a transition fault lets the      | correctable, the element writes  | ``march_correctable_restore``.   |
-|       |        | transparent March destroy a      | the corrected codeword as its    |                                  |
-|       |        | correctable word.                | restore and compares the last    |                                  |
-|       |        |                                  | read with it. The element keeps  |                                  |
-|       |        |                                  | its length (7.1).                |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| S-5   | medium | Repairs restored after a power   | The strap ``init_hold_i`` holds  | Strap and GO: top-level test     |
-|       |        | cycle copy bad home-row data     | the initialization sweep, and    | ``init_hold`` of this release.   |
-|       |        | into spares.                     | with it the AXI port, until      | Restore not built yet. Planned   |
-|       |        |                                  | software writes ``INIT_CTRL.GO`` | test: ``restore_before_init``.   |
-|       |        |                                  | after the restore. The sweep     |                                  |
-|       |        |                                  | then writes zeros through the    |                                  |
-|       |        |                                  | restored mappings (2, 7.3).      |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
-| S-6   | medium | Repairs made during the boot     | The boot March runs completely,  | Not built yet. Planned test:     |
-|       |        | March leave spares holding data  | with both backgrounds, over the  | ``boot_march_repair_order``.     |
-|       |        | that the running March reads as  | spare rows first and then over   |                                  |
-|       |        | failures, so healthy spares are  | the home rows. Repairs and spare |                                  |
-|       |        | retired.                         | tests never write a row still    |                                  |
-|       |        |                                  | under March (7.3).               |                                  |
-+-------+--------+----------------------------------+----------------------------------+----------------------------------+
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| ID     | Sev.    | Failing case                    | Fix                             | Covered by                       |
++========+=========+=================================+=================================+==================================+
+| DR-1   | high    | A word has stuck bits p and q   | Each bank keeps a fault table   | ``repair_write_during_window``,  |
+|        |         | and its repair is pending. A    | of rows with two known hard     | with a free CAM and with the CAM |
+|        |         | host write whose bits p and q   | bits, and stage C corrects      | full and the word unrepaired.    |
+|        |         | oppose the stuck values leaves  | exactly that pair. Migration    | Known-pair decoding also in the  |
+|        |         | the word uncorrectable.         | reads through it (4.7).         | bank pipeline unit test.         |
+|        |         | Migration copies the raw word,  |                                 |                                  |
+|        |         | so every later read fails.      |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-2   | high    | Bit p is stuck opposite the     | The element base is the raw     | ``march_transition_restore``,    |
+|        |         | data and bit q has a            | first read, and the element     | with host reads right after      |
+|        |         | rise-transition fault. The      | writes the fault table before   | release.                         |
+|        |         | element loses q, the restore    | it releases the lock (7.1).     |                                  |
+|        |         | cannot raise it, and after      |                                 |                                  |
+|        |         | release the word reads          |                                 |                                  |
+|        |         | uncorrectable.                  |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-3   | high    | A March report sent only after  | Every element with a failing    | ``repair_latency``, measured     |
+|        |         | the last element of a word      | bit reports, and diagnosis      | from the last read of the        |
+|        |         | comes two element intervals     | merges the reports of one word  | failing element.                 |
+|        |         | late and misses the 256-cycle   | (7.1, 9.2).                     |                                  |
+|        |         | repair bound.                   |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-4   | high    | Under contention a repair takes | The free entry at each pointer  | ``repair_latency_contention``,   |
+|        |         | 265 to 287 cycles. Aged         | is tested ahead of need. Repair | under saturating partial writes  |
+|        |         | maintenance waits behind        | sequences start at priority 3,  | to the bank, with a free CAM, a  |
+|        |         | 13-cycle read-modify-writes,    | run at priority 1 and last at   | full CAM and a faulty next       |
+|        |         | the spare test runs inline, a   | most 12 cycles, and multi-fault | spare.                           |
+|        |         | failing spare repeats the work, | work is dispatched first (4.2,  |                                  |
+|        |         | and a single-fault repair       | 6.3, 9.3).                      |                                  |
+|        |         | blocks the bank.                |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-5   | high    | A cancellation returns a word   | The home row of the victim gets | ``cancel_home_row_faulty``. The  |
+|        |         | to an untested home row, or to  | the spare test before the       | not-cancellable case is planned  |
+|        |         | one known to hold two faults.   | copy-back. A row with two or    | (``cancel_not_cancellable``).    |
+|        |         | The copy-back read is           | more failing bits, or an entry  |                                  |
+|        |         | correctable three times in      | marked not cancellable, joins   |                                  |
+|        |         | four, so the entry is freed and | the multi region and the next   |                                  |
+|        |         | a later opposing write is lost. | victim is tried (6.2).          |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-6   | high    | Two-fault reports are dropped   | Replacement takes entries that  | ``boot_march_stuck_column``,     |
+|        |         | when the diagnosis CAM is full  | need no action, then pending    | with a stuck column in one bank  |
+|        |         | of pending single-fault entries | single-fault entries.           | and a two-fault word in another. |
+|        |         | (a stuck bit line at boot, a    | Multi-fault rows found at boot  |                                  |
+|        |         | dispatch hold, a flood of       | are dispatched at once. The     |                                  |
+|        |         | demand-scrub reports). No       | March stalls instead of         |                                  |
+|        |         | unrepaired record follows.      | dropping. A multi-fault finding |                                  |
+|        |         |                                 | with no room is counted         |                                  |
+|        |         |                                 | unrepaired. Saves use a change  |                                  |
+|        |         |                                 | counter instead of holding      |                                  |
+|        |         |                                 | dispatch (7.4, 9.3, 10).        |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-7   | medium  | An uncorrectable event is       | An uncorrectable event          | ``ue_in_ce_flood``.              |
+|        |         | dropped from the event FIFO of  | displaces a queued correctable  |                                  |
+|        |         | a bank during a flood of        | one and is taken first (4.9,    |                                  |
+|        |         | correctable reads.              | 9.1).                           |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-8   | high    | Three masked elements miss the  | Two Gray-ordered elements per   | ``march_cov_coupling``, coverage |
+|        |         | 90% coupling target. The        | word, with a read after every   | by fault type with misses        |
+|        |         | aggressor returns to its base   | write, 12 cycles under lock     | printed, and                     |
+|        |         | only in the final write, which  | (7.1).                          | ``march_coupling_idempotent``.   |
+|        |         | also rewrites the victim, so    |                                 | Not yet run.                     |
+|        |         | 75% of idempotent couplings are |                                 |                                  |
+|        |         | never seen.                     |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-9   | medium  | Two locks on one word back to   | One sequence per bank, and a    | ``lock_hold_back_to_back`` and   |
+|        |         | back (a cancellation, then an   | host access that waited on a    | ``march_host_hold``, with the    |
+|        |         | aged March element) hold the    | lock passes before any new lock | hold measured.                   |
+|        |         | host for 17 cycles.             | on that row (4.2, 4.5).         |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-10  | medium  | Free spare rows are never       | The remap tests every free      | ``march_cov_stuck`` and          |
+|        |         | tested, which caps stuck-at     | spare once per pass, and the    | ``march_cov_transition``, with   |
+|        |         | coverage at 98.46% when faults  | boot March covers all 4,160     | faults placed in free spares.    |
+|        |         | are placed over the whole       | rows (6.3, 7.4).                | Not yet run.                     |
+|        |         | array.                          |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| DR-11  | medium  | Two fakeram7_2048x39 side by    | Four of them two by two, and    | ``make synth``, which reports    |
+|        |         | side hold only 2,048 rows.      | three fakeram7_64x25 for the    | the macro count.                 |
+|        |         |                                 | spare rows, 56 macros in all    |                                  |
+|        |         |                                 | (11).                           |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| S-1    | high    | A host read, not the March,     | An uncorrectable read first     | ``repair_read_found_pair``.      |
+|        |         | finds a two-fault word with no  | gets a diagnostic pair of March |                                  |
+|        |         | fault-table entry. A full host  | elements, which lists the pair, |                                  |
+|        |         | write lands before migration,   | so migration copies corrected   |                                  |
+|        |         | migration copies an             | data (9.2).                     |                                  |
+|        |         | uncorrectable raw word, and the |                                 |                                  |
+|        |         | acknowledged write is lost.     |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| S-2    | high    | A cancellation whose spare read | When the spare read of the      | ``cancel_spare_uncorrectable``.  |
+|        |         | is uncorrectable copies raw     | copy-back is uncorrectable,     |                                  |
+|        |         | data to a home row with one     | nothing is written. The mapping |                                  |
+|        |         | stuck bit. Three errors can     | stays, the entry joins the      |                                  |
+|        |         | then miscorrect silently.       | multi region and the next       |                                  |
+|        |         |                                 | victim is tried (6.2).          |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| S-3    | high    | One word in a spare with an     | A mapped word is re-homed only  | ``soft_ue_no_rehome``, and       |
+|        |         | uncorrectable soft error is     | for cells a March element       | ``spare_turns_faulty`` for the   |
+|        |         | re-homed on every read until    | proved in its spare. An         | re-home itself.                  |
+|        |         | the spares of the bank are used | uncorrectable read asks for a   |                                  |
+|        |         | up.                             | diagnostic pair on the spare    |                                  |
+|        |         |                                 | first (6.4).                    |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| S-4    | high    | A soft flip in the raw base     | When the first read is          | ``march_correctable_restore``.   |
+|        |         | plus a transition fault lets    | correctable, the element        |                                  |
+|        |         | the transparent March destroy a | restores the corrected codeword |                                  |
+|        |         | correctable word.               | and compares the last read with |                                  |
+|        |         |                                 | it. The element keeps its       |                                  |
+|        |         |                                 | length (7.1).                   |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| S-5    | medium  | Repairs restored after a power  | The strap ``init_hold_i`` holds | ``init_hold`` and ``init_ctrl``  |
+|        |         | cycle copy bad home-row data    | the initialization sweep, and   | for the strap and GO,            |
+|        |         | into spares.                    | with it the AXI port, until     | ``restore_before_init`` for the  |
+|        |         |                                 | software writes                 | restore.                         |
+|        |         |                                 | ``INIT_CTRL.GO`` after the      |                                  |
+|        |         |                                 | restore. The sweep then writes  |                                  |
+|        |         |                                 | zeros through the restored      |                                  |
+|        |         |                                 | mappings (2).                   |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| S-6    | medium  | Repairs made during the boot    | The boot March runs completely, | ``boot_march_repair_order``, and |
+|        |         | March leave spares holding data | with both backgrounds, over the | ``boot_march_stuck_column`` for  |
+|        |         | that the running March reads as | spare rows first and then over  | a repair while the boot March    |
+|        |         | failures, so healthy spares are | the home rows, and the remap is | runs.                            |
+|        |         | retired.                        | held while the spares are       |                                  |
+|        |         |                                 | tested (7.4).                   |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+
+-----------------------------------
+3 Protocol model counterexamples
+-----------------------------------
+
+The table below lists the counterexamples of the protocol models, the rule of
+the specification that removed each, and its test. The numbers follow the
+cases and decisions of the protocol models document. ``make model`` also
+replays each case with the old rule, except case 2 and case 7.
+
++-------+------------------------------------+-----------------------------+-------------------------------------+
+| ID    | Failing case                       | Rule                        | Covered by                          |
++=======+====================================+=============================+=====================================+
+| M-1   | A read finds an unlisted two-fault | A migration never copies an | ``repair_read_found_pair``, replay  |
+|       | word uncorrectable, the host       | uncorrectable word          | ``own_raw``.                        |
+|       | writes data opposing both cells,   | (decision 1).               |                                     |
+|       | and the migration copies the raw   |                             |                                     |
+|       | word, so the write is lost.        |                             |                                     |
++-------+------------------------------------+-----------------------------+-------------------------------------+
+| M-2   | A single-fault repair is queued, a | Decision 1.                 | ``model_single_meets_second``.      |
+|       | second cell sticks, the host       |                             |                                     |
+|       | writes data opposing both, and the |                             |                                     |
+|       | migration copies the word raw.     |                             |                                     |
++-------+------------------------------------+-----------------------------+-------------------------------------+
+| M-3   | A soft flip makes a single-fault   | Decision 1.                 | ``model_spare_failed_after_test``,  |
+|       | word uncorrectable before its      |                             | replay ``own_element``. The test    |
+|       | migration, and the raw copy lands  |                             | fails on the design and is a known  |
+|       | in a spare that failed after its   |                             | issue.                              |
+|       | test.                              |                             |                                     |
++-------+------------------------------------+-----------------------------+-------------------------------------+
+| M-4   | A cancellation copies an           | The copy-back writes        | ``cancel_spare_uncorrectable`` and  |
+|       | uncorrectable spare word home onto | nothing and the entry joins | ``cancel_races_burst``, replay      |
+|       | a row with one stuck cell.         | the multi region (decisions | ``own_cancel``.                     |
+|       |                                    | 2 and 6).                   |                                     |
++-------+------------------------------------+-----------------------------+-------------------------------------+
+| M-5   | A soft flip between a scrub        | Re-home only for cells an   | ``soft_ue_no_rehome``, replay       |
+|       | write-back and its verify read     | element proved in the spare | ``own_rehome``.                     |
+|       | counts as a hard fault in a spare, | (decision 3).               |                                     |
+|       | and a spare with no faulty cell is |                             |                                     |
+|       | retired.                           |                             |                                     |
++-------+------------------------------------+-----------------------------+-------------------------------------+
+| M-6   | An element restores a base holding | Restore the corrected       | ``march_correctable_restore``,      |
+|       | a soft flip next to a no-rise      | codeword when R1 was        | replay ``own_restore``.             |
+|       | cell, and the word becomes         | correctable (decision 4).   |                                     |
+|       | uncorrectable.                     |                             |                                     |
++-------+------------------------------------+-----------------------------+-------------------------------------+
+| M-7   | After an element releases its      | Held host beats rank right  | ``lock_hold_back_to_back`` and      |
+|       | lock, an aged scrub read and a     | below the sequence step     | ``march_host_write_locked``, hold   |
+|       | remap start pass ahead of the held | (decision 7).               | measured.                           |
+|       | host read, which waits 14 cycles.  |                             |                                     |
++-------+------------------------------------+-----------------------------+-------------------------------------+
+| M-8   | A held partial write passes first  | Decision 7, with the read   | ``lock_hold_back_to_back``, replay  |
+|       | and its in-flight entry keeps a    | before the write.           | ``pipe_held``.                      |
+|       | held read of the same word         |                             |                                     |
+|       | waiting, while another element     |                             |                                     |
+|       | keeps the write-back out.          |                             |                                     |
++-------+------------------------------------+-----------------------------+-------------------------------------+

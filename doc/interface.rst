@@ -18,61 +18,56 @@ word is stored as a Hsiao SEC-DED (72,64) codeword in one of eight banks. A
 bank holds 4,096 home rows and 64 spare rows, and every access passes through
 a four-stage pipeline that corrects single-bit errors and flags the rest.
 
-The reliability functions around the array (repair into spares, transparent
-March test, patrol scrub and diagnosis) are specified here so that the ports
-and registers can be verified against one document. Not all of them are in
-the RTL of this release.
+Around the array the block tests words while traffic flows, diagnoses the
+faults it finds and moves failing words into spare rows online. The repair
+scheme follows "Reliability of ECC-Based Memory Architectures with Online
+Self-Repair Capabilities", sections "Proposed Online Repair Scheme" and
+"Remap CAM Strategy", with SEC-DED in place of SEC and with online testing.
 
 1.1 Release contents
 ====================
 
 The table below lists which features the RTL of this release contains. A
-feature marked planned is specified in this document and in the architecture
-document, but it is not built, and nothing in this release may be taken to
-depend on it.
+feature marked not built is specified here only where it changes what the
+ports show, and nothing in this release may be taken to depend on it.
 
-+------------------------------------+----------+----------------------------------------------+
-| Feature                            | State    | Remarks                                      |
-+====================================+==========+==============================================+
-| AXI4 slave, INCR and WRAP bursts,  | built    |                                              |
-| 8 reads and 8 writes outstanding   |          |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Eight bank pipelines with SEC-DED  | built    |                                              |
-| correction                         |          |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Detect-only ECC mode               | built    |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Partial writes as                  | built    | With the in-flight write table.              |
-| read-modify-write                  |          |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Fault table and known-pair         | built    | Inside each bank. No unit at the top level   |
-| correction                         |          | fills it yet, so host traffic never meets a  |
-|                                    |          | known pair.                                  |
-+------------------------------------+----------+----------------------------------------------+
-| Word lock, sequences, scrub watch  | built    | Inside each bank. At the top level only the  |
-| and maintenance ports              |          | initialization sweep uses them.              |
-+------------------------------------+----------+----------------------------------------------+
-| Initialization sweep,              | built    |                                              |
-| ``init_hold_i`` and                |          |                                              |
-| ``INIT_CTRL.GO``                   |          |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Registers of section 9.1           | built    |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Remap CAM, spare test, migration,  | planned  | No host address is served from a spare.      |
-| cancellation and re-home           |          |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Transparent March and boot March   | planned  | ``boot_march_en_i`` has no effect.           |
-+------------------------------------+----------+----------------------------------------------+
-| Patrol and demand scrub            | planned  |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Diagnosis CAM and repair policy    | planned  |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Error-log FIFO and interrupt       | planned  | ``irq_o`` stays low.                         |
-| sources                            |          |                                              |
-+------------------------------------+----------+----------------------------------------------+
-| Remap table save and restore       | planned  | ``init_hold_i`` already holds the sweep for  |
-|                                    |          | it.                                          |
-+------------------------------------+----------+----------------------------------------------+
++------------------------------------+------------+----------------------------------------------+
+| Feature                            | State      | Remarks                                      |
++====================================+============+==============================================+
+| AXI4 slave, INCR and WRAP bursts,  | built      |                                              |
+| 8 reads and 8 writes outstanding   |            |                                              |
++------------------------------------+------------+----------------------------------------------+
+| Eight bank pipelines with SEC-DED  | built      |                                              |
+| correction, known-pair correction  |            |                                              |
+| and detect-only mode               |            |                                              |
++------------------------------------+------------+----------------------------------------------+
+| Partial writes as                  | built      | With the in-flight write table.              |
+| read-modify-write                  |            |                                              |
++------------------------------------+------------+----------------------------------------------+
+| Initialization sweep,              | built      |                                              |
+| ``init_hold_i`` and                |            |                                              |
+| ``INIT_CTRL.GO``                   |            |                                              |
++------------------------------------+------------+----------------------------------------------+
+| Boot March (``boot_march_en_i``)   | built      | Section 8.4.                                 |
++------------------------------------+------------+----------------------------------------------+
+| Transparent March and diagnostic   | built      | Section 8.3.                                 |
+| elements                           |            |                                              |
++------------------------------------+------------+----------------------------------------------+
+| Remap CAM, spare test, migration,  | built      | Section 8.1.                                 |
+| cancellation and re-home           |            |                                              |
++------------------------------------+------------+----------------------------------------------+
+| Diagnosis and repair policy        | built      | Section 8.2.                                 |
++------------------------------------+------------+----------------------------------------------+
+| Remap table save and restore       | built      | Read-out, change counter and ``REMAP_ALLOC`` |
+|                                    |            | (section 8.5).                               |
++------------------------------------+------------+----------------------------------------------+
+| Registers of section 9.1           | built      |                                              |
++------------------------------------+------------+----------------------------------------------+
+| Patrol and demand scrub            | not built  | Section 8.6.                                 |
++------------------------------------+------------+----------------------------------------------+
+| Error-log FIFO and interrupt       | not built  | ``irq_o`` stays low.                         |
+| sources                            |            |                                              |
++------------------------------------+------------+----------------------------------------------+
 
 -------
 2 Ports
@@ -87,7 +82,6 @@ Port                   Dir    Width  Description
 ``clk_i``              in     1      clock of the whole block
 ``rst_ni``             in     1      reset, active low, asserted asynchronously
 ``boot_march_en_i``    in     1      strap, runs the boot March before the sweep
-                                     (planned, ignored in this release)
 ``init_hold_i``        in     1      strap, holds the initialization sweep until
                                      ``INIT_CTRL.GO`` is written
 ``axi_awid_i``         in     4      write address ID
@@ -130,8 +124,8 @@ Port                   Dir    Width  Description
 ``apb_prdata_o``       out    32     APB read data
 ``apb_pready_o``       out    1      APB ready
 ``apb_pslverr_o``      out    1      APB error response
-``irq_o``              out    1      interrupt, active high, level
-                                     (planned sources, low in this release)
+``irq_o``              out    1      interrupt, active high, level (no source
+                                     is built, so it stays low)
 =====================  =====  =====  =====================================================
 
 The AXI port has no cache, protection, QoS, region or user signals, and the
@@ -164,14 +158,15 @@ together.
 block is in reset. The data and ID outputs are undefined until their valid is
 asserted.
 
-A reset abandons every transaction in flight. Accepted transactions get no
-response, and queued W beats are discarded. The reset returns every register
-to its reset value and clears the in-flight write table, the word lock, the
-fault tables and, once they are built, the remap CAM, the diagnosis CAM and
-the error log. The array itself is not reset, but the initialization sweep
-writes every logical word before the AXI port opens, so after any reset
-every word reads as zero. A master that is not reset with the block must
-treat its outstanding transactions as lost.
+A reset abandons every transaction, element and repair in flight. Accepted
+transactions get no response, and queued W beats are discarded. The reset
+returns every register to its reset value and clears the in-flight write
+table, the word lock, the fault tables, the remap CAMs and the diagnosis CAM,
+so every repair is forgotten. The array itself is not reset, but the
+initialization sweep writes every logical word before the AXI port opens, so
+after any reset every word reads as zero. A master that is not reset with the
+block must treat its outstanding transactions as lost. Software carries
+repairs across a reset with the save and restore of section 8.5.
 
 3.3 First cycle after reset
 ===========================
@@ -193,23 +188,27 @@ its spare row and the home row is left alone. The table below gives when the
 sweep starts.
 
 =================================  ==================================================
-``init_hold_i`` at reset release   Sweep start
+Straps at reset release            Sweep start
 =================================  ==================================================
-low                                at reset release
-high                               after the access phase of the first APB write
-                                   that sets ``INIT_CTRL.GO``
+both low                           at reset release
+``boot_march_en_i`` high           when the boot March of section 8.4 has finished
+``init_hold_i`` high               after the access phase of the first APB write
+                                   that sets ``INIT_CTRL.GO``, and not before the
+                                   boot March has finished
 =================================  ==================================================
 
 The sweep finishes within 4,200 cycles of its start. ``STATUS.INIT_DONE``
-then reads 1, and from then on the AXI port accepts transfers. No AXI
-handshake completes while ``STATUS.INIT_DONE`` reads 0. The APB port is fully
-served while the sweep waits and while it runs. With ``init_hold_i`` high,
-software restores a saved remap table first and then writes ``GO``. The
-restore path is planned, so in this release the hold only delays the sweep.
+then reads 1, and from then on the AXI port accepts transfers and the
+transparent March may start. No AXI handshake completes while
+``STATUS.INIT_DONE`` reads 0. The APB port is fully served before and during
+the sweep.
 
-When ``boot_march_en_i`` is high at reset release, the destructive boot March
-of section 8.2 will run before the sweep. In this release the strap is
-ignored.
+While the sweep is held, the block writes no home row. Spare rows may be
+tested and written, by the spare tests of the remap and by the migrations of
+a restore. Software restores a saved remap table in this window and then
+writes ``GO``. A restore migration copies whatever the home row holds, and the
+sweep then overwrites it with zeros through the new mapping, so no word
+starts out with the contents of a bad home row.
 
 -------------
 4 Address map
@@ -286,6 +285,7 @@ Reads complete in AR acceptance order across all IDs, and the beats of
 different reads are never interleaved. B responses are returned in AW
 acceptance order across all IDs. Per-ID ordering follows from both rules.
 
+
 5.3 Latency and throughput
 ==========================
 
@@ -296,8 +296,9 @@ write beat, read-modify-write write-back or maintenance access wins it in
 that cycle, and the row is neither locked nor held by an in-flight partial
 write. For an uncontended read whose AR handshake is in cycle 0,
 ``axi_rvalid_o`` of beat k is high in cycle 5 + k. This holds exactly,
-whether the word was clean or corrected and in either ECC mode. Contention
-only adds cycles, and the order of section 5.2 is kept.
+whether the word was clean or corrected, in either ECC mode, and whether the
+word is served from its home row or from a spare. Contention only adds
+cycles, and the order of section 5.2 is kept.
 
 The write response is sent after every beat of the burst has been accepted
 by its bank and the read of every partial beat has been checked. Its latency
@@ -305,8 +306,8 @@ is not fixed.
 
 The port can hand one read beat and one write beat to the banks per cycle.
 Uniform random full-word traffic must sustain at least 0.9 beats per cycle,
-counting R and W beats together. Once they are built, this holds with the
-patrol scrub at its default rate and the transparent March running.
+counting R and W beats together, with the transparent March at its reset
+setting. The patrol scrub is not built, so its share is not included.
 
 5.4 Responses
 =============
@@ -437,11 +438,15 @@ precedence.
 | any other value              | uncorrectable | raw codeword, flagged            |
 +------------------------------+---------------+----------------------------------+
 
+
 A single-bit syndrome has odd weight and a pair syndrome even weight, so the
 two corrected cases never overlap. An entry always has p different from q,
-and a zero syndrome is clean whatever the fault table holds. Every double-bit error outside a known
-pair is detected. In this release no unit at the top level fills the fault
-table, so host reads see only the clean, corrected and uncorrectable cases.
+and a zero syndrome is clean whatever the fault table holds. Every
+double-bit error outside a known pair is detected. Entries are written by
+the transparent March and by diagnosis (section 8.2), and an entry is
+cleared when its row leaves service. While a bank's table holds 4 other
+rows, a newly found two-fault word of that bank is flagged, not corrected,
+until it is repaired.
 
 6.5 Detect-only mode
 ====================
@@ -449,8 +454,8 @@ table, so host reads see only the clean, corrected and uncorrectable cases.
 With ``ECC_CTRL.DETECT_ONLY`` set, a host read beat or the read of a partial
 write treats every nonzero syndrome as an error. The read beat answers SLVERR
 with RDATA zero, and a partial write leaves the word unchanged and answers
-SLVERR. Full writes are not affected. The maintenance functions (sweep,
-scrub, March, repair) keep correcting in this mode.
+SLVERR. Full writes are not affected. The sweep, the March elements and the
+repair sequences keep correcting in this mode.
 
 -----------------------------------------
 7 Requests that meet on one word or unit
@@ -458,135 +463,318 @@ scrub, March, repair) keep correcting in this mode.
 
 The port behaves as if every beat took effect on its word at one instant
 between its address handshake (and, for a write, its W handshake) and its
-response. The table below gives the outcome wherever requests can meet. A
-case marked planned involves a function of section 8 and is not built yet.
+response. Maintenance (March elements, spare tests and repairs) never changes
+the value a word holds for the host. The table below gives the outcome
+wherever requests can meet.
 
-+--------------------------------+------------------------------------------------------+
-| Case                           | Outcome                                              |
-+================================+======================================================+
-| Read and write to one word,    | Either order. Each read beat returns the whole old   |
-| both outstanding               | word or the whole new word, never a mix of the two.  |
-+--------------------------------+------------------------------------------------------+
-| Read whose AR handshake        | The read sees that write.                            |
-| follows the B handshake of a   |                                                      |
-| write                          |                                                      |
-+--------------------------------+------------------------------------------------------+
-| Two writes to one word, full   | They take effect in AW acceptance order. A partial   |
-| or partial                     | write merges into the word as the earlier write left |
-|                                | it.                                                  |
-+--------------------------------+------------------------------------------------------+
-| Partial write to an            | The beat answers SLVERR and changes nothing. Reads   |
-| uncorrectable word             | keep answering SLVERR until a full write replaces    |
-|                                | the word.                                            |
-+--------------------------------+------------------------------------------------------+
-| Partial writes in one bank     | At most 4 are in flight per bank. A further partial  |
-|                                | beat to that bank waits.                             |
-+--------------------------------+------------------------------------------------------+
-| Read beat and write beat to    | The bank takes them in turn, alternating when both   |
-| one bank in one cycle          | keep wanting it. Either order if they are to one     |
-|                                | word.                                                |
-+--------------------------------+------------------------------------------------------+
-| AXI request during the         | It waits. No handshake completes before              |
-| initialization sweep           | ``STATUS.INIT_DONE`` reads 1.                        |
-+--------------------------------+------------------------------------------------------+
-| Mode change by APB write       | Transactions whose address handshake follows the     |
-|                                | access phase of the APB write use the new mode on    |
-|                                | every beat. Beats of transactions accepted earlier   |
-|                                | may use either mode, each beat one or the other.     |
-+--------------------------------+------------------------------------------------------+
-| Counter event in the cycle of  | The event is either counted after the clear or lost. |
-| a clearing write               | Events of later cycles are always counted.           |
-+--------------------------------+------------------------------------------------------+
-| Host beat on a word locked by  | The host beat waits at most 12 cycles. It passes     |
-| maintenance (planned)          | before any new lock on that word is taken, and a     |
-|                                | host write that waited on a March element lands      |
-|                                | after the restore.                                   |
-+--------------------------------+------------------------------------------------------+
-| Scrub write-back and host      | The host write wins. The write-back is dropped when  |
-| write to one word (planned)    | a host write to the word was accepted after the      |
-|                                | scrub read.                                          |
-+--------------------------------+------------------------------------------------------+
-| Migration, cancellation or     | No write is lost. Host beats to the word wait on the |
-| re-home and host traffic       | lock and then use the word in its new row.           |
-| (planned)                      |                                                      |
-+--------------------------------+------------------------------------------------------+
++----------------------------------+--------------------------------------------------------+
+| Case                             | Outcome                                                |
++==================================+========================================================+
+| Read and write to one word, both | Either order. Each read beat returns the whole old     |
+| outstanding                      | word or the whole new word, never a mix of the two.    |
++----------------------------------+--------------------------------------------------------+
+| Read whose AR handshake follows  | The read sees that write.                              |
+| the B handshake of a write       |                                                        |
++----------------------------------+--------------------------------------------------------+
+| Two writes to one word, full or  | They take effect in AW acceptance order. A partial     |
+| partial                          | write merges into the word as the earlier write left   |
+|                                  | it.                                                    |
++----------------------------------+--------------------------------------------------------+
+| Partial write to an              | The beat answers SLVERR and changes nothing. Reads     |
+| uncorrectable word               | keep answering SLVERR until a full write replaces the  |
+|                                  | word, or until diagnosis lists the two hard bits that  |
+|                                  | explain the error (section 8.2), after which reads     |
+|                                  | return the last written data with OKAY.                |
++----------------------------------+--------------------------------------------------------+
+| Partial writes in one bank       | At most 4 are in flight per bank. A further partial    |
+|                                  | beat to that bank waits.                               |
++----------------------------------+--------------------------------------------------------+
+| Read beat and write beat to one  | The bank takes them in turn, alternating when both     |
+| bank in one cycle                | keep wanting it. Either order if they are to one word. |
++----------------------------------+--------------------------------------------------------+
+| AXI request during the boot      | It waits. No handshake completes before                |
+| March or the initialization      | ``STATUS.INIT_DONE`` reads 1.                          |
+| sweep                            |                                                        |
++----------------------------------+--------------------------------------------------------+
+| Host beat on a word locked by a  | The beat waits, and it passes within 12 cycles of the  |
+| March element or a repair        | first cycle it waited. It passes before any new lock   |
+| sequence                         | on that word is taken. When a read and a write both    |
+|                                  | wait on the word, the read passes first.               |
++----------------------------------+--------------------------------------------------------+
+| Host write and March element on  | The write lands after the element's restore, so the    |
+| the locked word                  | word holds the written data afterwards. A read that    |
+|                                  | waited returns the word as restored, never a test      |
+|                                  | pattern.                                               |
++----------------------------------+--------------------------------------------------------+
+| Host beat and migration,         | No write is lost. A partial write already in flight    |
+| cancellation or re-home of its   | completes before the sequence locks the word. Later    |
+| word                             | beats wait on the lock and then use the word in its    |
+|                                  | new row.                                               |
++----------------------------------+--------------------------------------------------------+
+| Uncorrectable host read of a     | The beat answers SLVERR. Diagnosis runs both March     |
+| word with no fault-table entry   | elements on the word before any repair, and the repair |
+|                                  | follows from the hard bits they prove (section 8.2).   |
++----------------------------------+--------------------------------------------------------+
+| Repair of a word that reads      | A migration never copies an uncorrectable word. The    |
+| uncorrectable                    | word stays in place, flagged, and is repaired once a   |
+|                                  | read or a host write shows it readable.                |
++----------------------------------+--------------------------------------------------------+
+| March report and read event for  | They are merged into one diagnosis entry. Each bank    |
+| one word                         | runs at most one repair at a time.                     |
++----------------------------------+--------------------------------------------------------+
+| ``REMAP_ALLOC`` write while      | The write answers with ``apb_pslverr_o`` high and is   |
+| ``BUSY`` reads 1                 | ignored.                                               |
++----------------------------------+--------------------------------------------------------+
+| Allocation for a row that        | Ignored. The entry and the word are unchanged.         |
+| already has a valid entry        |                                                        |
++----------------------------------+--------------------------------------------------------+
+| Table save overlapped by a       | ``REMAP_CHANGES`` differs between the reads before and |
+| repair                           | after the save, and software repeats it.               |
++----------------------------------+--------------------------------------------------------+
+| Mode change by APB write         | Transactions whose address handshake follows the       |
+|                                  | access phase of the APB write use the new ECC mode on  |
+|                                  | every beat. Beats of transactions accepted earlier may |
+|                                  | use either mode, each beat one or the other. A policy  |
+|                                  | change applies from the next repair decision, and      |
+|                                  | repairs already made stay. A new March interval        |
+|                                  | applies from the next element start.                   |
++----------------------------------+--------------------------------------------------------+
+| Counter event in the cycle of a  | The event is either counted after the clear or lost.   |
+| clearing write                   | Events of later cycles are always counted.             |
++----------------------------------+--------------------------------------------------------+
+| Scrub write-back and host write  | The host write wins. The write-back is dropped when a  |
+| to one word (not built)          | host write to the word was accepted after the scrub    |
+|                                  | read.                                                  |
++----------------------------------+--------------------------------------------------------+
 
----------------------------------------------
-8 Reliability functions (planned, not built)
----------------------------------------------
+------------------------
+8 Reliability functions
+------------------------
 
-This section states what the ports and registers will show once the later
-units are built. None of it is in this release's RTL. The repair scheme
-follows "Reliability of ECC-Based Memory Architectures with Online
-Self-Repair Capabilities", sections "Proposed Online Repair Scheme" and
-"Remap CAM Strategy", with SEC-DED in place of SEC and with online testing.
+8.1 Remap and repair
+====================
 
-8.1 Repair
-==========
+Each bank has a 64-entry remap CAM. Entry i owns spare row 4,096 + i and is
+free, valid or retired. A valid entry holds a logical row, a class
+(multi-fault or single-fault) and a cancellable flag, and the bank serves
+that logical row from the spare. The two ends of the CAM are filled as in
+the remap CAM strategy cited in section 1. RC2F is the next entry for a multi-fault word and
+counts up from 0, and RC1F the next entry for a single-fault word and counts
+down from 63. The rules below hold at every clock edge and are visible
+through the read-out of section 9.
 
-Each bank has a 64-entry remap CAM filled from both ends. Words with two or
-more hard faults take entries from index 0 upward, single-fault words from
-index 63 downward. Under the policy UE_ONLY only multi-fault words are
-repaired. Under SPARE_WHILE_LAST single-fault words are also repaired while
-entries last, and a multi-fault word may cancel a single-fault repair when
-the CAM is full. The rules below are visible to verification.
+* Each logical row has at most one valid entry, and a spare never maps to
+  another spare.
+* Valid multi-fault entries lie below RC2F, valid single-fault entries above
+  RC1F, and the CAM is full when RC2F exceeds RC1F.
+* A spare is tested before it first serves a word. The test writes and reads
+  back all zeros, all ones, the ``0x55`` pattern and its complement on the
+  raw 72 bits. A spare that fails its test, or a boot March, is retired and
+  never used again.
+* The free entry at each pointer is tested ahead of need. Every other free
+  spare is tested again once per transparent pass, at most one such test per
+  1,024 cycles in each bank.
 
-* A word found with two hard faults is served from a spare within 256 cycles
-  of the read that found it, under any host traffic, and no write is lost.
-* Until then it is read through the fault table, so reads return correct
-  data with OKAY.
-* A multi-fault word that finds the CAM full with no single-fault entry left
-  to cancel is logged as unrepaired and raises the interrupt.
-* A multi-fault repair whose row has no fault-table entry first runs a March
-  element on the row, which records the pair, so the migration copies
-  corrected data.
-* A cancellation whose spare read is uncorrectable writes nothing. The
-  mapping stays, the entry joins the multi-fault region and the next victim
-  is tried.
-* A mapped word is re-homed only for hard bits proven in its spare by a
-  March element or a scrub verify read. An uncorrectable read alone is logged
-  and triggers a March element on that spare.
-* A spare is tested before use, and each address is mapped at most once.
+The table below gives the three repair sequences as seen from outside.
 
-8.2 Test
-========
++------------------+------------------------------------------------------------------------+
+| Sequence         | Effect                                                                 |
++==================+========================================================================+
+| Migration        | The word is locked, read through the fault table and written into a    |
+|                  | tested spare. The entry becomes valid at the end of the cycle in which |
+|                  | the spare write is made, and from the next cycle on the word is served |
+|                  | from the spare. The fault-table entry of the old row is cleared. A     |
+|                  | word that reads uncorrectable is not copied, and the entry is not      |
+|                  | taken.                                                                 |
++------------------+------------------------------------------------------------------------+
+| Cancellation     | Used when a multi-fault word needs an entry and the CAM is full. The   |
+|                  | victim is the valid single-fault entry with the lowest index above     |
+|                  | RC1F. Its home row is first given the spare test. The victim is        |
+|                  | skipped when its home row shows two or more failing bits, when its     |
+|                  | entry is not cancellable, or when its spare reads uncorrectable        |
+|                  | (nothing is written then). A skipped victim joins the multi-fault      |
+|                  | region, with RC1F set to its index and RC2F to its index plus one, and |
+|                  | the next victim is tried. Otherwise the word is copied back to its     |
+|                  | home row, the entry is freed and RC1F moves up to it.                  |
++------------------+------------------------------------------------------------------------+
+| Re-home          | Used when hard bits are proven in the spare of a mapped word. The word |
+|                  | migrates to another tested spare of the class it now has, and the new  |
+|                  | entry becomes valid and the old one retired in one cycle.              |
++------------------+------------------------------------------------------------------------+
 
-The transparent March runs one element at a time on one word, holding that
-word for at most 12 cycles. One pass must detect at least 99% of
-single-cell stuck-at and transition faults and at least 90% of intra-word
-coupling faults. When an element's first read is correctable, it restores
-the corrected codeword, so a readable word stays readable. The boot March,
-run when ``boot_march_en_i`` is high, tests all spare rows with both
-backgrounds before any home row, so repairs made during it never write a row
-still under test.
+A word found with two hard faults is served from a spare within 256 cycles,
+under any host traffic, and no write to it is lost. The time runs from the
+array read that found the second fault (the last read of the failing March
+element, or the read of the host beat) to the spare write of the migration.
+Until then, and for as long as it stays unrepaired, the word is read through
+the fault table and returns its data with OKAY.
 
-8.3 Scrub
-=========
+A multi-fault word that finds the CAM full with no victim left is not
+repaired. It stays in its home row, read through the fault table, and
+``UNREPAIRED_COUNT`` counts it. A single-fault word that finds no free entry
+is left to ECC and is not counted.
 
-The patrol reads one word every SCRUB_INTERVAL cycles (1,024 after reset)
-and writes a corrected word back. A host read that returns a corrected word
-queues that word for a demand scrub. A write-back is dropped when a host
-write to the word was accepted after the scrub read.
+8.2 Diagnosis and policy
+========================
 
-8.4 Modes and defaults
+Diagnosis keeps a 32-entry CAM keyed by bank and row, holding the distinct
+hard bits proven on the row. A word with two or more hard bits is
+multi-fault, and a word with one is single-fault. Hard bits are proven by
+March elements (transparent, diagnostic or boot). A corrected host read is
+counted, but it does not make a word faulty on its own. The table below gives
+how each finding is handled.
+
++--------------------------------+----------------------------------------------------------+
+| Finding                        | Handling                                                 |
++================================+==========================================================+
+| Element with two or more       | The element lists the first two failing bits in the      |
+| failing bits on a home row     | fault table before it releases the word, and a           |
+|                                | multi-fault repair is dispatched at once.                |
++--------------------------------+----------------------------------------------------------+
+| Two elements of one word with  | The reports are merged, diagnosis lists the pair in the  |
+| one different failing bit each | fault table, and a multi-fault repair follows.           |
++--------------------------------+----------------------------------------------------------+
+| Element with one failing bit   | Single-fault repair under SPARE_WHILE_LAST while the CAM |
+|                                | has a free entry, otherwise left to ECC.                 |
++--------------------------------+----------------------------------------------------------+
+| Uncorrectable host read or     | A diagnostic pair (both elements, back to back, ahead of |
+| partial-write read of an       | the transparent pass) runs on the word first. With two   |
+| unmapped word                  | or more proven bits the word is repaired as multi-fault  |
+|                                | and migrates with corrected data. With one it is handled |
+|                                | as a single-fault word once it reads readable or is      |
+|                                | rewritten. With none it is not repaired and stays        |
+|                                | flagged until rewritten.                                 |
++--------------------------------+----------------------------------------------------------+
+| Uncorrectable read of a mapped | A diagnostic pair runs on its spare. The word is         |
+| word                           | re-homed only when the pair proves hard bits in the      |
+|                                | spare. Otherwise nothing moves.                          |
++--------------------------------+----------------------------------------------------------+
+| Failing home row in the boot   | Multi-fault rows are repaired at once, single-fault rows |
+| March                          | when the boot March has finished.                        |
++--------------------------------+----------------------------------------------------------+
+| Software allocation            | Dispatched whatever the policy, with the class written   |
+|                                | to ``REMAP_ALLOC``.                                      |
++--------------------------------+----------------------------------------------------------+
+
+Under the policy UE_ONLY only multi-fault words are repaired. Under
+SPARE_WHILE_LAST single-fault words are also repaired while the remap CAM
+has a free entry, and a multi-fault word may cancel a single-fault one. A
+mapped word whose home row is later proven multi-fault loses its
+cancellable flag. Each bank runs one repair at a time, and multi-fault words
+go before single-fault ones.
+
+When a finding needs a diagnosis entry and all 32 are taken, the oldest entry
+that needs no further action is replaced, then the oldest single-fault entry
+still waiting for its repair. A multi-fault finding that still has no room
+is not repaired and is counted in ``UNREPAIRED_COUNT``. Host read events reach
+diagnosis through a 2-entry queue per bank, in which an uncorrectable read
+displaces a corrected one. Only a third uncorrectable read that finds two
+waiting is lost, and the word is diagnosed on its next uncorrectable read.
+
+8.3 Transparent March
+=====================
+
+While ``MARCH_CTRL.ENABLE`` is set and ``STATUS.INIT_DONE`` reads 1, one
+element starts every ``MARCH_CTRL.INTERVAL`` cycles. Word w, from 0 to
+32,767, is row w div 8 of bank w mod 8, which is address order, and each word
+gets element 0 and then element 1. A pass is 65,536 elements. It ends by
+adding one to ``MARCH_STATUS.PASS_COUNT``, and the next pass starts from word
+0. Diagnostic pairs run ahead of the pass and also while ``ENABLE`` is clear.
+
+An element locks the word with its first read R1 on the row that serves it
+and takes the raw R1 codeword as its base B. E is the set of even and O the
+set of odd codeword bits. The table below gives the slots of an element,
+counted from R1.
+
++----------+--------------------------------+--------------------------------+
+| Slot     | Element 0                      | Element 1                      |
++==========+================================+================================+
+| 0        | read R1, lock                  | read R1, lock                  |
++----------+--------------------------------+--------------------------------+
+| 2        | write B xor O                  | write B xor E                  |
++----------+--------------------------------+--------------------------------+
+| 4        | write B xor all ones           | write B xor all ones           |
++----------+--------------------------------+--------------------------------+
+| 6        | write B xor E                  | write B xor O                  |
++----------+--------------------------------+--------------------------------+
+| 8        | write the restore value        | write the restore value        |
++----------+--------------------------------+--------------------------------+
+| 3, 5, 7, | read, compared with the value  | the same                       |
+| 9        | written before it              |                                |
++----------+--------------------------------+--------------------------------+
+| 11       | fault table written when two   | the same                       |
+|          | or more bits failed, lock      |                                |
+|          | released                       |                                |
++----------+--------------------------------+--------------------------------+
+
+The restore value is the corrected codeword when R1 was corrected (single
+bit or known pair) and B otherwise, so an uncorrectable word keeps its error.
+A bit that reads wrong is a hard fault in the polarity that was expected.
+Each element with at least one failing bit is reported to diagnosis, adds
+one to ``MARCH_FAIL_COUNT`` and updates ``DIAG_LAST``, and so does every
+diagnostic element.
+
+One pass must detect at least 99% of single-cell stuck-at and transition
+faults and at least 90% of intra-word coupling faults (inversion,
+idempotent and state coupling between neighbouring bits), counted over faults
+in rows in service and in free spares. Retired rows and the home rows of
+mapped words are out of service and are not tested.
+
+8.4 Boot March
+==============
+
+When ``boot_march_en_i`` is high at reset release, a destructive March C- runs
+on the raw 72-bit rows of all banks at once, with backgrounds of all zeros
+and the ``0x55`` pattern (every even codeword bit set). It completes both
+backgrounds on the 64 spare rows before it touches any home row, and no
+repair starts while the spare rows are under test. A failing spare row is
+retired. A failing home row is reported to diagnosis with its failing bits,
+and the boot March waits while a report waits. The initialization sweep
+follows. ``MARCH_STATUS.BOOT_RAN`` reads 1 and ``BOOT_DONE`` rises when the
+boot March has finished. With the strap low, ``BOOT_RAN`` reads 0 and
+``BOOT_DONE`` 1. The boot March has no specified duration, and without faults
+it takes roughly 100,000 cycles.
+
+8.5 Remap table save and restore
+================================
+
+Software saves the remap table of a bank by reading ``REMAP_CHANGES``, then
+every entry through ``REMAP_INDEX`` and ``REMAP_ENTRY``, then
+``REMAP_CHANGES`` again. Equal counts mean that no entry or pointer changed
+during the save. A completed allocation advances the count by one.
+
+Software restores a table after a reset with ``init_hold_i`` high. For each
+valid saved entry it writes ``REMAP_ALLOC`` with the bank, the row and the
+class, waiting for ``BUSY`` to read 0 between writes, and then sets
+``INIT_CTRL.GO``. Each request takes the normal repair path, so the CAM rules
+of section 8.1 hold throughout. A restored word may receive another entry
+index than the saved one, because retired and failing spares are skipped.
+``BUSY`` also stays high while fewer than 5 diagnosis entries are free or
+idle, so a software request never displaces a finding.
+
+8.6 Not built
+=============
+
+Patrol and demand scrub, the error log and the interrupt sources are not in
+this release. The patrol will read one word every SCRUB_INTERVAL cycles
+(1,024 after reset) and write a corrected word back, and a host read that
+returns a corrected word will queue it for a demand scrub. A recurring
+correction on the verify read will count as a hard fault. Unrepaired words
+will also be logged and raise ``irq_o``.
+
+8.7 Modes and defaults
 ======================
 
-The planned controls and their values after reset are listed below.
+The table below lists the run-time modes and their values after reset.
 
-======================  ======================
-Control                 After reset
-======================  ======================
-Repair policy           SPARE_WHILE_LAST
-Patrol scrub            on, interval 1,024
-Demand scrub            on
-Transparent March       on, interval 256
-Detect-only ECC         off
-======================  ======================
-
-Policy changes apply from the next repair decision, and existing repairs
-stay. Interval changes apply from the next timer expiry. The registers for
-these controls, the error log, the interrupt enable and status and the remap
-table save and restore are assigned offsets when they are built.
+======================  ========================  ==========================
+Mode                    After reset               Register
+======================  ========================  ==========================
+Repair policy           SPARE_WHILE_LAST          ``REPAIR_CTRL.POLICY``
+Transparent March       on, interval 256          ``MARCH_CTRL``
+Detect-only ECC         off                       ``ECC_CTRL.DETECT_ONLY``
+Patrol scrub            not built
+======================  ========================  ==========================
 
 -----------
 9 Registers
@@ -595,38 +783,86 @@ table save and restore are assigned offsets when they are built.
 9.1 Register map
 ================
 
-The table below lists the registers of this release. Every register is 32
-bits wide, and bits not listed read as zero and ignore writes.
+The table below lists the registers. Every register is 32 bits wide, and
+bits not listed read as zero and ignore writes.
 
-======  ===============  ============  ============  ===============================================
-Offset  Name             Access        Reset         Fields
-======  ===============  ============  ============  ===============================================
-0x000   ID               RO            0x48464253    block identifier ("HFBS")
-0x004   VERSION          RO            0x00010000    release of this register map
-0x008   ECC_CTRL         RW            0x00000000    [0] DETECT_ONLY
-0x00C   STATUS           RO            0x00000000    [0] INIT_DONE, set when the initialization
-                                                     sweep has finished
-0x010   HOST_CE_COUNT    RO, W clears  0x00000000    [31:0] corrected host reads
-0x014   HOST_UE_COUNT    RO, W clears  0x00000000    [31:0] uncorrectable host reads
-0x018   INIT_CTRL        RW            0x00000000    [0] GO, starts a held initialization sweep
-======  ===============  ============  ============  ===============================================
+======  ================  ============  ============  ===============================================
+Offset  Name              Access        Reset         Fields
+======  ================  ============  ============  ===============================================
+0x000   ID                RO            0x48464253    block identifier ("HFBS")
+0x004   VERSION           RO            0x00010000    release of this register map
+0x008   ECC_CTRL          RW            0x00000000    [0] DETECT_ONLY
+0x00C   STATUS            RO            0x00000000    [0] INIT_DONE, set when the initialization
+                                                      sweep has finished
+0x010   HOST_CE_COUNT     RO, W clears  0x00000000    [31:0] corrected host reads
+0x014   HOST_UE_COUNT     RO, W clears  0x00000000    [31:0] uncorrectable host reads
+0x018   INIT_CTRL         RW            0x00000000    [0] GO, starts a held initialization sweep
+0x01C   REPAIR_CTRL       RW            0x00000001    [0] POLICY, 0 UE_ONLY, 1 SPARE_WHILE_LAST
+0x020   MARCH_CTRL        RW            0x00010001    [0] ENABLE, [31:8] INTERVAL in cycles
+0x024   MARCH_STATUS      RO            0x00000000    [0] BOOT_DONE, [1] BOOT_RAN,
+                                                      [31:16] PASS_COUNT
+0x028   REMAP_INDEX       RW            0x00000000    [2:0] BANK, [13:8] ENTRY
+0x02C   REMAP_ENTRY       RO            0x3F000000    [11:0] ROW, [13:12] STATE, [14] MULTI,
+                                                      [15] CANCELLABLE, [23:16] RC2F, [31:24] RC1F
+0x030   REMAP_CHANGES     RO            0x00000000    [15:0] change count of the bank
+0x034   REMAP_ALLOC       RW            0x00000000    write: [11:0] ROW, [14:12] BANK, [16] MULTI,
+                                                      read: [31] BUSY
+0x038   REPAIR_COUNT      RO, W clears  0x00000000    [31:0] completed repairs
+0x03C   UNREPAIRED_COUNT  RO, W clears  0x00000000    [31:0] multi-fault words left unrepaired
+0x040   MARCH_FAIL_COUNT  RO, W clears  0x00000000    [31:0] element reports with a failing bit
+0x044   DIAG_LAST         RO            0x00000000    [2:0] BANK, [15:4] ROW, [22:16] COUNT,
+                                                      [25:24] CLASS
+======  ================  ============  ============  ===============================================
 
-The two counters count bank reads on behalf of the host, that is read beats
-and the reads of partial writes, by the class of the syndrome. A read
-corrected at one bit or at a known pair adds one to HOST_CE_COUNT, and an
-uncorrectable read adds one to HOST_UE_COUNT. Detect-only mode changes the
-response of a corrected read, not the counter that counts it. Both
-saturate at ``0xFFFFFFFF``. Any write to a counter clears it, whatever the
-write data and strobes. An APB read whose setup phase follows the R
-handshake of a beat, or the B handshake of a partial write, includes that
-read's count.
+9.2 Counters
+============
+
+The five counters saturate at ``0xFFFFFFFF``, and any write to a counter
+clears it, whatever the write data and strobes.
+
+``HOST_CE_COUNT`` and ``HOST_UE_COUNT`` count bank reads on behalf of the
+host, that is read beats and the reads of partial writes, by the class of the
+syndrome. A read corrected at one bit or at a known pair adds one to
+``HOST_CE_COUNT``, and an uncorrectable read adds one to ``HOST_UE_COUNT``.
+Detect-only mode changes the response of a corrected read, not the counter
+that counts it. An APB read whose setup phase follows the R handshake of a
+beat, or the B handshake of a partial write, includes that read's count.
+
+``REPAIR_COUNT`` adds one for each migration, re-home or software allocation
+that completes with the word in a spare. ``UNREPAIRED_COUNT`` adds one for
+each multi-fault word left unrepaired (section 8.1 and 8.2).
+``MARCH_FAIL_COUNT`` adds one for each element report with at least one
+failing bit. Boot March failures are not counted.
+
+9.3 Control and status fields
+=============================
 
 ``INIT_CTRL.GO`` is an ordinary read-write bit. When ``init_hold_i`` was high
 at reset release, the first write that sets it starts the sweep. Clearing it
 afterwards does not stop the sweep, and with ``init_hold_i`` low it has no
 effect.
 
-9.2 APB behaviour
+``MARCH_CTRL.INTERVAL`` reads back as written, and values below 16 act as 16.
+At 256 a pass takes about 16.8 million cycles, and at 16 about 1.05 million.
+Clearing ``ENABLE`` lets a running element finish and starts no further pass
+element. ``PASS_COUNT`` wraps at 16 bits.
+
+``REMAP_ENTRY`` shows the entry selected by ``REMAP_INDEX`` in any APB read
+that follows the write of the index. ``STATE`` is 0 free, 1 valid and 2
+retired, and ``ROW``, ``MULTI`` and ``CANCELLABLE`` are meaningful only for a
+valid entry. ``RC2F`` and ``RC1F`` are the bank's pointers as signed bytes,
+so RC1F reads ``0xFF`` when it has passed entry 0. ``REMAP_CHANGES`` belongs
+to the bank in ``REMAP_INDEX.BANK``.
+
+A write to ``REMAP_ALLOC`` while ``BUSY`` reads 0 places an allocation request
+(section 8.5), and ``BUSY`` reads 1 until diagnosis has taken it.
+
+``DIAG_LAST`` describes the last element report sent to diagnosis. ``COUNT``
+is the number of failing bits of that element, and ``CLASS`` is 0 for none, 1
+for one bit, 2 for two or more and 3 when R1 was uncorrectable and fewer than
+two bits failed.
+
+9.4 APB behaviour
 =================
 
 The APB port follows APB4 with no wait states. ``apb_pready_o`` is high in
@@ -636,7 +872,10 @@ the register map.
 * An address that is not exactly one of the offsets of section 9.1,
   unaligned addresses included, is unmapped. A read or write to it answers
   with ``apb_pslverr_o`` high, a read returns zero, and nothing changes.
-* A write to ID, VERSION or STATUS is ignored and answered without error.
-* On ECC_CTRL and INIT_CTRL, byte lanes whose ``apb_pstrb_i`` bit is low keep
-  their value. ``apb_pstrb_i`` is ignored on reads.
-* ``apb_pslverr_o`` is low in every access phase to a mapped address.
+* A write to a read-only register other than a counter is ignored and
+  answered without error.
+* On ECC_CTRL, INIT_CTRL, REPAIR_CTRL, MARCH_CTRL and REMAP_INDEX, byte lanes
+  whose ``apb_pstrb_i`` bit is low keep their value. A write to
+  ``REMAP_ALLOC`` takes the whole word. ``apb_pstrb_i`` is ignored on reads.
+* ``apb_pslverr_o`` is low in every access phase to a mapped address, except
+  for a refused ``REMAP_ALLOC`` write.
