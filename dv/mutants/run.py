@@ -25,7 +25,7 @@ WAIVERS = os.path.join(HERE, "waivers.txt")
 MAX_WAIVERS = 2
 
 # Folders of the tree that a test build reads
-COPIED = ["Makefile", "rtl", "dv", "tools", "lint", "syn"]
+COPIED = ["Makefile", "rtl", "dv", "tools", "lint", "syn", "sw"]
 
 
 def read_list(path):
