@@ -31,6 +31,8 @@ UNITS = {
     "regs": ["rtl/regs/*.sv"],
     "tmarch": ["rtl/tmarch/*.sv"],
     "sram_wrap": ["rtl/sram/*.sv"],
+    "remap": ["rtl/remap/*.sv"],
+    "diag": ["rtl/diag/*.sv"],
 }
 
 # Units without a testbench of their own are caught at the top level.
@@ -41,15 +43,21 @@ BENCH_OF_UNIT = {
     "regs": "top",
     "tmarch": "top",
     "sram_wrap": "sram",
+    "remap": "top",
+    "diag": "top",
 }
 
 # The test aimed at a unit or file, where the bench's random test is not
 TEST_OF_UNIT = {
     "regs": "registers:1",
     "tmarch": "reset_init:1",
+    "remap": "repair_latency:1",
+    "diag": "repair_latency:1",
 }
 TEST_OF_FILE = {
     "rtl/ecc/hf_ecc_enc.sv": "encode:1",
+    "rtl/tmarch/hf_march_elem.sv": "march_transition_restore:1",
+    "rtl/tmarch/hf_boot_march.sv": "boot_march_repair_order:1",
 }
 
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new",
