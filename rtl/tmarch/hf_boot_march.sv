@@ -268,7 +268,7 @@ module hf_boot_march
   assign step_done      = running && (pending_left == '0);
   assign row_end        = !(two_ops && !op_q);
   assign elem_end       = row_end && (row_q == (down ? row_t'(0) : last_row));
-  assign part_end       = elem_end && (elem_q == ElemCheck) && pattern_q;
+  assign part_end       = elem_end && (elem_q == ElemCheck) && !pattern_q;
 
   assign next_first_row = ((elem_q == ElemUpOne) || (elem_q == ElemDownZero)) ? last_row : '0;
 
@@ -305,7 +305,7 @@ module hf_boot_march
         if (start_i) begin
           state_d   = StateSpare;
           elem_d    = ElemFill;
-          pattern_d = 1'b0;
+          pattern_d = 1'b1;
           row_d     = '0;
           op_d      = 1'b0;
           pending_d = '1;
@@ -324,7 +324,7 @@ module hf_boot_march
         if (bank_idle == '1) begin
           state_d   = StateHome;
           elem_d    = ElemFill;
-          pattern_d = 1'b0;
+          pattern_d = 1'b1;
           row_d     = '0;
           op_d      = 1'b0;
           pending_d = '1;
