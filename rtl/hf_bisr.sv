@@ -234,6 +234,7 @@ module hf_bisr
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .detect_only_i      (detect_only),
+      .init_done_i        (init_done),
       .host_rd_valid_i    (host_rd_valid && (host_rd.bank == bank_t'(b))),
       .host_rd_row_i      (host_rd.row),
       .host_rd_ready_o    (host_rd_ready[b]),

@@ -17,6 +17,8 @@ module hf_bank
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     input logic detect_only_i,
+    // Initialization sweep done, so the array holds data
+    input logic init_done_i,
 
     // Host read beat
     input  logic host_rd_valid_i,
@@ -293,6 +295,7 @@ module hf_bank
       .retire_index_i    (retire_index_i),
       .pass_start_i      (pass_start_i),
       .hold_i            (remap_hold_i),
+      .init_done_i       (init_done_i),
       .mnt_valid_o       (remap_valid),
       .mnt_req_o         (remap_req),
       .mnt_ready_i       (mnt_ready[MntRemap]),

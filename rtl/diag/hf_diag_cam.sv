@@ -437,16 +437,18 @@ module hf_diag_cam
           endcase
         end
 
-        // Completion of the repair that is out for this entry
+        // Completion of the repair that is out for this entry. A completion
+        // carries the home row as its physical row, so base_two holds only
+        // for two bits proven on the home row, never for a class that
+        // software gave.
         EvDone: begin
           update_write = 1'b1;
           unique case (update_event_q.outcome)
             RepRepaired: begin
-              release_entry = 1'b1;
+              release_entry  = 1'b1;
               next_ctl.valid = 1'b0;
-              repaired = 1'b1;
-              home_multi     = (old_ctl.cls == DiagHardMulti) && !old_ctl.sent_multi
-                            && !old_data.phys[PhysRowW-1];
+              repaired       = 1'b1;
+              home_multi     = base_two && !old_ctl.sent_multi;
             end
             RepUnrepaired: begin
               if (old_ctl.sent_multi) begin
@@ -462,7 +464,7 @@ module hf_diag_cam
             RepIgnored: begin
               release_entry  = 1'b1;
               next_ctl.valid = 1'b0;
-              home_multi     = (old_ctl.cls == DiagHardMulti) && !old_data.phys[PhysRowW-1];
+              home_multi     = base_two;
             end
             // The locked read was uncorrectable and nothing moved
             RepAborted: begin

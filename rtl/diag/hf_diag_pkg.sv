@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hf_diag_pkg.sv : diagnosis CAM, event and policy types
+// hf_diag_pkg.sv : diagnosis CAM and intake event types
 // ----------------------------------------------------------------------------
 
 package hf_diag_pkg;
@@ -60,7 +60,7 @@ package hf_diag_pkg;
   } diag_class_e;
 
   typedef enum logic [2:0] {
-    StIdle     = 3'd0,  // nothing to do, first choice for replacement
+    StIdle     = 3'd0,  // nothing to do
     StDiagWant = 3'd1,  // diagnostic element pair to request
     StDiagWait = 3'd2,  // diagnostic pair running
     StPending  = 3'd3,  // repair to dispatch

@@ -38,6 +38,7 @@ module hf_remap
     input spare_t retire_index_i,
     input logic   pass_start_i,
     input logic   hold_i,
+    input logic   init_done_i,
 
     // Maintenance port
     output logic     mnt_valid_o,
@@ -172,6 +173,7 @@ module hf_remap
       .start_i          (seq_start),
       .kind_i           (seq_kind),
       .repair_i         (seq_repair),
+      .copy_uncorr_i    (!init_done_i),
       .row_i            (seq_row),
       .target_i         (seq_target),
       .ready_o          (seq_ready),

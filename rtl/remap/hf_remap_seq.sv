@@ -18,6 +18,7 @@ module hf_remap_seq
     input  logic      start_i,
     input  seq_kind_e kind_i,
     input  logic      repair_i,
+    input  logic      copy_uncorr_i,
     input  row_t      row_i,
     input  phys_row_t target_i,
     output logic      ready_o,
@@ -83,6 +84,7 @@ module hf_remap_seq
 
   seq_state_e state_d, state_q;
   seq_kind_e kind_q;
+  logic copy_uncorr_q;
   phys_row_t target_q;
   step_t step_d, step_q;
   step_t rsp_index_q;
@@ -178,8 +180,10 @@ module hf_remap_seq
       SeqWaitRead: begin
         // An uncorrectable word is never copied, neither into a spare nor
         // back home, because a faulty cell in the target could turn it into
-        // a silent miscorrection. The sequence closes without a write.
-        if (rsp_mine && read_uncorr) begin
+        // a silent miscorrection. The sequence closes without a write. Before
+        // the initialization sweep the array holds no data, so a migration
+        // then copies what it read and the sweep overwrites it.
+        if (rsp_mine && read_uncorr && !((kind_q == SeqMove) && copy_uncorr_q)) begin
           state_d = SeqClose;
         end else if (rsp_mine) begin
           state_d     = SeqWrite;
@@ -256,19 +260,20 @@ module hf_remap_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= SeqIdle;
-      fail_any_q   <= 1'b0;
-      fail_multi_q <= 1'b0;
-      req_valid_q  <= 1'b0;
-      req_q        <= '0;
-      kind_q       <= SeqTest;
-      target_q     <= '0;
-      step_q       <= '0;
-      rsp_index_q  <= '0;
-      pending_q    <= '0;
-      data_q       <= '0;
-      read_row_q   <= '0;
-      mask_q       <= '0;
+      state_q       <= SeqIdle;
+      fail_any_q    <= 1'b0;
+      fail_multi_q  <= 1'b0;
+      req_valid_q   <= 1'b0;
+      req_q         <= '0;
+      kind_q        <= SeqTest;
+      copy_uncorr_q <= 1'b0;
+      target_q      <= '0;
+      step_q        <= '0;
+      rsp_index_q   <= '0;
+      pending_q     <= '0;
+      data_q        <= '0;
+      read_row_q    <= '0;
+      mask_q        <= '0;
     end else begin
       state_q <= state_d;
       if (state_q == SeqJudge) begin
@@ -281,10 +286,11 @@ module hf_remap_seq
       pending_q   <= pending_q + PendW'(grant) - PendW'(rsp_mine);
 
       if (start_i && ready_o) begin
-        kind_q      <= kind_i;
-        target_q    <= target_i;
-        rsp_index_q <= '0;
-        mask_q      <= '0;
+        copy_uncorr_q <= copy_uncorr_i;
+        kind_q        <= kind_i;
+        target_q      <= target_i;
+        rsp_index_q   <= '0;
+        mask_q        <= '0;
       end
 
       // Test reads compare the raw word with the pattern written before

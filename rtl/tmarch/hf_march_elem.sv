@@ -92,7 +92,6 @@ module hf_march_elem
   issued_t   [PipeDepth:1] pipe_q;
 
   logic                    grant;
-  logic                    offer;
   logic                    accept;
 
   assign accept = elem_valid_i && elem_ready_o;
@@ -198,30 +197,55 @@ module hf_march_elem
     endcase
   end
 
+  // Valid and flags leave registers, worked out for the next step, because
+  // they feed the slot pick and the remap lookup of the bank
+  logic offer_d, offer_q;
+  logic first_q;
+  logic write_q;
+  logic tap_r1_next;
+  logic base_next;
+  logic restore_next;
+
+  assign tap_r1_next  = pipe_q[1].read && (pipe_q[1].step == StepRead1);
+  assign base_next    = !accept && (base_valid_q || tap_r1);
+  assign restore_next = !accept && (restore_valid_q || rsp_r1);
+
   always_comb begin
-    offer = 1'b0;
-    if (state_q == StateRun) begin
-      unique case (step_q)
-        StepWrite1:  offer = base_valid_q || tap_r1;
-        StepRestore: offer = restore_valid_q;
-        StepDone:    offer = 1'b0;
-        default:     offer = 1'b1;
+    offer_d = 1'b0;
+    if (state_d == StateRun) begin
+      unique case (step_d)
+        StepWrite1:  offer_d = base_next || tap_r1_next;
+        StepRestore: offer_d = restore_next;
+        StepDone:    offer_d = 1'b0;
+        default:     offer_d = 1'b1;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q <= 1'b0;
+      first_q <= 1'b1;
+      write_q <= 1'b0;
+    end else begin
+      offer_q <= offer_d;
+      first_q <= (step_d == StepRead1);
+      write_q <= step_d[0];
     end
   end
 
   always_comb begin
     mnt_req_o       = '0;
-    mnt_req_o.write = step_q[0];
+    mnt_req_o.write = write_q;
     mnt_req_o.phys  = 1'b0;
     mnt_req_o.row   = phys_row_t'(cmd_q.row);
     mnt_req_o.wdata = write_data;
-    mnt_req_o.first = (step_q == StepRead1);
+    mnt_req_o.first = first_q;
     mnt_req_o.last  = 1'b0;
     mnt_req_o.lock  = 1'b1;
   end
 
-  assign mnt_valid_o = offer;
+  assign mnt_valid_o = offer_q;
 
   // ==========================================================================
   // Compare
@@ -471,6 +495,11 @@ module hf_march_elem
   `HF_ASSERT(FaultAtClose_A, fault_set_valid_o |-> mnt_close_o)
   `HF_ASSERT(PairOrdered_A, fault_set_valid_o |-> fault_set_o.bit_p < fault_set_o.bit_q)
   `HF_ASSERT(FirstOnlyOnce_A, mnt_valid_o && mnt_req_o.first |-> !busy_o)
+  `HF_ASSERT(OfferInRun_A, mnt_valid_o |-> (state_q == StateRun) && (step_q != StepDone))
+  `HF_ASSERT(FlagsOfStep_A,
+             (mnt_req_o.first == (step_q == StepRead1)) && (mnt_req_o.write == step_q[0]))
+  `HF_ASSERT(BaseBeforeWrite_A, mnt_valid_o && (step_q == StepWrite1) |-> base_valid_q || tap_r1)
+  `HF_ASSERT(RestoreReady_A, mnt_valid_o && (step_q == StepRestore) |-> restore_valid_q)
   `HF_ASSERT_KNOWN(ValidKnown_A, {elem_ready_o, elem_rpt_valid_o, mnt_valid_o, mnt_close_o,
                                   fault_set_valid_o})
   `HF_ASSERT_KNOWN(WriteDataKnown_A, grant && mnt_req_o.write ? mnt_req_o.wdata : '0)
