@@ -249,6 +249,7 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
       if (r_resp != RespOkay) ++r_errors;
       ++r_beats;
       txn->beat_cycles.push_back(cycle);
+      txn->beat_data.push_back(r_data);
       ++txn->beats_done;
       if (final_beat) {
         txn->resp_cycle = cycle;

@@ -50,6 +50,7 @@ struct AxiTxn {
   bool                 detect_only       = false;
   bool                 detect_either     = false;  // in flight across a mode change
   std::vector<int64_t> beat_cycles;                // R handshake of every beat
+  std::vector<uint64_t> beat_data;                 // RDATA of every beat
 
   std::vector<std::shared_ptr<WriteEvent>> events;
 

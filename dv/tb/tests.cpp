@@ -128,6 +128,18 @@ void read_whole_memory(Bench& bench) {
   bench.drain();
 }
 
+// Ticks until the condition holds, with a step run every cycle.
+int64_t wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit,
+                 const std::string& what, const std::function<void()>& step = nullptr) {
+  int64_t start = bench.cycle;
+  while (!done()) {
+    if (bench.cycle - start > limit) fail(what + " not seen within " + std::to_string(limit) + " cycles");
+    if (step) step();
+    bench.tick();
+  }
+  return bench.cycle - start;
+}
+
 // ============================================================================
 // Remap table through the registers
 // ============================================================================
@@ -557,6 +569,13 @@ void test_registers(Bench& bench) {
            "REMAP_CHANGES of bank " + std::to_string(bank) + " reads " + std::to_string(changes));
   }
   bench.read_back(words);
+  expect_register(bench, reg::kRepairCount, uint32_t(accepted.size()), "REPAIR_COUNT after allocations");
+
+
+  // the interval reads back as written, also below its minimum
+  bench.apb_write(reg::kMarchCtrl, 0x00000501);
+  expect_register(bench, reg::kMarchCtrl, 0x00000501, "MARCH_CTRL with interval 5");
+  bench.apb_write(reg::kMarchCtrl, reg::kMarchCtrlReset);
 
   expect(bench.top->irq_o == 0, "irq_o high");
   expect(bench.apb_port.max_seen_waits == 0, "APB wait states seen");
@@ -1434,17 +1453,6 @@ bool is_test_pattern(const Code72& value) {
 
 uint64_t count_register(Bench& bench, uint32_t address) { return bench.apb_read(address); }
 
-// Ticks until the condition holds, with a step run every cycle.
-int64_t wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit,
-                 const std::string& what, const std::function<void()>& step = nullptr) {
-  int64_t start = bench.cycle;
-  while (!done()) {
-    if (bench.cycle - start > limit) fail(what + " not seen within " + std::to_string(limit) + " cycles");
-    if (step) step();
-    bench.tick();
-  }
-  return bench.cycle - start;
-}
 
 // Host reads of one word: each waits for the previous, so that the extra
 // latency beyond 5 cycles is the time the word was held.
@@ -1475,6 +1483,8 @@ class HoldProbe {
 // Fills a bank's CAM by software allocation, waiting on BUSY before each.
 std::vector<uint32_t> allocate(Bench& bench, int bank, int count, bool multi, int first_row) {
   std::vector<uint32_t> words;
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  uint32_t changes = bench.apb_read(reg::kRemapChanges);
   for (int index = 0; index < count; ++index) {
     uint32_t word = word_index(bank, first_row + 3 * index);
     wait_for(bench,
@@ -1485,7 +1495,7 @@ std::vector<uint32_t> allocate(Bench& bench, int bank, int count, bool multi, in
     words.push_back(word);
   }
   bench.apb_write(reg::kRemapIndex, uint32_t(bank));
-  wait_for(bench, [&]() { return bench.apb_read(reg::kRemapChanges) >= uint32_t(count); }, 40000,
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRemapChanges) >= changes + uint32_t(count); }, 40000,
            std::to_string(count) + " allocations in bank " + std::to_string(bank));
   return words;
 }
@@ -1771,7 +1781,24 @@ class LockProbe {
         write_ = bench_.make_write(bench_.address_of(word_), {last_data_}, {uint8_t(partial ? 0x3C : 0xFF)}, 3,
                                    BurstIncr, 10);
         bench_.submit(write_);
-        if (!partial) writes_.push_back({write_, last_data_});
+        if (!partial) {
+          writes_.push_back({write_, last_data_});
+          pairs_.push_back({read_, last_data_});
+        }
+      }
+    }
+  }
+
+  // A read and a write that both waited on the lock: the read passes first,
+  // so it cannot return the data of that write.
+  void check_read_first() const {
+    for (const auto& pair : pairs_) {
+      const auto& read = *pair.first;
+      if (read.beats_done == 0) continue;
+      bool waited = read.first_valid_cycle - read.addr_cycle - 5 >= 2;
+      if (waited && read.beat_data[0] == pair.second) {
+        fail("cycle " + std::to_string(read.beat_cycles[0]) +
+             ": a read that waited on a lock returned the data of a write that waited with it");
       }
     }
   }
@@ -1810,6 +1837,7 @@ class LockProbe {
   TxnPtr   write_;
   std::vector<TxnPtr>                        reads_;
   std::vector<std::pair<TxnPtr, uint64_t>>   writes_;
+  std::vector<std::pair<TxnPtr, uint64_t>>   pairs_;
 };
 
 // Cycles from the W handshake of a full write to its cell write, on a quiet bank.
@@ -1843,6 +1871,7 @@ void test_march_host_write_locked(Bench& bench) {
              "two elements on the word", [&]() { probe.step(); });
     bench.drain();
     worst = std::max(worst, probe.worst_hold());
+    probe.check_read_first();
     bench.read_back({word});
   }
   metric("host_hold_march_cycles", double(worst));
@@ -1876,12 +1905,17 @@ void test_lock_hold_back_to_back(Bench& bench) {
     }, 5000, "element and migration on the word", [&]() { probe.step(); });
     bench.drain();
     worst = std::max(worst, probe.worst_hold());
+    probe.check_read_first();
     expect(probe.locks >= 2, "fewer than two locks seen on the word");
     expect_mapped(bench, word, "after the back-to-back locks");
     bench.read_back({word});
   }
   metric("host_hold_back_to_back_cycles", double(worst));
   expect(worst <= 12, "host held " + std::to_string(worst) + " cycles on back-to-back locks");
+
+  // the host's uncorrectable reads and the March report of each word are
+  // merged into one repair
+  expect_register(bench, reg::kRepairCount, 6, "REPAIR_COUNT after six words");
   bench.check_counts("after back-to-back locks");
 }
 
@@ -1963,10 +1997,17 @@ void test_cancel_home_row_faulty(Bench& bench) {
   stick(bench, bank, RefModel::row_of(victim), 11, true);
   stick(bench, bank, RefModel::row_of(victim), 50, false);
 
-  SramLog  log(bench, bank);
-  uint32_t word = word_index(bank, 1500);
-  int64_t  latency = read_found_repair(bench, word, nullptr, "multi-fault word");
+  // host reads and writes of the next victim meet its copy-back lock
+  int64_t   delay = quiet_write_delay(bench, word_index(bank, 4000));
+  SramLog   log(bench, bank);
+  LockProbe probe(bench, log, next, delay);
+  uint32_t  word    = word_index(bank, 1500);
+  int64_t   latency = read_found_repair(bench, word, [&]() { probe.step(); }, "multi-fault word");
   metric("repair_latency_cancel_skip_cycles", double(latency));
+  metric("host_hold_cancel_cycles", double(probe.worst_hold()));
+  expect(probe.locks > 0, "no host access met the cancellation");
+  expect(probe.worst_hold() <= 12, "host held " + std::to_string(probe.worst_hold()) +
+                                       " cycles on a cancellation");
   expect(latency <= 256, "repair with a skipped victim took " + std::to_string(latency) + " cycles");
   bench.ticks(200);
 
@@ -1986,8 +2027,10 @@ void test_cancel_home_row_faulty(Bench& bench) {
     expect(!access.write || hsiao::decode(access.value).data != victim_data,
            "victim copied back to a home row with two stuck cells");
   }
+  uint64_t errors = bench.axi.r_errors;
   bench.read_back(singles);
   bench.read_back({word});
+  expect(bench.axi.r_errors == errors, "a word kept or cancelled read flagged");
 }
 
 // S-2, model case 4: the victim's spare holds a stuck cell and a soft flip,
@@ -2391,6 +2434,8 @@ void test_model_spare_failed_after_test(Bench& bench) {
 
 // Random traffic with random hard faults and the March at its fastest: every
 // read is the last written value or, where two cells allow, a flagged error.
+// Faults of every kind, soft flips between phases, the policy switched to
+// UE_ONLY halfway and a few words allocated by software.
 void test_repair_random(Bench& bench) {
   init(bench);
   bench.set_march(true, 16);
@@ -2401,16 +2446,46 @@ void test_repair_random(Bench& bench) {
   mix.wrap_pct    = 10;
   uint32_t start = word_ahead_of_march(bench, 0, 16);
   for (uint32_t index = 0; index < 256; ++index) mix.hot_words.push_back((start + index) % kWords);
+
+  const FaultKind kinds[] = {FaultKind::StuckAt, FaultKind::StuckAt, FaultKind::RiseFail,
+                             FaultKind::FallFail, FaultKind::CouplingInv, FaultKind::CouplingIdem,
+                             FaultKind::CouplingState};
   for (size_t index = 0; index < mix.hot_words.size(); ++index) {
     uint32_t word = mix.hot_words[index];
     int      bank = RefModel::bank_of(word);
     int      row  = RefModel::row_of(word);
-    if (index % 3 != 0) continue;
-    auto bits = two_bits(bench);
-    stick(bench, bank, row, bits.first, bench.random_below(2) != 0);
-    if (index % 2 == 0) stick(bench, bank, row, bits.second, bench.random_below(2) != 0);
+    if (index % 3 == 2) continue;
+    int cells = index % 3 == 0 ? 2 : 1;
+    for (int cell = 0; cell < cells; ++cell) {
+      CellFault fault;
+      fault.kind            = kinds[bench.random_below(7)];
+      fault.bit             = int(bench.random_below(72));
+      fault.value           = bench.random_below(2) != 0;
+      fault.aggressor       = fault.bit == 71 ? 70 : fault.bit + 1;
+      fault.aggressor_rise  = bench.random_below(2) != 0;
+      fault.aggressor_value = bench.random_below(2) != 0;
+      bench.cells.inject(bank, row, fault);
+    }
+    bench.model.note_cells_changed(bank, row);
   }
-  bench.run_traffic(mix, 2500, 16);
+
+  for (int phase = 0; phase < 4; ++phase) {
+    if (phase == 2) bench.apb_write(reg::kRepairCtrl, HF_BISR_POLICY_UE_ONLY);
+    if (phase == 1) {
+      for (int index = 0; index < 4; ++index) {
+        uint32_t word = mix.hot_words[size_t(3 * index + 2)];
+        bench.apb(true, reg::kRemapAlloc, remap_alloc_value(word, index % 2 == 0));
+        bench.model.touch(word);
+      }
+    }
+    bench.run_traffic(mix, 700, 16);
+    for (int count = 0; count < 8; ++count) {
+      uint32_t word = mix.hot_words[bench.random_below(mix.hot_words.size())];
+      if (bench.cells.faults().faulty_cells(RefModel::bank_of(word), RefModel::row_of(word)) == 0) {
+        flip(bench, word, int(bench.random_below(72)));
+      }
+    }
+  }
   bench.ticks(2000);
   bench.read_back(mix.hot_words);
   uint32_t repairs = bench.apb_read(reg::kRepairCount);
@@ -2504,6 +2579,270 @@ void test_reset_mid_repair(Bench& bench) {
   }
 }
 
+
+// A table save is four reads of REMAP_CHANGES around the entries. A quiet
+// save reads equal counts and the table as allocated, and a save overlapped
+// by a repair reads different counts.
+void test_table_save_overlap(Bench& bench) {
+  init(bench);
+  int  bank  = 5;
+  auto words = allocate(bench, bank, 6, false, 2600);
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  uint32_t before = bench.apb_read(reg::kRemapChanges);
+  auto     table  = read_remap_table(bench, bank, bank);
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  uint32_t after  = bench.apb_read(reg::kRemapChanges);
+  expect(before == after && before == 6, "quiet save read REMAP_CHANGES " + std::to_string(before) +
+                                             " and " + std::to_string(after));
+  for (uint32_t word : words) expect(find_entry(table, word) != nullptr, "saved table misses a word");
+
+  // a repair lands during the save
+  uint32_t word = word_index(bank, 3777);
+  write_word(bench, word, bench.random());
+  bench.drain();
+  auto bits = two_bits(bench);
+  stick_opposite(bench, word, bits.first);
+  stick_opposite(bench, word, bits.second);
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  before = bench.apb_read(reg::kRemapChanges);
+  read_word(bench, word);
+  table = read_remap_table(bench, bank, bank);
+  bench.drain();
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  after = bench.apb_read(reg::kRemapChanges);
+  expect(after != before, "save overlapped by a repair read equal REMAP_CHANGES");
+  expect_mapped(bench, word, "after the overlapped save");
+}
+
+
+// An allocation for a row that already has a valid entry, of either class,
+// is ignored: the entry, the count and the word stay as they were.
+void test_remap_alloc_ignored(Bench& bench) {
+  init(bench);
+  int bank = 2;
+  std::vector<uint32_t> accepted;
+  std::vector<bool>     multi(kWords, false);
+  auto singles = allocate(bench, bank, 2, false, 400);
+  auto multis  = allocate(bench, bank, 2, true, 800);
+  for (uint32_t word : singles) accepted.push_back(word);
+  for (uint32_t word : multis) {
+    accepted.push_back(word);
+    multi[word] = true;
+  }
+  for (uint32_t word : accepted) write_word(bench, word, bench.random());
+  bench.drain();
+  auto table = read_remap_table(bench, bank, bank);
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+  // an allocation for a mapped row, of either class, is ignored
+  std::vector<uint32_t> remapped;
+  for (bool wanted : {false, true}) {
+    for (uint32_t word : accepted) {
+      if (multi[word] == wanted) {
+        remapped.push_back(word);
+        break;
+      }
+    }
+  }
+  for (size_t pick = 0; pick < remapped.size(); ++pick) {
+    uint32_t   word   = remapped[pick];
+    RemapEntry before = *find_entry(table, word);
+    bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+    uint32_t changes = bench.apb_read(reg::kRemapChanges);
+    wait_for(bench,
+             [&]() { return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0; },
+             20000, "REMAP_ALLOC idle");
+    bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word, !multi[word]));
+    bench.ticks(1000);
+    RemapEntry after = read_remap_entry(bench, bank, before.index);
+    expect(after.state == before.state && after.row == before.row && after.multi == before.multi &&
+               after.cancellable == before.cancellable,
+           "entry " + std::to_string(before.index) + " of bank " + std::to_string(bank) +
+               " changed by an allocation for its mapped row: multi " + std::to_string(before.multi) +
+               "->" + std::to_string(after.multi) + " cancellable " + std::to_string(before.cancellable) +
+               "->" + std::to_string(after.cancellable) + " state " + std::to_string(before.state) + "->" +
+               std::to_string(after.state));
+    bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+    expect_register(bench, reg::kRemapChanges, changes, "REMAP_CHANGES after an ignored allocation");
+  }
+  expect_register(bench, reg::kRepairCount, repairs, "REPAIR_COUNT after ignored allocations");
+  bench.read_back(accepted);
+}
+
+
+// ============================================================================
+// Repair loop: merged element reports
+// ============================================================================
+
+Code72 parity_mask(bool odd) {
+  Code72 mask;
+  for (int bit = odd ? 1 : 0; bit < hsiao::kCodeBits; bit += 2) mask.set_bit(bit, true);
+  return mask;
+}
+
+Code72 xor_code(const Code72& left, const Code72& right) {
+  Code72 result;
+  result.data  = left.data ^ right.data;
+  result.check = uint8_t(left.check ^ right.check);
+  return result;
+}
+
+// Failing bits of one element on a row, from the fault effects of the cell
+// model and the slot table of the specification. The cells end as the
+// element leaves them.
+Code72 element_failures(const FaultMap& faults, int bank, int row, Code72& cells, bool second) {
+  Code72 base  = cells;
+  Code72 ones  = xor_code(parity_mask(false), parity_mask(true));
+  Code72 first = parity_mask(!second);
+  Code72 third = parity_mask(second);
+  Decoded read = hsiao::decode(base);
+  Code72  restore = read.klass == EccClass::Corrected ? hsiao::encode(read.data) : base;
+  Code72  failing;
+  for (const Code72& value : {xor_code(base, first), xor_code(base, ones), xor_code(base, third), restore}) {
+    cells = faults.write_effect(bank, row, cells, value);
+    Code72 wrong = xor_code(faults.settle(bank, row, cells), value);
+    failing.data |= wrong.data;
+    failing.check = uint8_t(failing.check | wrong.check);
+  }
+  return failing;
+}
+
+int popcount72(const Code72& value) {
+  return __builtin_popcountll(value.data) + __builtin_popcount(uint32_t(value.check));
+}
+
+// Two faults of one word, each seen by one element only. Under UE_ONLY the
+// single-bit report of the first element starts nothing, and the merge of
+// both reports makes the word multi-fault: diagnosis lists the pair and the
+// word migrates.
+void test_repair_merged_reports(Bench& bench) {
+  init(bench);
+  bench.apb_write(reg::kRepairCtrl, HF_BISR_POLICY_UE_ONLY);
+  bench.set_march(true, 16);
+  int placed = 0;
+  for (int round = 0; round < 3; ++round) {
+    uint32_t word = word_ahead_of_march(bench, 2 * round + 1, 24);
+    int      bank = RefModel::bank_of(word);
+    int      row  = RefModel::row_of(word);
+    write_word(bench, word, bench.random());
+    bench.drain();
+
+    // draw couplings until one fails only element 0 and another only element 1
+    FaultMap trial;
+    bool     found[2] = {false, false};
+    int      victim[2] = {-1, -1};
+    for (int attempt = 0; attempt < 4000 && !(found[0] && found[1]); ++attempt) {
+      CellFault fault;
+      fault.kind            = bench.random_below(2) ? FaultKind::CouplingIdem : FaultKind::CouplingState;
+      fault.bit             = int(bench.random_below(71));
+      fault.aggressor       = fault.bit + 1;
+      fault.value           = bench.random_below(2) != 0;
+      fault.aggressor_rise  = bench.random_below(2) != 0;
+      fault.aggressor_value = bench.random_below(2) != 0;
+      FaultMap single;
+      single.add(bank, row, fault);
+      Code72 cells  = single.settle(bank, row, bench.cells.peek(bank, row));
+      Code72 first  = element_failures(single, bank, row, cells, false);
+      Code72 second = element_failures(single, bank, row, cells, true);
+      for (int element = 0; element < 2; ++element) {
+        const Code72& own   = element == 0 ? first : second;
+        const Code72& other = element == 0 ? second : first;
+        if (found[element] || popcount72(own) != 1 || popcount72(other) != 0) continue;
+        int other_victim = victim[1 - element];
+        if (other_victim >= fault.bit - 1 && other_victim <= fault.bit + 2) continue;
+        found[element]  = true;
+        victim[element] = fault.bit;
+        trial.add(bank, row, fault);
+      }
+    }
+    if (!(found[0] && found[1])) continue;
+
+    // both faults together must still split between the elements
+    Code72 cells  = trial.settle(bank, row, bench.cells.peek(bank, row));
+    Code72 first  = element_failures(trial, bank, row, cells, false);
+    Code72 second = element_failures(trial, bank, row, cells, true);
+    if (popcount72(first) != 1 || popcount72(second) != 1 || first == second) continue;
+    for (const auto& fault : *trial.find(bank, row)) bench.cells.inject(bank, row, fault);
+    bench.model.note_cells_changed(bank, row);
+    ++placed;
+
+    SramLog log(bench, bank);
+    wait_for(bench, [&]() { return log.reads_of_row(row).size() >= 10; }, 20000, "both elements on the word");
+    bench.ticks(400);
+    uint32_t last     = bench.apb_read(reg::kDiagLast);
+    uint32_t expected = (uint32_t(bank) << HF_BISR_DIAG_LAST_BANK_SHIFT) |
+                        (uint32_t(row) << HF_BISR_DIAG_LAST_ROW_SHIFT) |
+                        (1u << HF_BISR_DIAG_LAST_COUNT_SHIFT) | (1u << HF_BISR_DIAG_LAST_CLASS_SHIFT);
+    expect(last == expected, "DIAG_LAST 0x" + hex64(last).substr(8) + " after the second element, expected 0x" +
+                                 hex64(expected).substr(8));
+    expect_mapped(bench, word, "word whose two elements found one cell each");
+    bench.read_back({word});
+  }
+  expect(placed >= 2, "couplings split between the elements placed in " + std::to_string(placed) + " words");
+  metric("merged_report_words", double(placed));
+  expect_register(bench, reg::kMarchFailCount, uint32_t(2 * placed), "MARCH_FAIL_COUNT after merged reports");
+  expect_register(bench, reg::kRepairCount, uint32_t(placed), "REPAIR_COUNT after merged reports");
+}
+
+
+// Free spares away from the pointers are retested at most once per 1,024
+// cycles in each bank, so the tests never crowd out the host.
+void test_spare_retest_pacing(Bench& bench) {
+  init(bench);
+  SramLog log(bench, -1);
+  TrafficMix mix;
+  mix.max_beats = 4;
+  bench.run_traffic(mix, 1500, 16);
+  bench.ticks(std::max<int64_t>(0, 12000 - (bench.cycle - bench.release_cycle)));
+
+  std::map<int, int64_t> last_write;  // bank * kPhysRows + row
+  std::vector<std::vector<int64_t>> starts(kBanks);
+  for (const auto& access : log.accesses) {
+    if (!access.write || access.row < kHomeRows) continue;
+    int     key      = access.bank * kPhysRows + access.row;
+    bool    new_test = last_write.count(key) == 0 || access.cycle - last_write[key] > 20;
+    bool    at_pointer = access.row == kHomeRows || access.row == kPhysRows - 1;
+    last_write[key] = access.cycle;
+    if (new_test && !at_pointer && access.value == Code72{}) starts[size_t(access.bank)].push_back(access.cycle);
+  }
+  int64_t closest = 1 << 30;
+  int     tests   = 0;
+  for (int bank = 0; bank < kBanks; ++bank) {
+    auto& list = starts[size_t(bank)];
+    tests += int(list.size());
+    for (size_t index = 1; index < list.size(); ++index) {
+      closest = std::min(closest, list[index] - list[index - 1]);
+      expect(list[index] - list[index - 1] >= 1024,
+             "bank " + std::to_string(bank) + " retested spares " +
+                 std::to_string(list[index] - list[index - 1]) + " cycles apart at cycle " +
+                 std::to_string(list[index]));
+    }
+  }
+  metric("spare_retests", double(tests));
+  if (closest < (1 << 30)) metric("spare_retest_spacing_min_cycles", double(closest));
+}
+
+
+// Detect-only mode flags every corrected host read, while the March and the
+// repairs keep correcting: a two-fault word migrates with its data and then
+// reads clean with OKAY.
+void test_repair_detect_only(Bench& bench) {
+  init(bench);
+  bench.set_march(true, 16);
+  bench.set_detect_only(true);
+  for (int round = 0; round < 3; ++round) {
+    uint32_t word    = word_ahead_of_march(bench, 3 * round % kBanks, 24);
+    int64_t  latency = march_found_repair(bench, word, nullptr, "detect-only round " + std::to_string(round));
+    expect(latency <= 256, "repair in detect-only mode took " + std::to_string(latency) + " cycles");
+    expect_mapped(bench, word, "after a repair in detect-only mode");
+    uint64_t errors = bench.axi.r_errors;
+    bench.read_back({word});
+    expect(bench.axi.r_errors == errors, "repaired word read flagged in detect-only mode");
+  }
+  bench.set_detect_only(false);
+  bench.check_counts("after repairs in detect-only mode");
+}
+
 }  // namespace
 
 // ============================================================================
@@ -2559,6 +2898,11 @@ const std::vector<TestCase>& test_list() {
       {"repair_random",              300000, test_repair_random},
       {"cancel_not_cancellable",     100000, test_cancel_not_cancellable},
       {"reset_mid_repair",           100000, test_reset_mid_repair},
+      {"table_save_overlap",         100000, test_table_save_overlap},
+      {"remap_alloc_ignored",        100000, test_remap_alloc_ignored},
+      {"repair_merged_reports",      100000, test_repair_merged_reports},
+      {"spare_retest_pacing",        100000, test_spare_retest_pacing},
+      {"repair_detect_only",         100000, test_repair_detect_only},
   };
   return tests;
 }

@@ -115,8 +115,7 @@ const char* state_name(uint32_t state) {
   }
 }
 
-// Each logical row at most once among valid entries, valid multi entries
-// below RC2F and valid single entries above RC1F.
+// remap table invariants
 void check_table(const std::vector<Entry>& table, int bank, const std::string& where) {
   std::set<uint32_t> rows;
   for (const auto& entry : table) {
@@ -136,7 +135,7 @@ void check_table(const std::vector<Entry>& table, int bank, const std::string& w
   }
 }
 
-// Allocation through REMAP_ALLOC, waiting while an earlier one is queued.
+// software allocation
 void request_alloc(Bench& bench, int bank, int row, bool multi) {
   int64_t start = bench.cycle;
   while (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) {
@@ -242,8 +241,7 @@ std::string describe(const CellFault& fault) {
 // Expected detection
 // ============================================================================
 
-// One row with one fault, written and read as the element engine or the
-// spare test would, with the fault effects of the cell model.
+// one faulty row under the element or spare-test patterns
 class RowProbe {
  public:
   RowProbe(const CellFault& fault, const Code72& stored) {
@@ -259,8 +257,7 @@ class RowProbe {
     return cell_ != value;
   }
 
-  // The base is the raw first read. A correctable base is restored
-  // corrected, anything else restored raw.
+  // A correctable base is restored corrected, anything else raw.
   bool element(bool second) {
     Code72  base    = cell_;
     Decoded decoded = hsiao::decode(base);
@@ -360,8 +357,7 @@ struct Report {
   uint32_t step  = 1;  // MARCH_FAIL_COUNT increase seen with this report
 };
 
-// Polls MARCH_FAIL_COUNT and reads DIAG_LAST after every increase, so that
-// each report can be tied to its word.
+// DIAG_LAST read after every MARCH_FAIL_COUNT step
 class ReportLog {
  public:
   explicit ReportLog(Bench& bench) : bench_(bench) { count_ = fail_count(bench); }
@@ -387,6 +383,94 @@ class ReportLog {
 };
 
 // ============================================================================
+// Element bases seen at the array
+// ============================================================================
+
+// The base of each element on the watched rows, taken from the array: R1 is
+// a read whose row is written two cycles later with the read word xor O
+// (first element) or xor E (second element). A host write between the two
+// elements of a word changes the base of the second, so the expected
+// detection is worked out from the bases the elements really had.
+class BaseTracker {
+ public:
+  struct Seen {
+    int64_t cycle  = -100;
+    Code72  value;
+  };
+  struct Element {
+    int64_t cycle  = 0;
+    bool    second = false;
+    Code72  base;
+  };
+
+  explicit BaseTracker(Bench& bench)
+      : bench_(bench), spare_step_(size_t(kBanks) * 64, 0), spare_tests_(size_t(kBanks) * 64, 0) {
+    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
+      if (row >= kHomeRows && write) note_spare_write(bank, row - kHomeRows, value);
+      auto found = last_read_.find(key(bank, row));
+      if (found == last_read_.end()) return;
+      Seen& seen = found->second;
+      if (!write) {
+        seen = {bench_.cycle, value};
+        return;
+      }
+      if (bench_.cycle - seen.cycle != 2) return;
+      // the stored word may differ from the written one at the faulty cell
+      int to_odd  = popcount(value ^ (seen.value ^ kOdd));
+      int to_even = popcount(value ^ (seen.value ^ kEven));
+      if (to_odd <= 1 && to_odd < to_even) elements[key(bank, row)].push_back({seen.cycle, false, seen.value});
+      if (to_even <= 1 && to_even < to_odd) elements[key(bank, row)].push_back({seen.cycle, true, seen.value});
+    };
+  }
+  ~BaseTracker() { bench_.cells.observer = nullptr; }
+
+  void watch(int bank, int row) { last_read_[key(bank, row)] = Seen(); }
+
+  // whether the elements seen on the row had the fault show at a read
+  bool sensitized(int bank, int row, const CellFault& fault) const {
+    auto found = elements.find(key(bank, row));
+    if (found == elements.end()) return false;
+    for (const auto& element : found->second) {
+      RowProbe probe(fault, element.base);
+      if (probe.element(element.second)) return true;
+    }
+    return false;
+  }
+
+  int count(int bank, int row) const {
+    auto found = elements.find(key(bank, row));
+    return found == elements.end() ? 0 : int(found->second.size());
+  }
+
+  // complete spare tests (zeros, ones, 0x55.., 0xAA.. written in turn)
+  int spare_tests(int bank, int entry) const { return spare_tests_[size_t(bank * 64 + entry)]; }
+
+  std::map<uint32_t, std::vector<Element>> elements;
+
+ private:
+  static uint32_t key(int bank, int row) { return uint32_t(bank) * kPhysRows + uint32_t(row); }
+
+  void note_spare_write(int bank, int entry, const Code72& value) {
+    static const Code72 order[] = {kZero, kOnes, kEven, kOdd};
+    uint8_t& step = spare_step_[size_t(bank * 64 + entry)];
+    if (value == order[step]) {
+      step = uint8_t(step + 1);
+    } else {
+      step = value == kZero ? 1 : 0;
+    }
+    if (step == 4) {
+      ++spare_tests_[size_t(bank * 64 + entry)];
+      step = 0;
+    }
+  }
+
+  Bench&                   bench_;
+  std::map<uint32_t, Seen> last_read_;
+  std::vector<uint8_t>     spare_step_;
+  std::vector<int>         spare_tests_;
+};
+
+// ============================================================================
 // Coverage campaign
 // ============================================================================
 
@@ -398,7 +482,8 @@ struct Placed {
   int       row       = 0;   // physical row
   uint32_t  word      = 0;   // logical word, home and mapped spares
   int       entry     = -1;  // spare entry
-  bool      expected  = true;
+  bool      expected  = true;   // sensitized by the elements or spare test that ran
+  bool      any_base  = true;   // sensitized by an element pair on one base
   bool      detected  = false;
   int64_t   found_cycle = -1;
   int       reports   = 0;
@@ -528,12 +613,15 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
     placed.push_back(fault);
   }
   std::map<uint32_t, size_t> by_word;
+  BaseTracker bases(bench);
   for (size_t index = 0; index < placed.size(); ++index) {
     Placed& item = placed[index];
     item.fault = draw_fault(bench, item.family);
     Code72 stored = bench.cells.peek(item.bank, item.row);
-    item.expected = item.region == Region::FreeSpare ? spare_test_detects(item.fault, stored)
+    item.any_base = item.region == Region::FreeSpare ? spare_test_detects(item.fault, stored)
                                                      : element_pair_detects(item.fault, stored);
+    item.expected = item.any_base;
+    if (item.region != Region::FreeSpare) bases.watch(item.bank, item.row);
     bench.cells.inject(item.bank, item.row, item.fault);
     if (item.region == Region::Home) {
       bench.model.note_cells_changed(item.bank, item.row);
@@ -560,7 +648,20 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   bench.set_march(false, plan.interval);
   for (int settle = 0; settle < 40; ++settle) log.poll();
 
-  // reports against the placed faults
+  // expected detection
+  int without_element = 0;
+  for (auto& item : placed) {
+    if (item.region == Region::FreeSpare) continue;
+    if (bases.count(item.bank, item.row) == 0) {
+      ++without_element;
+      std::printf("no element seen on bank %d row %d (%s)\n", item.bank, item.row,
+                  region_name(item.region));
+      continue;
+    }
+    item.expected = bases.sensitized(item.bank, item.row, item.fault);
+  }
+
+  // reports
   int false_alarms = 0;
   for (const auto& report : log.reports) {
     uint32_t word  = word_index(report.last.bank, report.last.row);
@@ -582,10 +683,24 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
     }
   }
 
-  // free spares: the spare test retires a failing entry
+  // free spares: the spare test retires a failing entry, and every healthy
+  // entry free through the pass was tested in it
+  std::set<std::pair<int, int>> faulty_entries;
+  for (const auto& item : placed) {
+    if (item.region != Region::Home) faulty_entries.insert({item.bank, item.entry});
+  }
+  std::string untested;
   for (int bank = 0; bank < kBanks; ++bank) {
+    auto before = tables[size_t(bank)];
     tables[size_t(bank)] = read_bank_table(bench, bank);
     check_table(tables[size_t(bank)], bank, "after the pass");
+    for (int entry = 0; entry < 64; ++entry) {
+      bool stayed_free = before[size_t(entry)].state == HF_BISR_REMAP_STATE_FREE &&
+                         tables[size_t(bank)][size_t(entry)].state == HF_BISR_REMAP_STATE_FREE;
+      if (stayed_free && !faulty_entries.count({bank, entry}) && bases.spare_tests(bank, entry) == 0) {
+        untested += " " + std::to_string(bank) + "/" + std::to_string(entry);
+      }
+    }
   }
   for (auto& item : placed) {
     if (item.region != Region::FreeSpare) continue;
@@ -662,10 +777,12 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
       ++region.second;
     } else {
       if (item.expected) ++unexpected_misses;
+      const char* reason = item.expected   ? "the patterns sensitize it"
+                           : item.any_base ? "a host write changed the base between the elements"
+                                           : "the patterns cannot sensitize it";
       std::printf("MISS %s bank %d row %d%s %s (%s), %s\n", family_name(item.family), item.bank,
                   item.row, item.region == Region::Home ? "" : (" entry " + std::to_string(item.entry)).c_str(),
-                  describe(item.fault).c_str(), region_name(item.region),
-                  item.expected ? "the patterns sensitize it" : "the patterns cannot sensitize it");
+                  describe(item.fault).c_str(), region_name(item.region), reason);
     }
     if (!item.anomaly.empty()) {
       ++anomalies;
@@ -706,6 +823,8 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
   expect(shortfall.empty(), "coverage below target:" + shortfall);
   expect(false_alarms == 0, std::to_string(false_alarms) + " reports on fault-free words");
+  expect(without_element == 0, std::to_string(without_element) + " faulty words saw no element");
+  expect(untested.empty(), "free spares not tested in the pass (bank/entry):" + untested);
   expect(anomalies == 0, std::to_string(anomalies) + " faults with a wrong report or spare use");
   expect(unexpected_misses == 0,
          std::to_string(unexpected_misses) + " faults missed that the element patterns sensitize");
@@ -736,8 +855,7 @@ void test_cov_coupling(Bench& bench) {
 // Boot March
 // ============================================================================
 
-// Which of the four boot patterns each row was seen to hold, and the first
-// cycle a home row was touched.
+// boot patterns seen per row
 class BootWatch {
  public:
   explicit BootWatch(Bench& bench) : bench_(bench), seen_(size_t(kBanks) * kPhysRows, 0) {
@@ -764,8 +882,7 @@ class BootWatch {
   std::vector<uint8_t> seen_;
 };
 
-// Boot with the strap high. BOOT_DONE must not be set while the boot March
-// runs, and INIT_DONE only after it.
+// boot with the strap high
 int64_t boot(Bench& bench, int64_t limit, int64_t* boot_done_cycle = nullptr) {
   bench.top->boot_march_en_i = 1;
   bench.power_up();
@@ -818,8 +935,7 @@ class RCapture {
   Bench& bench_;
 };
 
-// Whole memory in long bursts: every beat must be zero with OKAY, except the
-// words listed, which may instead be flagged (SLVERR with zero data).
+// whole memory reads zero, the listed words may be flagged instead
 void expect_zero_memory(Bench& bench, const std::set<uint32_t>& may_flag, const std::string& where) {
   bench.drain();
   RCapture capture(bench);
@@ -856,7 +972,7 @@ CellFault stuck(int bit, bool value) {
 // Spare rows are marched with both backgrounds before any home row, so a
 // repair during the boot never writes a row still under test.
 void test_boot_repair_order(Bench& bench) {
-  // faults are in place before reset is released
+  // faults before reset release
   std::set<std::pair<int, int>> multi_rows;
   std::set<std::pair<int, int>> single_rows;
   std::map<std::pair<int, int>, CellFault> bad_spares;
@@ -1047,6 +1163,9 @@ void quiet_start(Bench& bench) {
   bench.apb_write(reg::kMarchCtrl, 0);
   bench.wait_init_done(8000);
   bench.set_march(false, 16);
+  uint32_t status = bench.apb_read(reg::kMarchStatus);
+  expect((status & HF_BISR_MARCH_STATUS_BOOT_RAN_MASK) == 0,
+         "MARCH_STATUS " + hex32(status) + " after a reset with the boot strap low");
 }
 
 void write_and_wait(Bench& bench, uint32_t word, uint64_t data) {
@@ -1065,9 +1184,7 @@ struct Probe {
   int      reads = 0;
 };
 
-// Reads the words again and again while the pass goes over them, and
-// checks each beat for the written data with OKAY. Every report is tied to
-// its word.
+// probe words read over and over while the pass goes by
 void watch_words(Bench& bench, std::vector<Probe>& probes, int64_t cycles) {
   RCapture capture(bench);
   std::vector<size_t> order;
@@ -1265,8 +1382,7 @@ void test_coupling_idempotent(Bench& bench) {
 // Host hold and throughput
 // ============================================================================
 
-// Element starts seen at the array: a read of a home row followed two
-// cycles later by a write of that row.
+// element starts seen at the array
 class ElementSpotter {
  public:
   explicit ElementSpotter(Bench& bench) : bench_(bench), last_read_(size_t(kBanks) * kHomeRows, -100) {

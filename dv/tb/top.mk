@@ -22,12 +22,13 @@ TOP_TESTS      := reset_init:1 reset_init:2 reset_mid_init:1 init_hold:1 reset_m
                   lock_hold_back_to_back:1 cancel_home_row_faulty:1 \
                   cancel_spare_uncorrectable:1 cancel_races_burst:1 soft_ue_no_rehome:1 \
                   spare_turns_faulty:1 restore_before_init:1 ue_in_ce_flood:1 \
-                  model_single_meets_second:1 \
-                  model_spare_failed_after_test:1 repair_random:1 repair_random:2 \
-                  cancel_not_cancellable:1 reset_mid_repair:1
+                  model_single_meets_second:1 model_spare_failed_after_test:1 \
+                  repair_random:1 repair_random:2 \
+                  cancel_not_cancellable:1 reset_mid_repair:1 table_save_overlap:1 \
+                  remap_alloc_ignored:1 repair_merged_reports:1 spare_retest_pacing:1 \
+                  repair_detect_only:1
 
 # Tests that fail on the design, each with its reason
-#   restore_before_init  a restore under init_hold_i maps no row whose home row reads uncorrectable
-TOP_KNOWN_FAIL := restore_before_init
+TOP_KNOWN_FAIL :=
 
 -include dv/tb/march.mk
