@@ -5,6 +5,8 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
+#include <stdexcept>
 #include <functional>
 #include <memory>
 #include <random>
@@ -136,3 +138,21 @@ class Bench {
  private:
   int64_t budget_ = 1000000;
 };
+
+// ============================================================================
+// Test steps shared by the test files
+// ============================================================================
+
+[[noreturn]] inline void fail(const std::string& reason) { throw std::runtime_error(reason); }
+
+inline void expect(bool condition, const std::string& reason) {
+  if (!condition) fail(reason);
+}
+
+inline void metric(const std::string& name, double value) {
+  std::printf("METRIC %s %.4g\n", name.c_str(), value);
+}
+
+inline uint32_t word_index(int bank, int row) {
+  return uint32_t(row) * kBanks + uint32_t(bank);
+}

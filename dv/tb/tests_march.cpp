@@ -21,17 +21,6 @@ namespace {
 // Common steps
 // ============================================================================
 
-[[noreturn]] void fail(const std::string& reason) { throw std::runtime_error(reason); }
-
-void expect(bool condition, const std::string& reason) {
-  if (!condition) fail(reason);
-}
-
-void metric(const std::string& name, double value) {
-  std::printf("METRIC %s %.4g\n", name.c_str(), value);
-}
-
-uint32_t word_index(int bank, int row) { return uint32_t(row) * kBanks + uint32_t(bank); }
 
 std::string hex32(uint32_t value) { return "0x" + hex64(value).substr(8); }
 
