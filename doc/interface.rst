@@ -206,9 +206,11 @@ the sweep.
 While the sweep is held, the block writes no home row. Spare rows may be
 tested and written, by the spare tests of the remap and by the migrations of
 a restore. Software restores a saved remap table in this window and then
-writes ``GO``. A restore migration copies whatever the home row holds, and the
+writes ``GO``. A restore migration copies whatever the home row holds, even
+an uncorrectable word, because the array holds no data before the sweep. The
 sweep then overwrites it with zeros through the new mapping, so no word
-starts out with the contents of a bad home row.
+starts out with the contents of a bad home row. From ``INIT_DONE`` on, a
+migration never copies an uncorrectable word.
 
 -------------
 4 Address map

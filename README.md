@@ -3,54 +3,73 @@
 Heathfield-BISR is an in-field memory reliability controller for 256 KiB of
 on-chip SRAM. It serves eight banks of 4,096 words of 64 data bits, each word
 stored as a Hsiao SEC-DED (72,64) codeword, behind an AXI4 slave port and an
-APB4 register file. It targets ASAP7 at 425 MHz on one clock.
+APB4 register file. Each bank has 64 spare rows behind a two-ended remap CAM.
+A transparent March test runs word by word while traffic flows, and hard
+faults that it or a read finds are repaired online. The block targets ASAP7
+at 425 MHz on one clock.
 
 ```
  AXI4 ──► hf_axi_port ──► one read beat and one write beat a cycle
              ▲                  │ bank = addr[5:3], row = addr[17:6]
              │ R, B             ▼
              │      ┌── hf_bank x8 ───────────────────────────────────────┐
-             └──────┤ hf_bank_pipe  L ► A ► S ► C                          │
-                    │   arbitration, word lock, in-flight write table,   │
-                    │   fault table, scrub watch, maintenance ports      │
-                    │ hf_ecc        encode, syndrome, correct            │
-                    │ hf_sram_wrap  4,160 x 72, one port                 │
-                    └──────▲─────────────────────────────────────────────┘
-                           │ MntInit
-                      hf_tmarch (initialization sweep)
+             └──────┤ hf_bank_pipe   L ► A ► S ► C, arbitration, word     │
+                    │                lock, in-flight writes, fault table │
+                    │ hf_remap       64-entry two-ended CAM, sequencer   │
+                    │ hf_march_elem  transparent March element engine    │
+                    │ hf_ecc         encode, syndrome, correct           │
+                    │ hf_sram_wrap   4,160 x 72, one port                │
+                    └───▲────────────▲─────────────────┬─────────────────┘
+                        │ elements   │ repairs         │ events
+                   hf_tmarch ◄──── hf_diag ◄───────────┘
+          (pass, boot March,       (32-entry CAM, policy, dispatch)
+           initialization)
 
- APB4 ──► hf_regs (identification, ECC mode, status, error counters)
+ APB4 ──► hf_regs (controls, status, counters, remap read-out and restore)
 ```
 
 ## Features
 
-The table below lists what this release contains and runs in its tests.
+The table below lists what this release contains and how far it runs in the
+tests.
 
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline with the full priority table, one sequence per bank, word lock, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch | built, tested (unit testbench); maintenance ports beyond the sweep have no user yet |
+| Bank pipeline: priority table, one sequence per bank, word lock, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, event queue | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
-| RAM wrapper on ASAP7 macros | built, tested on macro models |
-| Initialization sweep and the `init_hold_i` strap | built, tested |
-| APB4 registers: ID, VERSION, ECC_CTRL, STATUS, HOST_CE_COUNT, HOST_UE_COUNT, INIT_CTRL | built, tested |
-| Remap CAM and repair, transparent and boot March, patrol scrub, diagnosis, error log, interrupt sources, remap save and restore | specified in doc/interface.rst section 8, not built |
+| Remap CAM: RC2F and RC1F allocation, spare test, migration, cancellation with home-row test, re-home, tested-ahead entries, per-pass free-spare test | built, tested |
+| Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release | built, tested |
+| Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
+| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement | built, tested |
+| APB4 registers: controls, status, error and repair counters, remap read-out, allocation requests for restore, `init_hold_i` strap | built, tested |
+| Patrol and demand scrub, error-log FIFO, interrupt sources | not built (the scrub port of each bank exists unused, `irq_o` stays low) |
 
 ## Measured results
 
-Each figure below names the make target that measured it.
+Each figure below names the make target that measured it. The figures come
+from the top-level tests of `make test` on seed 1 unless stated.
 
-| Target | Requirement | Measured | Make target |
+| Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (top `latency`) |
-| Uniform random full-word traffic, reads only | 0.9 beats per cycle | 1.00 | `make test` (top `throughput_read`) |
-| Uniform random full-word traffic, writes only | 0.9 beats per cycle | 1.00 | `make test` (top `throughput_write`) |
-| Uniform random full-word traffic, mixed | 0.9 beats per cycle on each channel | 0.94 read, 0.93 write | `make test` (top `throughput_mixed`) |
-| Clock | 425 MHz (2,353 ps) | see below | `make synth` |
-| Macros | 56 | 56 | `make synth` |
+| Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
+| Uniform random full-word traffic, March at its default rate, single-beat bursts | 0.9 beats per cycle | 0.98 reads only, 0.98 writes only, 0.92 reads and 0.92 writes mixed | `make test` (`throughput_read`, `throughput_write`, `throughput_mixed`) |
+| One transparent pass, stuck-at faults detected | 99% | 100% (1,698 faults) | `make test` (`march_cov_stuck`) |
+| One transparent pass, transition faults detected | 99% | 100% (1,728 faults) | `make test` (`march_cov_transition`) |
+| One transparent pass, intra-word coupling faults detected | 90% | 99.6% to 99.9% by seed (inversion and state 100%, idempotent 98.7% to 99.7%) | `make test` (`march_cov_coupling`) |
+| Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 48 found by a read, 66 under saturating partial writes, 106 with the CAM full, 108 worst case seen | `make test` (`repair_latency*`, `cancel_*`) |
+| Host held on a locked word | at most 12 cycles | 11 | `make test` (`march_host_hold`, `lock_hold_back_to_back`) |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +4 ps estimated after buffering, -160 ps before buffering | `make synth` |
+| Cells and macros | 56 macros | 239,835 cells, 56 macros | `make synth` |
 
-The throughput figures were measured without scrub or the transparent March,
-which are not built yet.
+Scrub is not built, so the throughput figures were measured with the
+transparent March alone. Each coverage test covers the words of the first
+7,168 element slots of a pass (rows 0 to 895 of every bank) together with
+every mapped spare and a sample of free spares, because a whole pass takes
+about 4.5 minutes of simulation. The slack estimate after buffering is the
+synthesis tool's own figure. The layout of the full design has not been
+run, and `make pnr` met timing only on the earlier build without the repair
+loop.
 
 ## Memory macros
 
@@ -68,20 +87,51 @@ make lint test elab mutants
 
 `.ci/run` installs what it needs and runs these targets. Other targets are
 `make synth` (full-size synthesis and timing), `make model` (protocol
-models, outside CI) and `make clean`. The tools behind each target and
-their versions are listed in tools/README.rst.
+models, outside CI), `make coverage` and `make pnr` (outside CI), and
+`make clean`. The tools behind each target and their versions are listed in
+tools/README.rst.
 
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL and the file lists (hf_bisr.f for synthesis) |
 | dv/ | testbenches, reference model, protocol models, mutants |
-| doc/ | specification (interface.rst), architecture, design review, verification plan |
-| syn/ | timing constraints and macro list |
+| doc/ | specification (interface.rst), architecture, design review, verification plan, protocol models |
+| syn/ | timing constraints, macro list and layout settings |
 | sw/ | register header |
 | tools/ | tool commands and notes |
 
 ## Known issues
 
-- The remap CAM, March element engine, boot March, scrub, diagnosis, error log
-  and interrupt sources are not built. `boot_march_en_i` is sampled but has no
-  effect, and `irq_o` stays low.
+- Patrol and demand scrub, the error-log FIFO and the interrupt sources are
+  not built. An unrepaired multi-fault word is counted in UNREPAIRED_COUNT
+  but is neither logged nor signalled on `irq_o`.
+- The worst register-to-register path, from the diagnosis CAM to its dispatch
+  register, misses 2,353 ps by 160 ps before buffering. The estimate after
+  buffering meets by 4 ps, which leaves no margin for layout.
+- The full design (239,835 cells) has not been placed and routed, and no
+  equivalence check or gate-level test of its netlist has been run.
+- Mutants m34 (hf_tmarch report arbiter) and m40 (hf_remap allocation
+  start) survive their tests, so the mutant shares of tmarch and remap are
+  not yet in CI. Mutants m37 and m42 are waived with reasons in
+  dv/mutants/waivers.txt.
+- The bank pipeline's own testbench lists `priority`, `table_full` and
+  `idle_payload` as known failures. In their first cycle, new priority-1 and
+  priority-3 requests claim the L slot under the claim rule of
+  doc/architecture.rst, and the testbench's priority model does not model
+  that rule yet.
+- The bank's assertion on a host beat held by a lock allows up to 24 cycles
+  (the holding sequence plus one more), not the 12 of the specification. The
+  tests measured at most 11 cycles, but the bound is not proven.
+- A lock request waits as long as host beats to the same word keep arriving,
+  so sustained traffic to one word can delay its March element or repair
+  beyond the 256-cycle bound. The tests drive saturating traffic to the
+  bank, not to the word under repair.
+- Idempotent coupling faults in free spares that force the victim to 1 are
+  not sensitized by the four patterns of the spare test (8 of 905 in the
+  campaign).
+- The March coverage tests cover part of a pass (see above), not a whole
+  pass.
+- Coverage and formal proofs are not in CI yet, and the SymbiYosys proofs
+  of the CAM invariants and of the scrub race are not written.
+- `make test` takes about 5 minutes and the mutants about 10 more on 8 cores,
+  over the ten-minute aim of CI.
