@@ -110,10 +110,11 @@ tools/README.rst.
   buffering meets by 4 ps, which leaves no margin for layout.
 - The full design (239,835 cells) has not been placed and routed, and no
   equivalence check or gate-level test of its netlist has been run.
-- Mutants m34 (hf_tmarch report arbiter) and m40 (hf_remap allocation
-  start) survive their tests, so the mutant shares of tmarch and remap are
-  not yet in CI. Mutants m37 and m42 are waived with reasons in
-  dv/mutants/waivers.txt.
+- Mutants m34 (hf_tmarch report arbiter), m40 (hf_remap allocation start)
+  and m46 (reversed round robin of the bank arbiter, which only the bank
+  testbench's failing `priority` test checks) survive their tests, so the
+  mutant shares of tmarch, remap and bank_pipe are not yet in CI. Mutants
+  m37 and m42 are waived with reasons in dv/mutants/waivers.txt.
 - The bank pipeline's own testbench lists `priority`, `table_full` and
   `idle_payload` as known failures. In their first cycle, new priority-1 and
   priority-3 requests claim the L slot under the claim rule of
