@@ -127,6 +127,12 @@ tools/README.rst.
   so sustained traffic to one word can delay its March element or repair
   beyond the 256-cycle bound. The tests drive saturating traffic to the
   bank, not to the word under repair.
+- Diagnosis limits: while the host reads uncorrectable words at more than one
+  a cycle across the banks, every other intake source waits. A March report
+  that finds the diagnosis CAM full while a diagnostic element pair runs is
+  counted as unrepaired and found again on the next pass. Once 16 or more
+  unrepaired records are held they can be displaced, so a word reported
+  again after that can be counted twice in UNREPAIRED_COUNT.
 - Idempotent coupling faults in free spares that force the victim to 1 are
   not sensitized by the four patterns of the spare test (8 of 905 in the
   campaign).
