@@ -156,3 +156,34 @@ inline void metric(const std::string& name, double value) {
 inline uint32_t word_index(int bank, int row) {
   return uint32_t(row) * kBanks + uint32_t(bank);
 }
+
+// Keeps up to 24 reads and 24 writes outstanding for a warm-up and then a
+// measured window, and returns the R and W beats per cycle of the window.
+struct BeatRates {
+  double read  = 0.0;
+  double write = 0.0;
+};
+
+inline BeatRates measure_beat_rates(Bench& bench, const TrafficMix& reads, const TrafficMix& writes,
+                                    bool send_reads, bool send_writes, int64_t warm,
+                                    int64_t window) {
+  auto keep_busy = [&]() {
+    while (send_reads && bench.axi.reads_pending() < 24) bench.submit(bench.random_txn(reads));
+    while (send_writes && bench.axi.writes_pending() < 24) bench.submit(bench.random_txn(writes));
+  };
+  for (int64_t step = 0; step < warm; ++step) {
+    keep_busy();
+    bench.tick();
+  }
+  uint64_t read_beats  = bench.axi.r_beats;
+  uint64_t write_beats = bench.axi.w_beats;
+  for (int64_t step = 0; step < window; ++step) {
+    keep_busy();
+    bench.tick();
+  }
+  BeatRates rates;
+  rates.read  = double(bench.axi.r_beats - read_beats) / double(window);
+  rates.write = double(bench.axi.w_beats - write_beats) / double(window);
+  bench.drain();
+  return rates;
+}

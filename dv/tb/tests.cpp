@@ -1282,25 +1282,9 @@ void measure_throughput(Bench& bench, int write_pct, const char* name) {
     reads.write_pct  = 0;
     TrafficMix writes = reads;
     writes.write_pct  = 100;
-    auto keep_busy = [&]() {
-      while (write_pct < 100 && bench.axi.reads_pending() < 24) bench.submit(bench.random_txn(reads));
-      while (write_pct > 0 && bench.axi.writes_pending() < 24) bench.submit(bench.random_txn(writes));
-    };
-
-    for (int64_t warm = 0; warm < 500; ++warm) {
-      keep_busy();
-      bench.tick();
-    }
-    uint64_t read_beats  = bench.axi.r_beats;
-    uint64_t write_beats = bench.axi.w_beats;
-    const int64_t window = 20000;
-    for (int64_t step = 0; step < window; ++step) {
-      keep_busy();
-      bench.tick();
-    }
-    double read_rate  = double(bench.axi.r_beats - read_beats) / double(window);
-    double write_rate = double(bench.axi.w_beats - write_beats) / double(window);
-    bench.drain();
+    BeatRates rates = measure_beat_rates(bench, reads, writes, write_pct < 100, write_pct > 0, 500, 20000);
+    double read_rate  = rates.read;
+    double write_rate = rates.write;
 
     std::string prefix = std::string("throughput_") + name + (kind == 0 ? "_single" : "_burst");
     bool        mixed  = write_pct > 0 && write_pct < 100;
@@ -1322,24 +1306,9 @@ void test_bank_share(Bench& bench) {
   for (int row = 0; row < 64; ++row) reads.hot_words.push_back(word_index(3, int(bench.random_below(kHomeRows))));
   TrafficMix writes = reads;
   writes.write_pct  = 100;
-  auto keep_busy = [&]() {
-    while (bench.axi.reads_pending() < 24) bench.submit(bench.random_txn(reads));
-    while (bench.axi.writes_pending() < 24) bench.submit(bench.random_txn(writes));
-  };
-  for (int warm = 0; warm < 300; ++warm) {
-    keep_busy();
-    bench.tick();
-  }
-  uint64_t read_beats  = bench.axi.r_beats;
-  uint64_t write_beats = bench.axi.w_beats;
-  const int64_t window = 10000;
-  for (int64_t step = 0; step < window; ++step) {
-    keep_busy();
-    bench.tick();
-  }
-  double read_rate  = double(bench.axi.r_beats - read_beats) / double(window);
-  double write_rate = double(bench.axi.w_beats - write_beats) / double(window);
-  bench.drain();
+  BeatRates rates      = measure_beat_rates(bench, reads, writes, true, true, 300, 10000);
+  double    read_rate  = rates.read;
+  double    write_rate = rates.write;
   metric("one_bank_read_beats_per_cycle", read_rate);
   metric("one_bank_write_beats_per_cycle", write_rate);
   expect(read_rate >= 0.4 && write_rate >= 0.4,

@@ -1532,24 +1532,8 @@ void test_throughput(Bench& bench) {
       reads.write_pct = 0;
       TrafficMix writes = reads;
       writes.write_pct  = 100;
-      auto keep_busy = [&]() {
-        while (bench.axi.reads_pending() < 24) bench.submit(bench.random_txn(reads));
-        while (bench.axi.writes_pending() < 24) bench.submit(bench.random_txn(writes));
-      };
-      for (int warm = 0; warm < 500; ++warm) {
-        keep_busy();
-        bench.tick();
-      }
-      uint64_t read_beats  = bench.axi.r_beats;
-      uint64_t write_beats = bench.axi.w_beats;
-      const int64_t window = 20000;
-      for (int64_t step = 0; step < window; ++step) {
-        keep_busy();
-        bench.tick();
-      }
-      double rate = double(bench.axi.r_beats - read_beats + bench.axi.w_beats - write_beats) /
-                    double(window);
-      bench.drain();
+      BeatRates rates = measure_beat_rates(bench, reads, writes, true, true, 500, 20000);
+      double    rate  = rates.read + rates.write;
       metric("throughput_march_" + std::to_string(interval) + (kind == 0 ? "_single" : "_burst") +
                  "_beats_per_cycle", rate);
       worst = std::min(worst, rate);
