@@ -63,10 +63,9 @@ ports show, and nothing in this release may be taken to depend on it.
 +------------------------------------+------------+----------------------------------------------+
 | Registers of section 9.1           | built      |                                              |
 +------------------------------------+------------+----------------------------------------------+
-| Patrol and demand scrub            | not built  | Section 8.6.                                 |
+| Patrol and demand scrub            | built      | Section 8.6.                                 |
 +------------------------------------+------------+----------------------------------------------+
-| Error-log FIFO and interrupt       | not built  | ``irq_o`` stays low.                         |
-| sources                            |            |                                              |
+| Error log and interrupt            | built      | Sections 9.5 and 9.6.                        |
 +------------------------------------+------------+----------------------------------------------+
 
 -------
@@ -124,8 +123,7 @@ Port                   Dir    Width  Description
 ``apb_prdata_o``       out    32     APB read data
 ``apb_pready_o``       out    1      APB ready
 ``apb_pslverr_o``      out    1      APB error response
-``irq_o``              out    1      interrupt, active high, level (no source
-                                     is built, so it stays low)
+``irq_o``              out    1      interrupt, active high, level (section 9.6)
 =====================  =====  =====  =====================================================
 
 The AXI port has no cache, protection, QoS, region or user signals, and the
@@ -308,8 +306,8 @@ is not fixed.
 
 The port can hand one read beat and one write beat to the banks per cycle.
 Uniform random full-word traffic must sustain at least 0.9 beats per cycle,
-counting R and W beats together, with the transparent March at its reset
-setting. The patrol scrub is not built, so its share is not included.
+counting R and W beats together, with the transparent March and the patrol
+scrub at their reset settings.
 
 5.4 Responses
 =============
@@ -499,9 +497,19 @@ wherever requests can meet.
 | sweep                            |                                                        |
 +----------------------------------+--------------------------------------------------------+
 | Host beat on a word locked by a  | The beat waits, and it passes within 12 cycles of the  |
-| March element or a repair        | first cycle it waited. It passes before any new lock   |
-| sequence                         | on that word is taken. When a read and a write both    |
-|                                  | wait on the word, the read passes first.               |
+| March element or a repair        | first cycle it waited, counting the cycle in which the |
+| sequence                         | lock was taken if the beat was offered then. Cycles in |
+|                                  | which the bank's event queue is full are not counted.  |
+|                                  | It passes before any new lock on that word is taken.   |
+|                                  | When a read and a write both wait on the word, the     |
+|                                  | read passes first.                                     |
++----------------------------------+--------------------------------------------------------+
+| Sequence that needs the lock of  | The sequence waits while host beats to the word are    |
+| a word and host beats to that    | offered, for at most 16 cycles. It then takes the lock |
+| word                             | although a beat is offered, and that beat waits as in  |
+|                                  | the row above. A stream of host beats to one word      |
+|                                  | therefore delays a March element or a repair by 16     |
+|                                  | cycles at most each time it needs the lock.            |
 +----------------------------------+--------------------------------------------------------+
 | Host write and March element on  | The write lands after the element's restore, so the    |
 | the locked word                  | word holds the written data afterwards. A read that    |
@@ -539,14 +547,35 @@ wherever requests can meet.
 |                                  | use either mode, each beat one or the other. A policy  |
 |                                  | change applies from the next repair decision, and      |
 |                                  | repairs already made stay. A new March interval        |
-|                                  | applies from the next element start.                   |
+|                                  | applies from the next element start. A new scrub       |
+|                                  | interval applies from the next patrol slot. Clearing   |
+|                                  | ``PATROL_EN`` lets the slot in flight finish and       |
+|                                  | starts no further patrol slot, and clearing            |
+|                                  | ``DEMAND_EN`` queues no further word while the words   |
+|                                  | already queued are still served.                       |
 +----------------------------------+--------------------------------------------------------+
 | Counter event in the cycle of a  | The event is either counted after the clear or lost.   |
 | clearing write                   | Events of later cycles are always counted.             |
 +----------------------------------+--------------------------------------------------------+
 | Scrub write-back and host write  | The host write wins. The write-back is dropped when a  |
-| to one word (not built)          | host write to the word was accepted after the scrub    |
-|                                  | read.                                                  |
+| to one word                      | host write to the word, full or partial, was accepted  |
+|                                  | after the scrub read. A partial write in flight when   |
+|                                  | the slot starts completes before the scrub read.       |
++----------------------------------+--------------------------------------------------------+
+| Scrub slot and a locked word     | The scrub read waits until the lock is released, so a  |
+|                                  | slot never reads a test pattern.                       |
++----------------------------------+--------------------------------------------------------+
+| Corrected host read of a word    | The word is not queued a second time. A corrected read |
+| already in the demand queue, or  | that finds the queue full with other words is dropped  |
+| a full queue                     | and counted in ``DEMAND_DROP_COUNT``.                  |
++----------------------------------+--------------------------------------------------------+
+| Error log full                   | A new record is dropped, counted in                    |
+|                                  | ``ERRLOG_DROP_COUNT``, and sets ``LOG_OVERFLOW``. The  |
+|                                  | records held are kept.                                 |
++----------------------------------+--------------------------------------------------------+
+| ``IRQ_STATUS`` write of one and  | The bit reads 1 afterwards. An event is never lost to  |
+| an event of that bit in one      | the clearing write.                                    |
+| cycle                            |                                                        |
 +----------------------------------+--------------------------------------------------------+
 
 ------------------------
@@ -612,9 +641,12 @@ Until then, and for as long as it stays unrepaired, the word is read through
 the fault table and returns its data with OKAY.
 
 A multi-fault word that finds the CAM full with no victim left is not
-repaired. It stays in its home row, read through the fault table, and
-``UNREPAIRED_COUNT`` counts it. A single-fault word that finds no free entry
-is left to ECC and is not counted.
+repaired. It stays in its home row, read through the fault table. Such a
+word is unrepaired, which means exactly that no spare of its bank can take
+it. It adds one to ``UNREPAIRED_COUNT``, writes an ``UNREPAIRED`` record to
+the error log and sets ``IRQ_STATUS.UNREPAIRED``, once for as long as
+diagnosis holds its entry (section 8.2). A single-fault word that finds no
+free entry is left to ECC and is not counted.
 
 8.2 Diagnosis and policy
 ========================
@@ -667,11 +699,22 @@ go before single-fault ones.
 
 When a finding needs a diagnosis entry and all 32 are taken, the oldest entry
 that needs no further action is replaced, then the oldest single-fault entry
-still waiting for its repair. A multi-fault finding that still has no room
-is not repaired and is counted in ``UNREPAIRED_COUNT``. Host read events reach
-diagnosis through a 2-entry queue per bank, in which an uncorrectable read
-displaces a corrected one. Only a third uncorrectable read that finds two
-waiting is lost, and the word is diagnosed on its next uncorrectable read.
+still waiting for its repair. A finding that still has no room is deferred.
+It adds one to ``DEFERRED_COUNT``, writes a ``DEFERRED`` record to the error
+log and sets ``IRQ_STATUS.DEFERRED``, but it is not counted as unrepaired,
+because a spare may still take the word once it is found again (by the next
+March pass, scrub slot or read). Host read events reach diagnosis through a
+2-entry queue per bank, in which an uncorrectable read displaces a corrected
+one. Only a third uncorrectable read that finds two waiting is lost, and the
+word is diagnosed on its next uncorrectable read. A corrected event that
+finds the queue full is lost. Each lost event adds one to
+``EVENT_DROP_COUNT``.
+
+Diagnosis takes one event a cycle from its sources: the eight bank event
+queues, the March (element reports and boot reads), the scrub, the eight
+remap completions and ``REMAP_ALLOC``. Uncorrectable events go first, but
+every source with an event waiting is taken within 40 cycles, whatever the
+other sources offer.
 
 8.3 Transparent March
 =====================
@@ -754,15 +797,64 @@ index than the saved one, because retired and failing spares are skipped.
 ``BUSY`` also stays high while fewer than 5 diagnosis entries are free or
 idle, so a software request never displaces a finding.
 
-8.6 Not built
-=============
+8.6 Scrub
+=========
 
-Patrol and demand scrub, the error log and the interrupt sources are not in
-this release. The patrol will read one word every SCRUB_INTERVAL cycles
-(1,024 after reset) and write a corrected word back, and a host read that
-returns a corrected word will queue it for a demand scrub. A recurring
-correction on the verify read will count as a hard fault. Unrepaired words
-will also be logged and raise ``irq_o``.
+The scrub reads words in the background, writes back the ones it finds
+correctable and reports the ones whose error comes back. It runs one slot at
+a time over the whole block, and a slot serves one logical word through the
+remap lookup, so a mapped word is scrubbed in its spare row.
+
+A slot reads the word. The table below gives what follows the read, by its
+decode status.
+
++------------------+---------------------------------------------------------------+
+| Read             | Slot                                                          |
++==================+===============================================================+
+| clean            | ends                                                          |
++------------------+---------------------------------------------------------------+
+| corrected at one | writes the corrected codeword back and reads the word again.  |
+| bit              | A clean verify read ends the slot and counts in               |
+|                  | ``SCRUB_CE_COUNT``. A verify read corrected again is a        |
+|                  | recurring error and is reported to diagnosis, which runs a    |
+|                  | diagnostic pair on the word (section 8.2). An uncorrectable   |
+|                  | verify read is reported as below.                             |
++------------------+---------------------------------------------------------------+
+| known pair       | ends without a write-back, because diagnosis already holds    |
+|                  | both bits                                                     |
++------------------+---------------------------------------------------------------+
+| uncorrectable    | reports the word to diagnosis like an uncorrectable host read |
+|                  | and counts in ``SCRUB_UE_COUNT``. Nothing is written.         |
++------------------+---------------------------------------------------------------+
+
+The write-back is dropped, and the slot ends without its verify read, when
+a host write to the word was accepted after the slot's read. The host write
+always wins, and the scrub never writes data older than the host's. A slot
+never takes the word lock, and host beats to the word pass between its
+accesses. A recurring error is not counted as a hard fault by itself,
+because a soft flip that lands between the write-back and the verify read
+looks the same. The diagnostic pair proves the hard bits, and a bit it
+proves counts as a hard fault (section 8.2).
+
+Two sources start slots, and the demand queue goes first.
+
+* The demand queue holds up to 4 words. A host read beat or the read of a
+  partial write whose decode status is corrected at one bit queues its word
+  while ``SCRUB_CTRL.DEMAND_EN`` is set, in either ECC mode. A word already
+  in the queue is not added again, and a word that finds the queue full is
+  dropped and counted in ``DEMAND_DROP_COUNT``.
+* The patrol walks the logical words in address order (word w is row w div 8
+  of bank w mod 8, as for the March) while ``SCRUB_CTRL.PATROL_EN`` is set
+  and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due
+  ``SCRUB_CTRL.INTERVAL`` cycles after the previous one started, and values
+  below 16 act as 16. A due slot that finds another slot running or a word
+  in the demand queue waits, and it is not skipped. After word 32,767 the
+  walk starts again at word 0 and ``SCRUB_STATUS.PASS_COUNT`` adds one.
+
+A report that diagnosis has not yet taken holds the scrub, which starts no
+further slot until it is taken, so no finding is lost. At the reset interval
+of 1,024 cycles a patrol pass takes about 33.6 million cycles (79 ms at 425
+MHz), and the scrub uses under 1% of the slots of any bank.
 
 8.7 Modes and defaults
 ======================
@@ -775,7 +867,9 @@ Mode                    After reset               Register
 Repair policy           SPARE_WHILE_LAST          ``REPAIR_CTRL.POLICY``
 Transparent March       on, interval 256          ``MARCH_CTRL``
 Detect-only ECC         off                       ``ECC_CTRL.DETECT_ONLY``
-Patrol scrub            not built
+Patrol scrub            on, interval 1,024        ``SCRUB_CTRL``
+Demand scrub            on                        ``SCRUB_CTRL``
+Interrupt sources       ``UNREPAIRED`` enabled    ``IRQ_ENABLE``
 ======================  ========================  ==========================
 
 -----------
@@ -792,7 +886,7 @@ bits not listed read as zero and ignore writes.
 Offset  Name              Access        Reset         Fields
 ======  ================  ============  ============  ===============================================
 0x000   ID                RO            0x48464253    block identifier ("HFBS")
-0x004   VERSION           RO            0x00010000    release of this register map
+0x004   VERSION           RO            0x00020000    release of this register map
 0x008   ECC_CTRL          RW            0x00000000    [0] DETECT_ONLY
 0x00C   STATUS            RO            0x00000000    [0] INIT_DONE, set when the initialization
                                                       sweep has finished
@@ -814,12 +908,31 @@ Offset  Name              Access        Reset         Fields
 0x040   MARCH_FAIL_COUNT  RO, W clears  0x00000000    [31:0] element reports with a failing bit
 0x044   DIAG_LAST         RO            0x00000000    [2:0] BANK, [15:4] ROW, [22:16] COUNT,
                                                       [25:24] CLASS
+0x048   SCRUB_CTRL        RW            0x00040003    [0] PATROL_EN, [1] DEMAND_EN,
+                                                      [31:8] INTERVAL in cycles
+0x04C   SCRUB_STATUS      RO            0x00000000    [31:16] PASS_COUNT
+0x050   SCRUB_CE_COUNT    RO, W clears  0x00000000    [31:0] scrub slots that wrote back a
+                                                      corrected word
+0x054   SCRUB_UE_COUNT    RO, W clears  0x00000000    [31:0] scrub reads found uncorrectable
+0x058   DEMAND_DROP_COUNT RO, W clears  0x00000000    [31:0] corrected reads not queued for a
+                                                      demand scrub
+0x05C   EVENT_DROP_COUNT  RO, W clears  0x00000000    [31:0] host read events lost by full bank
+                                                      event queues
+0x060   DEFERRED_COUNT    RO, W clears  0x00000000    [31:0] findings deferred for lack of
+                                                      diagnosis room
+0x064   IRQ_STATUS        RW1C          0x00000000    interrupt sources, section 9.6
+0x068   IRQ_ENABLE        RW            0x00000002    one enable per IRQ_STATUS bit
+0x06C   ERRLOG_STATUS     RO            0x00000000    [5:0] LEVEL, records held
+0x070   ERRLOG_DROP_COUNT RO, W clears  0x00000000    [31:0] records lost on a full log
+0x074   ERRLOG_DATA0      RO            0x00000000    oldest record, first word (section 9.5)
+0x078   ERRLOG_DATA1      RO, R pops    0x00000000    oldest record, second word; the read
+                                                      removes the record
 ======  ================  ============  ============  ===============================================
 
 9.2 Counters
 ============
 
-The five counters saturate at ``0xFFFFFFFF``, and any write to a counter
+The eleven counters saturate at ``0xFFFFFFFF``, and any write to a counter
 clears it, whatever the write data and strobes.
 
 ``HOST_CE_COUNT`` and ``HOST_UE_COUNT`` count bank reads on behalf of the
@@ -835,6 +948,12 @@ that completes with the word in a spare. ``UNREPAIRED_COUNT`` adds one for
 each multi-fault word left unrepaired (section 8.1 and 8.2).
 ``MARCH_FAIL_COUNT`` adds one for each element report with at least one
 failing bit. Boot March failures are not counted.
+
+``SCRUB_CE_COUNT`` adds one for each scrub write-back whose verify read was
+clean, and ``SCRUB_UE_COUNT`` for each slot read or verify read that was
+uncorrectable. ``DEMAND_DROP_COUNT``, ``EVENT_DROP_COUNT`` and
+``DEFERRED_COUNT`` count what sections 8.2 and 8.6 give, and
+``ERRLOG_DROP_COUNT`` counts the records of section 9.5 lost on a full log.
 
 9.3 Control and status fields
 =============================
@@ -859,6 +978,9 @@ to the bank in ``REMAP_INDEX.BANK``.
 A write to ``REMAP_ALLOC`` while ``BUSY`` reads 0 places an allocation request
 (section 8.5), and ``BUSY`` reads 1 until diagnosis has taken it.
 
+``SCRUB_CTRL.INTERVAL`` reads back as written, and values below 16 act as 16.
+``SCRUB_STATUS.PASS_COUNT`` wraps at 16 bits.
+
 ``DIAG_LAST`` describes the last element report sent to diagnosis. ``COUNT``
 is the number of failing bits of that element, and ``CLASS`` is 0 for none, 1
 for one bit, 2 for two or more and 3 when R1 was uncorrectable and fewer than
@@ -876,8 +998,90 @@ the register map.
   with ``apb_pslverr_o`` high, a read returns zero, and nothing changes.
 * A write to a read-only register other than a counter is ignored and
   answered without error.
-* On ECC_CTRL, INIT_CTRL, REPAIR_CTRL, MARCH_CTRL and REMAP_INDEX, byte lanes
+* On ECC_CTRL, INIT_CTRL, REPAIR_CTRL, MARCH_CTRL, REMAP_INDEX, SCRUB_CTRL
+  and IRQ_ENABLE, byte lanes
   whose ``apb_pstrb_i`` bit is low keep their value. A write to
   ``REMAP_ALLOC`` takes the whole word. ``apb_pstrb_i`` is ignored on reads.
+* A write to ``IRQ_STATUS`` clears each bit written as one in a byte lane
+  whose ``apb_pstrb_i`` bit is high.
 * ``apb_pslverr_o`` is low in every access phase to a mapped address, except
   for a refused ``REMAP_ALLOC`` write.
+
+9.5 Error log
+=============
+
+The error log is a FIFO of 32 records. Diagnosis writes one record for each
+event and outcome of the kind table below, in the order it takes them, and
+up to two records enter in one cycle. A record is read in two APB
+reads: ``ERRLOG_DATA0`` gives its first word and leaves it in place, and
+``ERRLOG_DATA1`` gives its second word and removes it. Both read zero while
+the log is empty, and a read of ``ERRLOG_DATA1`` then removes nothing.
+``ERRLOG_STATUS.LEVEL`` gives the number of records held. A record that
+finds the log full is dropped (section 7). The table below gives the fields
+of a record.
+
+========  =======  ==========================================================
+Word      Bits     Field
+========  =======  ==========================================================
+DATA0     [3:0]    KIND, from the table below
+DATA0     [6:4]    BANK
+DATA0     [7]      SPARE, the word was read from a spare row
+DATA0     [19:8]   ROW, the logical row
+DATA0     [26:20]  BIT, the corrected bit, or the lowest failing bit
+DATA1     [7:0]    SYNDROME
+DATA1     [15:8]   COUNT, the failing bits of an element or boot read
+DATA1     [21:16]  ENTRY, the remap entry that now serves the word
+========  =======  ==========================================================
+
+The table below gives the kinds and which fields each one fills. Fields
+that a kind does not fill read zero.
+
+====  ===============  ===================================================  =====================
+KIND  Name             Written when                                         Fields
+====  ===============  ===================================================  =====================
+1     HOST_CE          a host read or partial-write read event, corrected   SPARE, BIT, SYNDROME
+                       at one bit or at a known pair, reaches diagnosis
+2     HOST_UE          the same, uncorrectable                              SPARE, SYNDROME
+3     SCRUB_CE         a scrub write-back had a clean verify read           SPARE, BIT, SYNDROME
+4     SCRUB_UE         a scrub read was uncorrectable                       SPARE, SYNDROME
+5     SCRUB_RECUR      a scrub verify read was corrected again              SPARE, BIT, SYNDROME
+6     MARCH            an element report reaches diagnosis (a transparent   SPARE, BIT, COUNT
+                       element with a failing bit, or a diagnostic element)
+7     BOOT             a boot March read of a home row failed               BIT, COUNT
+8     REPAIRED         a migration, re-home or software allocation put the  ENTRY
+                       word in a spare
+9     UNREPAIRED       a multi-fault word was found unrepaired (8.1)
+10    DEFERRED         a finding was deferred for lack of room (8.2)
+====  ===============  ===================================================  =====================
+
+A host read event lost in its bank queue writes no record. For a known pair
+BIT is zero.
+
+9.6 Interrupt
+=============
+
+``irq_o`` is high while any bit of ``IRQ_STATUS`` and the same bit of
+``IRQ_ENABLE`` are both set. It follows the registers one cycle later. An
+event sets its ``IRQ_STATUS`` bit, which stays set until software writes a
+one to it. ``LOG_PENDING`` is a level instead: it reads 1 while the error
+log holds a record, and a write has no effect on it. The table below gives
+the sources.
+
+===  ===============  ================================================================
+Bit  Name             Set when
+===  ===============  ================================================================
+0    HOST_UE          a host read beat or partial-write read is uncorrectable
+1    UNREPAIRED       a multi-fault word is found unrepaired (section 8.1)
+2    DEFERRED         a finding is deferred for lack of diagnosis room (section 8.2)
+3    LOG_OVERFLOW     a record is dropped on a full error log
+4    LOG_PENDING      the error log holds a record (level)
+5    SCRUB_UE         a scrub read is uncorrectable
+6    REPAIRED         a repair puts a word in a spare (as ``REPAIR_COUNT``)
+7    MARCH_FAIL       an element report with a failing bit (as ``MARCH_FAIL_COUNT``)
+8    FAULT_FULL       a fault-table entry could not be written because the bank's
+                     table held 4 other rows (section 6.4)
+===  ===============  ================================================================
+
+After reset only ``UNREPAIRED`` is enabled. A status bit is set by its event
+whether or not it is enabled, so enabling a bit whose event has already
+happened raises ``irq_o`` at once.

@@ -183,7 +183,7 @@ package hf_pkg;
   localparam int unsigned ApbDataW     = 32;
 
   localparam logic [31:0] IdValue      = 32'h4846_4253;  // "HFBS"
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0002_0000;
 
   localparam logic [ApbAddrW-1:0] RegId          = 12'h000;
   localparam logic [ApbAddrW-1:0] RegVersion     = 12'h004;
@@ -203,6 +203,19 @@ package hf_pkg;
   localparam logic [ApbAddrW-1:0] RegUnrepCount  = 12'h03C;
   localparam logic [ApbAddrW-1:0] RegMarchFails  = 12'h040;
   localparam logic [ApbAddrW-1:0] RegDiagLast    = 12'h044;
+  localparam logic [ApbAddrW-1:0] RegScrubCtrl   = 12'h048;
+  localparam logic [ApbAddrW-1:0] RegScrubStatus = 12'h04C;
+  localparam logic [ApbAddrW-1:0] RegScrubCe     = 12'h050;
+  localparam logic [ApbAddrW-1:0] RegScrubUe     = 12'h054;
+  localparam logic [ApbAddrW-1:0] RegDemandDrop  = 12'h058;
+  localparam logic [ApbAddrW-1:0] RegEventDrop   = 12'h05C;
+  localparam logic [ApbAddrW-1:0] RegDeferred    = 12'h060;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus   = 12'h064;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable   = 12'h068;
+  localparam logic [ApbAddrW-1:0] RegLogStatus   = 12'h06C;
+  localparam logic [ApbAddrW-1:0] RegLogDrop     = 12'h070;
+  localparam logic [ApbAddrW-1:0] RegLogData0    = 12'h074;
+  localparam logic [ApbAddrW-1:0] RegLogData1    = 12'h078;
 
   // Repair policy
   typedef enum logic {
@@ -216,5 +229,82 @@ package hf_pkg;
     row_t  row;
     logic  multi;
   } alloc_req_t;
+
+  // ==========================================================================
+  // Scrub
+  // ==========================================================================
+
+  localparam int unsigned ScrubIntervalW = 24;
+  localparam int unsigned DemandDepth    = 4;
+  localparam int unsigned ScrubPassW     = 16;
+
+  typedef logic [ScrubIntervalW-1:0] scrub_interval_t;
+  typedef logic [ScrubPassW-1:0]     scrub_pass_t;
+
+  // Outcome of a scrub slot that is reported to diagnosis
+  typedef enum logic [1:0] {
+    ScrubCorrected = 2'd0,  // corrected and written back, verify read clean
+    ScrubUncorr    = 2'd1,  // slot read or verify read uncorrectable
+    ScrubRecur     = 2'd2   // verify read corrected again after the write-back
+  } scrub_kind_e;
+
+  typedef struct packed {
+    scrub_kind_e kind;
+    bank_t       bank;
+    row_t        row;       // logical row
+    phys_row_t   phys;      // physical row that was read
+    syndrome_t   syndrome;  // of the read that decided the kind
+    bitpos_t     bitpos;    // corrected bit of that read
+  } scrub_event_t;
+
+  // ==========================================================================
+  // Error log and interrupt
+  // ==========================================================================
+
+  localparam int unsigned LogDepth     = 32;
+  localparam int unsigned LogPorts     = 2;   // records pushed a cycle at most
+  localparam int unsigned LogCountW    = 8;
+
+  typedef enum logic [3:0] {
+    LogNone       = 4'd0,
+    LogHostCe     = 4'd1,
+    LogHostUe     = 4'd2,
+    LogScrubCe    = 4'd3,
+    LogScrubUe    = 4'd4,
+    LogScrubRecur = 4'd5,
+    LogMarch      = 4'd6,
+    LogBoot       = 4'd7,
+    LogRepaired   = 4'd8,
+    LogUnrepaired = 4'd9,
+    LogDeferred   = 4'd10
+  } log_kind_e;
+
+  // One error-log record, ERRLOG_DATA0 and ERRLOG_DATA1 as software reads them
+  typedef struct packed {
+    log_kind_e              kind;
+    bank_t                  bank;
+    logic                   spare;     // the physical row was a spare row
+    row_t                   row;       // logical row
+    bitpos_t                bitpos;
+    syndrome_t              syndrome;
+    logic [LogCountW-1:0]   count;     // failing bits of an element or boot read
+    spare_t                 entry;     // remap entry of a repaired word
+  } log_rec_t;
+
+  // IRQ_STATUS and IRQ_ENABLE bit positions
+  localparam int unsigned IrqHostUe      = 0;
+  localparam int unsigned IrqUnrepaired  = 1;
+  localparam int unsigned IrqDeferred    = 2;
+  localparam int unsigned IrqLogOverflow = 3;
+  localparam int unsigned IrqLogPending  = 4;
+  localparam int unsigned IrqScrubUe     = 5;
+  localparam int unsigned IrqRepaired    = 6;
+  localparam int unsigned IrqMarchFail   = 7;
+  localparam int unsigned IrqFaultFull   = 8;
+  localparam int unsigned NumIrq         = 9;
+
+  typedef logic [NumIrq-1:0] irq_vec_t;
+
+  localparam irq_vec_t IrqEnableReset = irq_vec_t'(1) << IrqUnrepaired;
 
 endpackage : hf_pkg

@@ -67,7 +67,6 @@ module hf_regs
 
   localparam int unsigned CountW = ApbDataW;
   localparam int unsigned EventSumW = $clog2(NumBanks + 1);
-  localparam int unsigned NumIrq = 1;
   localparam int unsigned IntervalLsb = 8;
 
   localparam interval_t IntervalReset = interval_t'(256);
