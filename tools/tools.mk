@@ -58,6 +58,13 @@ ELAB_CHECK      = gatesyn lint --rules chip --no-latches
 elab_macros     = $(foreach model,$(1),--ours $(model) --blackbox $(basename $(notdir $(model))))
 
 # ============================================================================
+# Formal proofs
+# ============================================================================
+
+# Yosys reads the design through its built-in slang front end
+FORMAL_SBY      = sby
+
+# ============================================================================
 # Synthesis
 # ============================================================================
 
