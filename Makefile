@@ -26,7 +26,7 @@ COVERAGE_MIN    ?= 90
 MUTANT_TIMEOUT  ?= 600
 PYTHON          ?= python3
 
-.PHONY: all check-tools lint test test-one list-tests coverage elab synth pnr mutants model clean FORCE
+.PHONY: all check-tools lint test test-one list-tests coverage elab synth pnr mutants model formal clean FORCE
 
 all: lint test elab
 
@@ -295,6 +295,18 @@ mutants: FORCE
 ifeq ($(wildcard dv/model/model.mk),)
 model: FORCE
 	@echo "dv/model/model.mk is missing"; exit 1
+endif
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+# The proofs and the formal target live in their own make file.
+-include dv/formal/formal.mk
+
+ifeq ($(wildcard dv/formal/formal.mk),)
+formal: FORCE
+	@echo "dv/formal/formal.mk is missing"; exit 1
 endif
 
 # ============================================================================

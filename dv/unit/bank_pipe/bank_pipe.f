@@ -10,3 +10,4 @@ rtl/bank/hf_bank_wif.sv
 rtl/bank/hf_bank_pipe.sv
 dv/unit/common/hf_tb_pkg.sv
 dv/unit/bank_pipe/tb_hf_bank_pipe.sv
+dv/formal/hf_bank_race_sva.sv

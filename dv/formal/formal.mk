@@ -1,0 +1,65 @@
+# ----------------------------------------------------------------------------
+# formal.mk : proofs of the remap CAM and the bank races
+# ----------------------------------------------------------------------------
+
+# ============================================================================
+# Settings
+# ============================================================================
+
+FORMAL_DIR     ?= $(BUILD)/formal
+FORMAL_SRC     := dv/formal
+FORMAL_TIMEOUT ?= 600
+
+# ============================================================================
+# Proofs
+# ============================================================================
+
+# Each job is a .sby file and one of its tasks. Proof tasks must end PASS by
+# induction or PDR, and cover tasks must reach every cover statement.
+FORMAL_JOBS := remap_cam:prove remap_cam:cover bank_race:safety bank_race:progress \
+               bank_race:cover
+
+formal_sby  = $(word 1,$(subst :, ,$(1)))
+formal_task = $(word 2,$(subst :, ,$(1)))
+formal_name = $(call formal_sby,$(1))_$(call formal_task,$(1))
+
+FORMAL_RESULTS := $(foreach job,$(FORMAL_JOBS),$(FORMAL_DIR)/$(call formal_name,$(job)).result)
+
+# Any status other than PASS fails the target, an undecided proof included.
+define formal_rule
+$(FORMAL_DIR)/$(call formal_name,$(1)).result: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $$@ $(FORMAL_DIR)/$(call formal_name,$(1))
+	@echo "formal $(call formal_name,$(1))"
+	@start=$$$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f $(FORMAL_SRC)/$(call formal_sby,$(1)).sby \
+	  -d $(FORMAL_DIR)/$(call formal_name,$(1)) $(call formal_task,$(1)) \
+	  > $(FORMAL_DIR)/$(call formal_name,$(1)).log 2>&1; \
+	rc=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
+	status=$$$$(cut -d ' ' -f 1 $(FORMAL_DIR)/$(call formal_name,$(1))/status 2>/dev/null); \
+	if [ $$$$rc -eq 124 ]; then status="TIMEOUT"; fi; \
+	if [ $$$$rc -ne 0 ] || [ "$$$$status" != PASS ]; then \
+	  echo "FAIL formal $(call formal_name,$(1)): $$$${status:-no status}, see $(FORMAL_DIR)/$(call formal_name,$(1)).log"; \
+	  grep -E 'failed assertion|unreached cover|ERROR' $(FORMAL_DIR)/$(call formal_name,$(1)).log | head -n 5; \
+	  exit 1; \
+	fi; \
+	echo "PASS formal $(call formal_name,$(1)) seconds=$$$$seconds" > $$@
+endef
+
+$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
+
+# ============================================================================
+# Targets
+# ============================================================================
+
+.PHONY: formal formal-tools
+
+formal: formal-tools
+	@$(MAKE) --no-print-directory -k $(FORMAL_RESULTS); status=$$?; \
+	cat $(FORMAL_RESULTS) 2>/dev/null; \
+	passed=$$(cat $(FORMAL_RESULTS) 2>/dev/null | wc -l); \
+	echo "$$passed of $(words $(FORMAL_JOBS)) formal jobs passed"; \
+	test $$status -eq 0 && test $$passed -eq $(words $(FORMAL_JOBS))
+
+formal-tools:
+	@test -n "$(FORMAL_SBY)" && command -v $(FORMAL_SBY) > /dev/null || { echo "FAIL formal: proof tool '$(FORMAL_SBY)' not found"; exit 1; }
