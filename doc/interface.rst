@@ -847,9 +847,13 @@ Two sources start slots, and the demand queue goes first.
   of bank w mod 8, as for the March) while ``SCRUB_CTRL.PATROL_EN`` is set
   and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due
   ``SCRUB_CTRL.INTERVAL`` cycles after the previous one started, and values
-  below 16 act as 16. A due slot that finds another slot running or a word
-  in the demand queue waits, and it is not skipped. After word 32,767 the
-  walk starts again at word 0 and ``SCRUB_STATUS.PASS_COUNT`` adds one.
+  below 16 act as 16. The first patrol slot after reset serves word 0, and
+  it becomes due ``INTERVAL`` cycles after ``STATUS.INIT_DONE`` rises. A due
+  slot that finds another slot running or a word in the demand queue waits,
+  and it is not skipped. After word 32,767 the walk starts again at word 0
+  and ``SCRUB_STATUS.PASS_COUNT`` adds one. When ``PATROL_EN`` is set again
+  after being cleared, the walk resumes at the word after the last one it
+  served.
 
 A report that diagnosis has not yet taken holds the scrub, which starts no
 further slot until it is taken, so no finding is lost. At the reset interval
@@ -1054,8 +1058,10 @@ KIND  Name             Written when                                         Fiel
 10    DEFERRED         a finding was deferred for lack of room (8.2)
 ====  ===============  ===================================================  =====================
 
-A host read event lost in its bank queue writes no record. For a known pair
-BIT is zero.
+BANK and ROW are filled for every kind. A host read event lost in its bank
+queue writes no record. For a known pair BIT is zero. A BOOT record is
+written for each failing boot read, so a row that fails in several reads
+writes several.
 
 9.6 Interrupt
 =============
@@ -1077,7 +1083,7 @@ Bit  Name             Set when
 4    LOG_PENDING      the error log holds a record (level)
 5    SCRUB_UE         a scrub read is uncorrectable
 6    REPAIRED         a repair puts a word in a spare (as ``REPAIR_COUNT``)
-7    MARCH_FAIL       an element report with a failing bit (as ``MARCH_FAIL_COUNT``)
+7    MARCH_FAIL       an element report counted in ``MARCH_FAIL_COUNT``
 8    FAULT_FULL       a fault-table entry could not be written because the bank's
                      table held 4 other rows (section 6.4)
 ===  ===============  ================================================================
