@@ -498,18 +498,19 @@ wherever requests can meet.
 +----------------------------------+--------------------------------------------------------+
 | Host beat on a word locked by a  | The beat waits, and it passes within 12 cycles of the  |
 | March element or a repair        | first cycle it waited, counting the cycle in which the |
-| sequence                         | lock was taken if the beat was offered then. Cycles in |
-|                                  | which the bank's event queue is full are not counted.  |
+| sequence                         | lock was taken if the beat was offered then. This      |
+|                                  | holds for a read and a write that wait together too.   |
 |                                  | It passes before any new lock on that word is taken.   |
 |                                  | When a read and a write both wait on the word, the     |
 |                                  | read passes first.                                     |
 +----------------------------------+--------------------------------------------------------+
-| Sequence that needs the lock of  | The sequence waits while host beats to the word are    |
-| a word and host beats to that    | offered, for at most 16 cycles. It then takes the lock |
-| word                             | although a beat is offered, and that beat waits as in  |
-|                                  | the row above. A stream of host beats to one word      |
-|                                  | therefore delays a March element or a repair by 16     |
-|                                  | cycles at most each time it needs the lock.            |
+| Sequence that needs the lock of  | A transparent pass element waits while host beats to   |
+| a word and host beats to that    | the word are offered, for at most 16 cycles. It then   |
+| word                             | takes the lock although a beat is offered, and that    |
+|                                  | beat waits as in the row above. A diagnostic element   |
+|                                  | and every repair sequence (migration, cancellation,    |
+|                                  | re-home) take the lock without waiting for host beats, |
+|                                  | because they lie on the 256-cycle repair path.         |
 +----------------------------------+--------------------------------------------------------+
 | Host write and March element on  | The write lands after the element's restore, so the    |
 | the locked word                  | word holds the written data afterwards. A read that    |
@@ -558,9 +559,10 @@ wherever requests can meet.
 | clearing write                   | Events of later cycles are always counted.             |
 +----------------------------------+--------------------------------------------------------+
 | Scrub write-back and host write  | The host write wins. The write-back is dropped when a  |
-| to one word                      | host write to the word, full or partial, was accepted  |
-|                                  | after the scrub read. A partial write in flight when   |
-|                                  | the slot starts completes before the scrub read.       |
+| to one word                      | host write to the word, full or partial, entered the   |
+|                                  | bank's pipeline after the scrub read. A partial write  |
+|                                  | in flight when the slot starts completes before the    |
+|                                  | scrub read.                                            |
 +----------------------------------+--------------------------------------------------------+
 | Scrub slot and a locked word     | The scrub read waits until the lock is released, so a  |
 |                                  | slot never reads a test pattern.                       |
@@ -680,8 +682,8 @@ how each finding is handled.
 |                                | flagged until rewritten.                                 |
 +--------------------------------+----------------------------------------------------------+
 | Uncorrectable read of a mapped | A diagnostic pair runs on its spare. The word is         |
-| word                           | re-homed only when the pair proves hard bits in the      |
-|                                | spare. Otherwise nothing moves.                          |
+| word                           | re-homed only when the pair proves one or more hard bits |
+|                                | in the spare. Otherwise nothing moves.                   |
 +--------------------------------+----------------------------------------------------------+
 | Failing home row in the boot   | Multi-fault rows are repaired at once, single-fault rows |
 | March                          | when the boot March has finished.                        |
@@ -699,7 +701,10 @@ go before single-fault ones.
 
 When a finding needs a diagnosis entry and all 32 are taken, the oldest entry
 that needs no further action is replaced, then the oldest single-fault entry
-still waiting for its repair. A finding that still has no room is deferred.
+still waiting for its repair. A multi-fault finding may also replace the
+oldest entry that waits for a diagnostic pair, and that word is diagnosed
+again on its next uncorrectable read. A finding that still has no room is
+deferred.
 It adds one to ``DEFERRED_COUNT``, writes a ``DEFERRED`` record to the error
 log and sets ``IRQ_STATUS.DEFERRED``, but it is not counted as unrepaired,
 because a spare may still take the word once it is found again (by the next
@@ -712,9 +717,10 @@ finds the queue full is lost. Each lost event adds one to
 
 Diagnosis takes one event a cycle from its sources: the eight bank event
 queues, the March (element reports and boot reads), the scrub, the eight
-remap completions and ``REMAP_ALLOC``. Uncorrectable events go first, but
-every source with an event waiting is taken within 40 cycles, whatever the
-other sources offer.
+remap completions and ``REMAP_ALLOC``. Remap completions and March reports
+go first, because they lie on the 256-cycle repair path, then uncorrectable
+bank events, then the rest. Every source with an event waiting is taken
+within 40 cycles, whatever the other sources offer.
 
 8.3 Transparent March
 =====================
@@ -836,21 +842,25 @@ because a soft flip that lands between the write-back and the verify read
 looks the same. The diagnostic pair proves the hard bits, and a bit it
 proves counts as a hard fault (section 8.2).
 
-Two sources start slots, and the demand queue goes first.
+Two sources start slots. The demand queue goes first, except that a patrol
+slot that is due goes before the next demand slot, so a word read corrected
+again and again cannot hold the patrol back.
 
 * The demand queue holds up to 4 words. A host read beat or the read of a
   partial write whose decode status is corrected at one bit queues its word
   while ``SCRUB_CTRL.DEMAND_EN`` is set, in either ECC mode. A word already
   in the queue is not added again, and a word that finds the queue full is
-  dropped and counted in ``DEMAND_DROP_COUNT``.
+  dropped and counted in ``DEMAND_DROP_COUNT``. Nothing else is counted
+  there (a read with ``DEMAND_EN`` clear, a duplicate or a known pair).
 * The patrol walks the logical words in address order (word w is row w div 8
   of bank w mod 8, as for the March) while ``SCRUB_CTRL.PATROL_EN`` is set
-  and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due
-  ``SCRUB_CTRL.INTERVAL`` cycles after the previous one started, and values
-  below 16 act as 16. The first patrol slot after reset serves word 0, and
-  it becomes due ``INTERVAL`` cycles after ``STATUS.INIT_DONE`` rises. A due
-  slot that finds another slot running or a word in the demand queue waits,
-  and it is not skipped. After word 32,767 the walk starts again at word 0
+  and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due once
+  ``SCRUB_CTRL.INTERVAL`` cycles have passed since the previous patrol slot
+  started, or since ``STATUS.INIT_DONE`` rose or ``PATROL_EN`` was set,
+  whichever is later. The interval in force is used, so a shorter interval
+  written while a slot is waiting can make it due at once. Values below 16
+  act as 16. The first patrol slot after reset serves word 0. A due slot
+  that finds another slot running waits, and it is not skipped. After word 32,767 the walk starts again at word 0
   and ``SCRUB_STATUS.PASS_COUNT`` adds one. When ``PATROL_EN`` is set again
   after being cleared, the walk resumes at the word after the last one it
   served.
@@ -918,8 +928,8 @@ Offset  Name              Access        Reset         Fields
 0x050   SCRUB_CE_COUNT    RO, W clears  0x00000000    [31:0] scrub slots that wrote back a
                                                       corrected word
 0x054   SCRUB_UE_COUNT    RO, W clears  0x00000000    [31:0] scrub reads found uncorrectable
-0x058   DEMAND_DROP_COUNT RO, W clears  0x00000000    [31:0] corrected reads not queued for a
-                                                      demand scrub
+0x058   DEMAND_DROP_COUNT RO, W clears  0x00000000    [31:0] corrected reads dropped on a full
+                                                      demand queue
 0x05C   EVENT_DROP_COUNT  RO, W clears  0x00000000    [31:0] host read events lost by full bank
                                                       event queues
 0x060   DEFERRED_COUNT    RO, W clears  0x00000000    [31:0] findings deferred for lack of
@@ -1021,7 +1031,17 @@ reads: ``ERRLOG_DATA0`` gives its first word and leaves it in place, and
 ``ERRLOG_DATA1`` gives its second word and removes it. Both read zero while
 the log is empty, and a read of ``ERRLOG_DATA1`` then removes nothing.
 ``ERRLOG_STATUS.LEVEL`` gives the number of records held. A record that
-finds the log full is dropped (section 7). The table below gives the fields
+finds the log full is dropped (section 7). The last 4 places are kept for
+the kinds HOST_UE, SCRUB_UE, UNREPAIRED and DEFERRED, so a record of any
+other kind is dropped once 28 records are held. A flood of corrected reads
+therefore never crowds out an unrepaired word.
+
+In one cycle a pop is applied before the pushes, so a full log read by
+``ERRLOG_DATA1`` takes a record in the same cycle. Of two records entering in
+one cycle, the record of the event diagnosis took goes ahead of the record of
+an outcome, and when only one place is left the first of the two enters. A
+record is visible to an ``ERRLOG_DATA0`` read whose setup phase follows the
+cycle it entered. The table below gives the fields
 of a record.
 
 ========  =======  ==========================================================
