@@ -31,5 +31,7 @@ rtl/diag/hf_diag_cam.sv
 rtl/diag/hf_diag_dispatch.sv
 rtl/diag/hf_diag.sv
 rtl/regs/hf_reg_counter.sv
+rtl/regs/hf_reg_log.sv
+rtl/regs/hf_reg_irq.sv
 rtl/regs/hf_regs.sv
 rtl/hf_bisr.sv

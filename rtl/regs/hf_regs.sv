@@ -56,6 +56,24 @@ module hf_regs
     input  ptr_t          remap_rc1f_i,
     input  change_count_t remap_changes_i,
 
+    // Scrub
+    output logic            scrub_patrol_en_o,
+    output logic            scrub_demand_en_o,
+    output scrub_interval_t scrub_interval_o,
+    input  scrub_pass_t     scrub_pass_count_i,
+    input  logic            scrub_ce_i,
+    input  logic            scrub_ue_i,
+    input  logic            demand_drop_i,
+
+    // Diagnosis and bank status
+    input logic                deferred_i,
+    input logic [NumBanks-1:0] event_drop_i,
+    input logic [NumBanks-1:0] fault_full_i,
+
+    // Error log
+    input logic     [LogPorts-1:0] log_valid_i,
+    input log_rec_t [LogPorts-1:0] log_i,
+
     output logic irq_o
 );
 
@@ -67,14 +85,18 @@ module hf_regs
 
   localparam int unsigned CountW = ApbDataW;
   localparam int unsigned EventSumW = $clog2(NumBanks + 1);
+  localparam int unsigned LogLevelW = $clog2(LogDepth + 1);
+  localparam int unsigned LogDropW = $clog2(LogPorts + 1);
   localparam int unsigned IntervalLsb = 8;
 
   localparam interval_t IntervalReset = interval_t'(256);
+  localparam scrub_interval_t ScrubIntervalReset = scrub_interval_t'(1024);
 
   typedef logic [ApbDataW-1:0] word_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [EventSumW-1:0] event_sum_t;
-  typedef logic [NumIrq-1:0] irq_t;
+  typedef logic [LogLevelW-1:0] log_level_t;
+  typedef logic [LogDropW-1:0] log_drop_t;
 
   // ==========================================================================
   // Access decode
@@ -106,6 +128,19 @@ module hf_regs
   logic hit_unrep_count;
   logic hit_march_fails;
   logic hit_diag_last;
+  logic hit_scrub_ctrl;
+  logic hit_scrub_status;
+  logic hit_scrub_ce;
+  logic hit_scrub_ue;
+  logic hit_demand_drop;
+  logic hit_event_drop;
+  logic hit_deferred;
+  logic hit_irq_status;
+  logic hit_irq_enable;
+  logic hit_log_status;
+  logic hit_log_drop;
+  logic hit_log_data0;
+  logic hit_log_data1;
   logic mapped;
 
   assign hit_id = (apb_paddr_i == RegId);
@@ -126,12 +161,28 @@ module hf_regs
   assign hit_unrep_count = (apb_paddr_i == RegUnrepCount);
   assign hit_march_fails = (apb_paddr_i == RegMarchFails);
   assign hit_diag_last = (apb_paddr_i == RegDiagLast);
+  assign hit_scrub_ctrl = (apb_paddr_i == RegScrubCtrl);
+  assign hit_scrub_status = (apb_paddr_i == RegScrubStatus);
+  assign hit_scrub_ce = (apb_paddr_i == RegScrubCe);
+  assign hit_scrub_ue = (apb_paddr_i == RegScrubUe);
+  assign hit_demand_drop = (apb_paddr_i == RegDemandDrop);
+  assign hit_event_drop = (apb_paddr_i == RegEventDrop);
+  assign hit_deferred = (apb_paddr_i == RegDeferred);
+  assign hit_irq_status = (apb_paddr_i == RegIrqStatus);
+  assign hit_irq_enable = (apb_paddr_i == RegIrqEnable);
+  assign hit_log_status = (apb_paddr_i == RegLogStatus);
+  assign hit_log_drop = (apb_paddr_i == RegLogDrop);
+  assign hit_log_data0 = (apb_paddr_i == RegLogData0);
+  assign hit_log_data1 = (apb_paddr_i == RegLogData1);
 
   assign mapped = hit_id || hit_version || hit_ecc_ctrl || hit_status || hit_ce_count ||
                   hit_ue_count || hit_init_ctrl || hit_repair_ctrl || hit_march_ctrl ||
                   hit_march_status || hit_remap_index || hit_remap_entry || hit_remap_change ||
                   hit_remap_alloc || hit_repair_count || hit_unrep_count || hit_march_fails ||
-                  hit_diag_last;
+                  hit_diag_last || hit_scrub_ctrl || hit_scrub_status || hit_scrub_ce ||
+                  hit_scrub_ue || hit_demand_drop || hit_event_drop || hit_deferred ||
+                  hit_irq_status || hit_irq_enable || hit_log_status || hit_log_drop ||
+                  hit_log_data0 || hit_log_data1;
 
   // Byte-lane write data merged onto the current value
   function automatic word_t lane_merge(word_t current, word_t data, logic [ApbDataW/8-1:0] strb);
@@ -146,35 +197,51 @@ module hf_regs
   // Control registers
   // ==========================================================================
 
-  logic      detect_only_q;
-  logic      init_go_q;
-  policy_e   policy_q;
-  logic      march_enable_q;
-  interval_t march_interval_q;
-  bank_t     remap_bank_q;
-  spare_t    remap_index_q;
-  word_t     march_ctrl_word;
+  logic            detect_only_q;
+  logic            init_go_q;
+  policy_e         policy_q;
+  logic            march_enable_q;
+  interval_t       march_interval_q;
+  bank_t           remap_bank_q;
+  spare_t          remap_index_q;
+  logic            scrub_patrol_en_q;
+  logic            scrub_demand_en_q;
+  scrub_interval_t scrub_interval_q;
+  irq_vec_t        irq_enable_q;
+  word_t           march_ctrl_word;
+  word_t           scrub_ctrl_word;
+  word_t           irq_enable_word;
   // Reserved bits of the merged words are dropped
   // verilator lint_off UNUSEDSIGNAL
-  word_t     march_ctrl_next;
-  word_t     remap_index_word;
-  word_t     remap_index_next;
+  word_t           march_ctrl_next;
+  word_t           remap_index_word;
+  word_t           remap_index_next;
+  word_t           scrub_ctrl_next;
+  word_t           irq_enable_next;
   // verilator lint_on UNUSEDSIGNAL
 
   assign march_ctrl_word  = {march_interval_q, 7'd0, march_enable_q};
   assign march_ctrl_next  = lane_merge(march_ctrl_word, apb_pwdata_i, apb_pstrb_i);
   assign remap_index_word = {18'd0, remap_index_q, 5'd0, remap_bank_q};
   assign remap_index_next = lane_merge(remap_index_word, apb_pwdata_i, apb_pstrb_i);
+  assign scrub_ctrl_word  = {scrub_interval_q, 6'd0, scrub_demand_en_q, scrub_patrol_en_q};
+  assign scrub_ctrl_next  = lane_merge(scrub_ctrl_word, apb_pwdata_i, apb_pstrb_i);
+  assign irq_enable_word  = word_t'(irq_enable_q);
+  assign irq_enable_next  = lane_merge(irq_enable_word, apb_pwdata_i, apb_pstrb_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      detect_only_q    <= 1'b0;
-      init_go_q        <= 1'b0;
-      policy_q         <= PolicySpareWhileLast;
-      march_enable_q   <= 1'b1;
-      march_interval_q <= IntervalReset;
-      remap_bank_q     <= '0;
-      remap_index_q    <= '0;
+      detect_only_q     <= 1'b0;
+      init_go_q         <= 1'b0;
+      policy_q          <= PolicySpareWhileLast;
+      march_enable_q    <= 1'b1;
+      march_interval_q  <= IntervalReset;
+      remap_bank_q      <= '0;
+      remap_index_q     <= '0;
+      scrub_patrol_en_q <= 1'b1;
+      scrub_demand_en_q <= 1'b1;
+      scrub_interval_q  <= ScrubIntervalReset;
+      irq_enable_q      <= IrqEnableReset;
     end else begin
       if (write_access && hit_ecc_ctrl && apb_pstrb_i[0]) begin
         detect_only_q <= apb_pwdata_i[0];
@@ -193,16 +260,28 @@ module hf_regs
         remap_bank_q  <= remap_index_next[BankW-1:0];
         remap_index_q <= remap_index_next[8+:SpareW];
       end
+      if (write_access && hit_scrub_ctrl) begin
+        scrub_patrol_en_q <= scrub_ctrl_next[0];
+        scrub_demand_en_q <= scrub_ctrl_next[1];
+        scrub_interval_q  <= scrub_ctrl_next[IntervalLsb+:ScrubIntervalW];
+      end
+      if (write_access && hit_irq_enable) begin
+        irq_enable_q <= irq_enable_next[NumIrq-1:0];
+      end
     end
   end
 
-  assign detect_only_o    = detect_only_q;
-  assign init_go_o        = init_go_q;
-  assign policy_o         = policy_q;
-  assign march_enable_o   = march_enable_q;
-  assign march_interval_o = march_interval_q;
-  assign remap_bank_o     = remap_bank_q;
-  assign remap_index_o    = remap_index_q;
+  assign detect_only_o     = detect_only_q;
+  assign init_go_o         = init_go_q;
+  assign policy_o          = policy_q;
+  assign march_enable_o    = march_enable_q;
+  assign march_interval_o  = march_interval_q;
+  assign remap_bank_o      = remap_bank_q;
+  assign remap_index_o     = remap_index_q;
+
+  assign scrub_patrol_en_o = scrub_patrol_en_q;
+  assign scrub_demand_en_o = scrub_demand_en_q;
+  assign scrub_interval_o  = scrub_interval_q;
 
   // ==========================================================================
   // Allocation requests
@@ -220,7 +299,7 @@ module hf_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_valid_q <= 1'b0;
+      alloc_valid_q <= '0;
       alloc_q       <= '0;
     end else begin
       if (alloc_write) begin
@@ -240,38 +319,72 @@ module hf_regs
   assign alloc_o       = alloc_q;
 
   // ==========================================================================
-  // Counters
+  // Event pulses
   // ==========================================================================
 
   // Bank pulses and their sum are registered ahead of the adder to keep the
   // long top-level wires and the population count out of the counter path.
+  // The interrupt status takes the same registered pulses, so a counter and
+  // its status bit change in the same cycle.
   event_sum_t ce_sum_q;
   event_sum_t ue_sum_q;
+  event_sum_t event_drop_sum_q;
   logic       repair_done_q;
   logic       unrepaired_q;
   logic       march_fail_q;
+  logic       scrub_ce_q;
+  logic       scrub_ue_q;
+  logic       demand_drop_q;
+  logic       deferred_q;
+  logic       fault_full_q;
+  log_drop_t  log_drop_q;
+  log_drop_t  log_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ce_sum_q      <= '0;
-      ue_sum_q      <= '0;
-      repair_done_q <= 1'b0;
-      unrepaired_q  <= 1'b0;
-      march_fail_q  <= 1'b0;
+      ce_sum_q         <= '0;
+      ue_sum_q         <= '0;
+      event_drop_sum_q <= '0;
+      repair_done_q    <= 1'b0;
+      unrepaired_q     <= 1'b0;
+      march_fail_q     <= 1'b0;
+      scrub_ce_q       <= 1'b0;
+      scrub_ue_q       <= 1'b0;
+      demand_drop_q    <= 1'b0;
+      deferred_q       <= 1'b0;
+      fault_full_q     <= 1'b0;
+      log_drop_q       <= '0;
     end else begin
-      ce_sum_q      <= event_sum_t'($countones(host_ce_i));
-      ue_sum_q      <= event_sum_t'($countones(host_ue_i));
-      repair_done_q <= repair_done_i;
-      unrepaired_q  <= unrepaired_i;
-      march_fail_q  <= march_fail_i;
+      ce_sum_q         <= event_sum_t'($countones(host_ce_i));
+      ue_sum_q         <= event_sum_t'($countones(host_ue_i));
+      event_drop_sum_q <= event_sum_t'($countones(event_drop_i));
+      repair_done_q    <= repair_done_i;
+      unrepaired_q     <= unrepaired_i;
+      march_fail_q     <= march_fail_i;
+      scrub_ce_q       <= scrub_ce_i;
+      scrub_ue_q       <= scrub_ue_i;
+      demand_drop_q    <= demand_drop_i;
+      deferred_q       <= deferred_i;
+      fault_full_q     <= |fault_full_i;
+      log_drop_q       <= log_drop;
     end
   end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
 
   count_t ce_count;
   count_t ue_count;
   count_t repair_count;
   count_t unrep_count;
   count_t march_fails;
+  count_t scrub_ce_count;
+  count_t scrub_ue_count;
+  count_t demand_drop_count;
+  count_t event_drop_count;
+  count_t deferred_count;
+  count_t log_drop_count;
 
   hf_reg_counter #(
       .Width(CountW),
@@ -328,18 +441,151 @@ module hf_regs
       .count_o(march_fails)
   );
 
+  hf_reg_counter #(
+      .Width(CountW),
+      .StepW(1)
+  ) u_scrub_ce_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (scrub_ce_q),
+      .clear_i(write_access && hit_scrub_ce),
+      .count_o(scrub_ce_count)
+  );
+
+  hf_reg_counter #(
+      .Width(CountW),
+      .StepW(1)
+  ) u_scrub_ue_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (scrub_ue_q),
+      .clear_i(write_access && hit_scrub_ue),
+      .count_o(scrub_ue_count)
+  );
+
+  hf_reg_counter #(
+      .Width(CountW),
+      .StepW(1)
+  ) u_demand_drop_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (demand_drop_q),
+      .clear_i(write_access && hit_demand_drop),
+      .count_o(demand_drop_count)
+  );
+
+  hf_reg_counter #(
+      .Width(CountW),
+      .StepW(EventSumW)
+  ) u_event_drop_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (event_drop_sum_q),
+      .clear_i(write_access && hit_event_drop),
+      .count_o(event_drop_count)
+  );
+
+  hf_reg_counter #(
+      .Width(CountW),
+      .StepW(1)
+  ) u_deferred_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (deferred_q),
+      .clear_i(write_access && hit_deferred),
+      .count_o(deferred_count)
+  );
+
+  hf_reg_counter #(
+      .Width(CountW),
+      .StepW(LogDropW)
+  ) u_log_drop_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (log_drop_q),
+      .clear_i(write_access && hit_log_drop),
+      .count_o(log_drop_count)
+  );
+
+  // ==========================================================================
+  // Error log
+  // ==========================================================================
+
+  log_rec_t   log_head;
+  log_level_t log_level;
+  logic       log_pop;
+  word_t      log_data0;
+  word_t      log_data1;
+
+  // The read of ERRLOG_DATA1 removes the record in its own access phase
+  assign log_pop = read_access && hit_log_data1;
+
+  hf_reg_log #(
+      .Depth(LogDepth),
+      .Ports(LogPorts)
+  ) u_log (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (log_valid_i),
+      .rec_i  (log_i),
+      .pop_i  (log_pop),
+      .head_o (log_head),
+      .level_o(log_level),
+      .drop_o (log_drop)
+  );
+
+  always_comb begin
+    log_data0               = '0;
+    log_data0[3:0]          = log_head.kind;
+    log_data0[4+:BankW]     = log_head.bank;
+    log_data0[7]            = log_head.spare;
+    log_data0[8+:RowW]      = log_head.row;
+    log_data0[20+:BitPosW]  = log_head.bitpos;
+    log_data1               = '0;
+    log_data1[CheckW-1:0]   = log_head.syndrome;
+    log_data1[8+:LogCountW] = log_head.count;
+    log_data1[16+:SpareW]   = log_head.entry;
+  end
+
   // ==========================================================================
   // Interrupt
   // ==========================================================================
 
-  // The interrupt sources join with the error log, so status and enable are
-  // constant zero in this build
-  irq_t irq_status;
-  irq_t irq_enable;
-  logic irq_q;
+  irq_vec_t irq_event;
+  irq_vec_t irq_status;
+  irq_vec_t irq_enable;
+  // verilator lint_off UNUSEDSIGNAL
+  word_t    irq_clear_word;
+  // verilator lint_on UNUSEDSIGNAL
+  irq_vec_t irq_clear;
+  logic     irq_q;
 
-  assign irq_status = '0;
-  assign irq_enable = '0;
+  always_comb begin
+    irq_event                 = '0;
+    irq_event[IrqHostUe]      = (ue_sum_q != '0);
+    irq_event[IrqUnrepaired]  = unrepaired_q;
+    irq_event[IrqDeferred]    = deferred_q;
+    irq_event[IrqLogOverflow] = (log_drop_q != '0);
+    irq_event[IrqScrubUe]     = scrub_ue_q;
+    irq_event[IrqRepaired]    = repair_done_q;
+    irq_event[IrqMarchFail]   = march_fail_q;
+    irq_event[IrqFaultFull]   = fault_full_q;
+  end
+
+  // Ones written in enabled byte lanes clear their status bits
+  assign irq_clear_word = lane_merge('0, apb_pwdata_i, apb_pstrb_i);
+  assign irq_clear = (write_access && hit_irq_status) ? irq_clear_word[NumIrq-1:0] : '0;
+
+  hf_reg_irq u_irq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .event_i      (irq_event),
+      .clear_i      (irq_clear),
+      .log_pending_i(log_level != '0),
+      .status_o     (irq_status)
+  );
+
+  assign irq_enable = irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,6 +630,19 @@ module hf_regs
         read_word[16+:FailCountW] = march_last_i.count;
         read_word[24+:2]          = march_last_i.cls;
       end
+      hit_scrub_ctrl:   read_word = scrub_ctrl_word;
+      hit_scrub_status: read_word = {scrub_pass_count_i, 16'd0};
+      hit_scrub_ce:     read_word = scrub_ce_count;
+      hit_scrub_ue:     read_word = scrub_ue_count;
+      hit_demand_drop:  read_word = demand_drop_count;
+      hit_event_drop:   read_word = event_drop_count;
+      hit_deferred:     read_word = deferred_count;
+      hit_irq_status:   read_word = word_t'(irq_status);
+      hit_irq_enable:   read_word = irq_enable_word;
+      hit_log_status:   read_word = word_t'(log_level);
+      hit_log_drop:     read_word = log_drop_count;
+      hit_log_data0:    read_word = log_data0;
+      hit_log_data1:    read_word = log_data1;
       default:          read_word = '0;
     endcase
   end
@@ -438,5 +697,12 @@ module hf_regs
   // Allocation handshake
   `HF_ASSERT(AllocHeld, alloc_valid_o && !alloc_ready_i |=> alloc_valid_o && $stable(alloc_o))
   `HF_COVER(AllocRefused, alloc_refused)
+
+  // Interrupt and error log
+  `HF_ASSERT(IrqFromEnabledStatus, irq_o |-> $past((irq_status & irq_enable) != '0))
+  `HF_ASSERT(IrqRaisedByEnabledStatus, ((irq_status & irq_enable) != '0) |=> irq_o)
+  `HF_COVER(IrqClearWithEvent, (irq_clear & irq_event) != '0)
+  `HF_COVER(LogReadEmpty, log_pop && (log_level == '0))
+  `HF_COVER(LogPopWithPush, log_pop && (log_level != '0) && (log_valid_i != '0))
 
 endmodule : hf_regs
