@@ -107,6 +107,23 @@ module hf_bisr
   logic                     unrepaired;
   bank_t                    unrepaired_bank;
   row_t                     unrepaired_row;
+  logic      [NumBanks-1:0] event_drop;
+  logic      [NumBanks-1:0] fault_full;
+  logic                     deferred;
+
+  // ==========================================================================
+  // Scrub and error log
+  // ==========================================================================
+
+  logic                     scrub_patrol_en;
+  logic                     scrub_demand_en;
+  scrub_interval_t          scrub_interval;
+  scrub_pass_t              scrub_pass_count;
+  logic                     scrub_ce;
+  logic                     scrub_ue;
+  logic                     demand_drop;
+  logic      [LogPorts-1:0] log_valid;
+  log_rec_t  [LogPorts-1:0] log_rec;
 
   // ==========================================================================
   // Maintenance, repair and test
@@ -219,9 +236,7 @@ module hf_bisr
   // ==========================================================================
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic fault_full;
     logic scrub_ready;
-    logic event_drop;
     logic remap_busy;
     logic march_busy;
     logic lock_valid;
@@ -261,11 +276,11 @@ module hf_bisr
       .mnt_rsp_o          (mnt_rsp[b]),
       .fault_set_valid_i  (fault_set_valid[b]),
       .fault_set_i        (fault_set),
-      .fault_full_o       (fault_full),
+      .fault_full_o       (fault_full[b]),
       .event_valid_o      (bank_event_valid[b]),
       .event_o            (bank_event[b]),
       .event_ready_i      (bank_event_ready[b]),
-      .event_drop_o       (event_drop),
+      .event_drop_o       (event_drop[b]),
       .rep_valid_i        (rep_valid[b]),
       .rep_i              (rep[b]),
       .rep_ready_o        (rep_ready[b]),
@@ -296,11 +311,11 @@ module hf_bisr
       .seq_open_o         (seq_open)
     );
 
-    // The scrub port, the fault-table full flag and the queue drop pulse
-    // feed the scrub unit and the error log, which join this build later.
+    // The scrub port and the lock status feed the scrub unit, which joins
+    // this build later.
     logic unused_bank_status;
-    assign unused_bank_status = ^{fault_full, scrub_ready, event_drop, remap_busy, march_busy, lock_valid,
-                                  lock_row, seq_open};
+    assign unused_bank_status = ^{scrub_ready, remap_busy, march_busy, lock_valid, lock_row,
+                                  seq_open};
   end
 
   // ==========================================================================
@@ -385,47 +400,72 @@ module hf_bisr
   logic unused_unrepaired;
   assign unused_unrepaired = ^{unrepaired_bank, unrepaired_row};
 
+  // Temporary: the scrub unit and the diagnosis log records are not in this
+  // build yet, so their reports are held idle and the scrub controls unused.
+  assign scrub_pass_count = '0;
+  assign scrub_ce         = 1'b0;
+  assign scrub_ue         = 1'b0;
+  assign demand_drop      = 1'b0;
+  assign deferred         = 1'b0;
+  assign log_valid        = '0;
+  assign log_rec          = '0;
+
+  logic unused_scrub_ctrl;
+  assign unused_scrub_ctrl = ^{scrub_patrol_en, scrub_demand_en, scrub_interval};
+
   // ==========================================================================
   // Registers
   // ==========================================================================
 
   hf_regs u_regs (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .apb_psel_i       (apb_psel_i),
-    .apb_penable_i    (apb_penable_i),
-    .apb_pwrite_i     (apb_pwrite_i),
-    .apb_paddr_i      (apb_paddr_i),
-    .apb_pwdata_i     (apb_pwdata_i),
-    .apb_pstrb_i      (apb_pstrb_i),
-    .apb_prdata_o     (apb_prdata_o),
-    .apb_pready_o     (apb_pready_o),
-    .apb_pslverr_o    (apb_pslverr_o),
-    .detect_only_o    (detect_only),
-    .init_go_o        (init_go),
-    .init_done_i      (init_done),
-    .host_ce_i        (host_ce),
-    .host_ue_i        (host_ue),
-    .policy_o         (policy),
-    .alloc_valid_o    (alloc_valid),
-    .alloc_o          (alloc),
-    .alloc_ready_i    (alloc_ready),
-    .repair_done_i    (repair_done),
-    .unrepaired_i     (unrepaired),
-    .march_enable_o   (march_enable),
-    .march_interval_o (march_interval),
-    .boot_done_i      (boot_done),
-    .boot_ran_i       (boot_ran),
-    .pass_count_i     (pass_count),
-    .march_fail_i     (march_fail),
-    .march_last_i     (march_last),
-    .remap_bank_o     (remap_bank),
-    .remap_index_o    (remap_index),
-    .remap_entry_i    (table_entry[remap_bank]),
-    .remap_rc2f_i     (rc2f[remap_bank]),
-    .remap_rc1f_i     (rc1f[remap_bank]),
-    .remap_changes_i  (change_count[remap_bank]),
-    .irq_o            (irq_o)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .apb_psel_i         (apb_psel_i),
+    .apb_penable_i      (apb_penable_i),
+    .apb_pwrite_i       (apb_pwrite_i),
+    .apb_paddr_i        (apb_paddr_i),
+    .apb_pwdata_i       (apb_pwdata_i),
+    .apb_pstrb_i        (apb_pstrb_i),
+    .apb_prdata_o       (apb_prdata_o),
+    .apb_pready_o       (apb_pready_o),
+    .apb_pslverr_o      (apb_pslverr_o),
+    .detect_only_o      (detect_only),
+    .init_go_o          (init_go),
+    .init_done_i        (init_done),
+    .host_ce_i          (host_ce),
+    .host_ue_i          (host_ue),
+    .policy_o           (policy),
+    .alloc_valid_o      (alloc_valid),
+    .alloc_o            (alloc),
+    .alloc_ready_i      (alloc_ready),
+    .repair_done_i      (repair_done),
+    .unrepaired_i       (unrepaired),
+    .march_enable_o     (march_enable),
+    .march_interval_o   (march_interval),
+    .boot_done_i        (boot_done),
+    .boot_ran_i         (boot_ran),
+    .pass_count_i       (pass_count),
+    .march_fail_i       (march_fail),
+    .march_last_i       (march_last),
+    .remap_bank_o       (remap_bank),
+    .remap_index_o      (remap_index),
+    .remap_entry_i      (table_entry[remap_bank]),
+    .remap_rc2f_i       (rc2f[remap_bank]),
+    .remap_rc1f_i       (rc1f[remap_bank]),
+    .remap_changes_i    (change_count[remap_bank]),
+    .scrub_patrol_en_o  (scrub_patrol_en),
+    .scrub_demand_en_o  (scrub_demand_en),
+    .scrub_interval_o   (scrub_interval),
+    .scrub_pass_count_i (scrub_pass_count),
+    .scrub_ce_i         (scrub_ce),
+    .scrub_ue_i         (scrub_ue),
+    .demand_drop_i      (demand_drop),
+    .deferred_i         (deferred),
+    .event_drop_i       (event_drop),
+    .fault_full_i       (fault_full),
+    .log_valid_i        (log_valid),
+    .log_i              (log_rec),
+    .irq_o              (irq_o)
   );
 
   // ==========================================================================
