@@ -26,29 +26,44 @@
 // ============================================================================
 
 namespace reg {
-constexpr uint32_t kId             = HF_BISR_ID;
-constexpr uint32_t kVersion        = HF_BISR_VERSION;
-constexpr uint32_t kEccCtrl        = HF_BISR_ECC_CTRL;
-constexpr uint32_t kStatus         = HF_BISR_STATUS;
-constexpr uint32_t kHostCeCount    = HF_BISR_HOST_CE_COUNT;
-constexpr uint32_t kHostUeCount    = HF_BISR_HOST_UE_COUNT;
-constexpr uint32_t kInitCtrl       = HF_BISR_INIT_CTRL;
-constexpr uint32_t kRepairCtrl     = HF_BISR_REPAIR_CTRL;
-constexpr uint32_t kMarchCtrl      = HF_BISR_MARCH_CTRL;
-constexpr uint32_t kMarchStatus    = HF_BISR_MARCH_STATUS;
-constexpr uint32_t kRemapIndex     = HF_BISR_REMAP_INDEX;
-constexpr uint32_t kRemapEntry     = HF_BISR_REMAP_ENTRY;
-constexpr uint32_t kRemapChanges   = HF_BISR_REMAP_CHANGES;
-constexpr uint32_t kRemapAlloc     = HF_BISR_REMAP_ALLOC;
-constexpr uint32_t kRepairCount    = HF_BISR_REPAIR_COUNT;
-constexpr uint32_t kUnrepairCount  = HF_BISR_UNREPAIRED_COUNT;
-constexpr uint32_t kMarchFailCount = HF_BISR_MARCH_FAIL_COUNT;
-constexpr uint32_t kDiagLast       = HF_BISR_DIAG_LAST;
+constexpr uint32_t kId              = HF_BISR_ID;
+constexpr uint32_t kVersion         = HF_BISR_VERSION;
+constexpr uint32_t kEccCtrl         = HF_BISR_ECC_CTRL;
+constexpr uint32_t kStatus          = HF_BISR_STATUS;
+constexpr uint32_t kHostCeCount     = HF_BISR_HOST_CE_COUNT;
+constexpr uint32_t kHostUeCount     = HF_BISR_HOST_UE_COUNT;
+constexpr uint32_t kInitCtrl        = HF_BISR_INIT_CTRL;
+constexpr uint32_t kRepairCtrl      = HF_BISR_REPAIR_CTRL;
+constexpr uint32_t kMarchCtrl       = HF_BISR_MARCH_CTRL;
+constexpr uint32_t kMarchStatus     = HF_BISR_MARCH_STATUS;
+constexpr uint32_t kRemapIndex      = HF_BISR_REMAP_INDEX;
+constexpr uint32_t kRemapEntry      = HF_BISR_REMAP_ENTRY;
+constexpr uint32_t kRemapChanges    = HF_BISR_REMAP_CHANGES;
+constexpr uint32_t kRemapAlloc      = HF_BISR_REMAP_ALLOC;
+constexpr uint32_t kRepairCount     = HF_BISR_REPAIR_COUNT;
+constexpr uint32_t kUnrepairCount   = HF_BISR_UNREPAIRED_COUNT;
+constexpr uint32_t kMarchFailCount  = HF_BISR_MARCH_FAIL_COUNT;
+constexpr uint32_t kDiagLast        = HF_BISR_DIAG_LAST;
+constexpr uint32_t kScrubCtrl       = HF_BISR_SCRUB_CTRL;
+constexpr uint32_t kScrubStatus     = HF_BISR_SCRUB_STATUS;
+constexpr uint32_t kScrubCeCount    = HF_BISR_SCRUB_CE_COUNT;
+constexpr uint32_t kScrubUeCount    = HF_BISR_SCRUB_UE_COUNT;
+constexpr uint32_t kDemandDropCount = HF_BISR_DEMAND_DROP_COUNT;
+constexpr uint32_t kEventDropCount  = HF_BISR_EVENT_DROP_COUNT;
+constexpr uint32_t kDeferredCount   = HF_BISR_DEFERRED_COUNT;
+constexpr uint32_t kIrqStatus       = HF_BISR_IRQ_STATUS;
+constexpr uint32_t kIrqEnable       = HF_BISR_IRQ_ENABLE;
+constexpr uint32_t kErrlogStatus    = HF_BISR_ERRLOG_STATUS;
+constexpr uint32_t kErrlogDropCount = HF_BISR_ERRLOG_DROP_COUNT;
+constexpr uint32_t kErrlogData0     = HF_BISR_ERRLOG_DATA0;
+constexpr uint32_t kErrlogData1     = HF_BISR_ERRLOG_DATA1;
 
 constexpr uint32_t kIdValue         = HF_BISR_ID_VALUE;
 constexpr uint32_t kVersionValue    = HF_BISR_VERSION_VALUE;
 constexpr uint32_t kMarchCtrlReset  = 0x00010001;
 constexpr uint32_t kRepairCtrlReset = HF_BISR_POLICY_SPARE_WHILE_LAST;
+constexpr uint32_t kScrubCtrlReset  = HF_BISR_SCRUB_CTRL_RESET;
+constexpr uint32_t kIrqEnableReset  = HF_BISR_IRQ_ENABLE_RESET;
 }  // namespace reg
 
 // ============================================================================

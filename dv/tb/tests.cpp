@@ -409,6 +409,20 @@ void test_registers(Bench& bench) {
   expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
   expect_register(bench, reg::kMarchFailCount, 0, "MARCH_FAIL_COUNT");
   expect_register(bench, reg::kDiagLast, 0, "DIAG_LAST");
+  expect_register(bench, reg::kScrubCtrl, reg::kScrubCtrlReset, "SCRUB_CTRL");
+  expect_register(bench, reg::kScrubStatus, 0, "SCRUB_STATUS");
+  expect_register(bench, reg::kScrubCeCount, 0, "SCRUB_CE_COUNT");
+  expect_register(bench, reg::kScrubUeCount, 0, "SCRUB_UE_COUNT");
+  expect_register(bench, reg::kDemandDropCount, 0, "DEMAND_DROP_COUNT");
+  expect_register(bench, reg::kEventDropCount, 0, "EVENT_DROP_COUNT");
+  expect_register(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT");
+  expect_register(bench, reg::kIrqStatus, 0, "IRQ_STATUS");
+  expect_register(bench, reg::kIrqEnable, reg::kIrqEnableReset, "IRQ_ENABLE");
+  expect_register(bench, reg::kErrlogStatus, 0, "ERRLOG_STATUS");
+  expect_register(bench, reg::kErrlogDropCount, 0, "ERRLOG_DROP_COUNT");
+  expect_register(bench, reg::kErrlogData0, 0, "ERRLOG_DATA0 of the empty log");
+  expect_register(bench, reg::kErrlogData1, 0, "ERRLOG_DATA1 of the empty log");
+  expect(bench.top->irq_o == 0, "irq_o high after reset");
 
   // every bank starts with free entries and its pointers at 0 and 63
   for (uint32_t bank = 0; bank < uint32_t(kBanks); ++bank) {
@@ -437,10 +451,36 @@ void test_registers(Bench& bench) {
   expect_register(bench, reg::kMarchCtrl, 0x00012300, "MARCH_CTRL interval 0x123");
   bench.apb_write(reg::kMarchCtrl, reg::kMarchCtrlReset);
   bench.apb_write(reg::kRepairCtrl, reg::kRepairCtrlReset);
+  check_fields(bench, reg::kScrubCtrl,
+               HF_BISR_SCRUB_CTRL_PATROL_EN_MASK | HF_BISR_SCRUB_CTRL_DEMAND_EN_MASK |
+                   HF_BISR_SCRUB_CTRL_INTERVAL_MASK,
+               "SCRUB_CTRL");
+  bench.apb_write(reg::kScrubCtrl, 0x00ABCD02);
+  expect_register(bench, reg::kScrubCtrl, 0x00ABCD02, "SCRUB_CTRL interval 0xABCD");
+  bench.apb_write(reg::kScrubCtrl, 0x00000503);
+  expect_register(bench, reg::kScrubCtrl, 0x00000503, "SCRUB_CTRL with interval 5");
+  bench.apb_write(reg::kScrubCtrl, reg::kScrubCtrlReset);
+  expect_register(bench, reg::kScrubCtrl, reg::kScrubCtrlReset, "SCRUB_CTRL restored");
+
+  // Enabling every source raises nothing while no status bit is set, and a
+  // write of ones to IRQ_STATUS finds nothing to clear.
+  check_fields(bench, reg::kIrqEnable, HF_BISR_IRQ_ALL, "IRQ_ENABLE");
+  bench.apb_write(reg::kIrqEnable, HF_BISR_IRQ_ALL);
+  bench.ticks(4);
+  expect(bench.top->irq_o == 0, "irq_o high with every source enabled and none set");
+  for (uint32_t strobes : {0x0u, 0x1u, 0x2u, 0xFu}) {
+    auto result = bench.apb(true, reg::kIrqStatus, 0xFFFFFFFF, strobes);
+    expect(!result.slverr, "PSLVERR on an IRQ_STATUS write");
+    expect_register(bench, reg::kIrqStatus, 0, "IRQ_STATUS after a write of ones");
+  }
+  bench.apb_write(reg::kIrqEnable, reg::kIrqEnableReset);
+  expect_register(bench, reg::kIrqEnable, reg::kIrqEnableReset, "IRQ_ENABLE restored");
 
   // read-only registers ignore writes, counters clear on any write
-  const uint32_t read_only[] = {reg::kId, reg::kVersion, reg::kStatus, reg::kMarchStatus,
-                                reg::kRemapEntry, reg::kRemapChanges, reg::kDiagLast};
+  const uint32_t read_only[] = {reg::kId,           reg::kVersion,      reg::kStatus,
+                                reg::kMarchStatus,  reg::kRemapEntry,   reg::kRemapChanges,
+                                reg::kDiagLast,     reg::kScrubStatus,  reg::kErrlogStatus,
+                                reg::kErrlogData0,  reg::kErrlogData1};
   bench.apb_write(reg::kRemapIndex, 0);
   uint32_t entry_before = bench.apb_read(reg::kRemapEntry);
   for (uint32_t address : read_only) bench.apb_write(address, 0xFFFFFFFF);
@@ -455,7 +495,17 @@ void test_registers(Bench& bench) {
   expect_register(bench, reg::kRemapEntry, entry_before, "REMAP_ENTRY after write");
   expect_register(bench, reg::kRemapChanges, 0, "REMAP_CHANGES after write");
   expect_register(bench, reg::kDiagLast, 0, "DIAG_LAST after write");
-  const uint32_t counters[] = {reg::kRepairCount, reg::kUnrepairCount, reg::kMarchFailCount};
+  expect_register(bench, reg::kScrubStatus, 0, "SCRUB_STATUS after write");
+  expect_register(bench, reg::kErrlogStatus, 0, "ERRLOG_STATUS after write");
+  expect_register(bench, reg::kErrlogData0, 0, "ERRLOG_DATA0 after write");
+  expect_register(bench, reg::kErrlogData1, 0, "ERRLOG_DATA1 after write");
+  for (uint32_t address : read_only) {
+    auto result = bench.apb(true, address, 0xFFFFFFFF, uint32_t(bench.random_below(16)));
+    expect(!result.slverr, "PSLVERR on a write of read-only 0x" + hex64(address).substr(13));
+  }
+  const uint32_t counters[] = {reg::kRepairCount,     reg::kUnrepairCount,   reg::kMarchFailCount,
+                               reg::kScrubCeCount,    reg::kScrubUeCount,    reg::kDemandDropCount,
+                               reg::kEventDropCount,  reg::kDeferredCount,   reg::kErrlogDropCount};
   for (uint32_t address : counters) {
     auto result = bench.apb(true, address, 0xFFFFFFFF, uint32_t(bench.random_below(16)));
     expect(!result.slverr, "PSLVERR on a counter write");
@@ -463,9 +513,11 @@ void test_registers(Bench& bench) {
   }
 
   // unmapped addresses
-  const uint32_t unmapped[] = {0x048, 0x04C, 0x050, 0x080, 0x100, 0x400, 0x800, 0xFFC,
+  const uint32_t unmapped[] = {0x07C, 0x080, 0x084, 0x0FC, 0x100, 0x400, 0x800, 0xFFC,
                                0x001, 0x002, 0x003, 0x00A, 0x013, 0x019, 0x01D, 0x022,
-                               0x036, 0x045};
+                               0x036, 0x045, 0x049, 0x04A, 0x04E, 0x066, 0x069, 0x06B,
+                               0x071, 0x075, 0x076, 0x079, 0x07A, 0x07B, 0x07D, 0x07F,
+                               0x448, 0x864, 0xC78};
   for (uint32_t address : unmapped) {
     auto read = bench.apb(false, address);
     expect(read.slverr, "no PSLVERR on read of 0x" + hex64(address).substr(13));
@@ -476,6 +528,8 @@ void test_registers(Bench& bench) {
   expect_register(bench, reg::kEccCtrl, 0, "ECC_CTRL after unmapped writes");
   expect_register(bench, reg::kInitCtrl, 0, "INIT_CTRL after unmapped writes");
   expect_register(bench, reg::kMarchCtrl, reg::kMarchCtrlReset, "MARCH_CTRL after unmapped writes");
+  expect_register(bench, reg::kScrubCtrl, reg::kScrubCtrlReset, "SCRUB_CTRL after unmapped writes");
+  expect_register(bench, reg::kIrqEnable, reg::kIrqEnableReset, "IRQ_ENABLE after unmapped writes");
 
   // registers under AXI traffic
   bench.axi.pacing = busy_pacing();
