@@ -151,7 +151,11 @@ class Bench {
   std::function<void(Bench&)> monitor;
 
  private:
-  int64_t budget_ = 1000000;
+  void follow_irq_enable();
+
+  int64_t  budget_            = 1000000;
+  uint32_t irq_enable_        = reg::kIrqEnableReset;
+  uint32_t irq_enable_before_ = reg::kIrqEnableReset;
 };
 
 // ============================================================================

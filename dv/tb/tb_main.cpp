@@ -82,9 +82,7 @@ void Bench::tick() {
     }
     axi.sample(*top, cycle);
     apb_port.sample(*top, cycle);
-    if (top->irq_o) {
-      throw std::runtime_error("cycle " + std::to_string(cycle) + ": irq_o high with no source");
-    }
+    follow_irq_enable();
   }
   if (monitor) monitor(*this);
 
@@ -103,6 +101,26 @@ void Bench::tick() {
   ++cycle;
   if (cycle > budget_) {
     throw std::runtime_error("watchdog: cycle budget exceeded at cycle " + std::to_string(cycle));
+  }
+}
+
+// irq_o follows IRQ_STATUS and IRQ_ENABLE one cycle later, so it must be low
+// in a cycle after one in which every source was disabled. The enable is
+// followed from the APB writes seen on the port.
+void Bench::follow_irq_enable() {
+  if (top->irq_o && irq_enable_before_ == 0) {
+    throw std::runtime_error("cycle " + std::to_string(cycle) +
+                             ": irq_o high with every interrupt source disabled");
+  }
+  irq_enable_before_ = irq_enable_;
+  if (top->apb_psel_i && top->apb_penable_i && top->apb_pwrite_i && top->apb_pready_o &&
+      top->apb_paddr_i == reg::kIrqEnable) {
+    for (uint32_t lane = 0; lane < 4; ++lane) {
+      if (!((top->apb_pstrb_i >> lane) & 1)) continue;
+      uint32_t lane_bits = 0xFFu << (8 * lane);
+      irq_enable_ = (irq_enable_ & ~lane_bits) | (top->apb_pwdata_i & lane_bits);
+    }
+    irq_enable_ &= HF_BISR_IRQ_ALL;
   }
 }
 
@@ -164,10 +182,12 @@ void Bench::assert_reset() {
 }
 
 void Bench::release_reset(bool init_hold) {
-  top->init_hold_i = init_hold;
-  top->rst_ni      = 1;
-  in_reset         = false;
-  release_cycle    = cycle;
+  top->init_hold_i   = init_hold;
+  top->rst_ni        = 1;
+  in_reset           = false;
+  release_cycle      = cycle;
+  irq_enable_        = reg::kIrqEnableReset;
+  irq_enable_before_ = reg::kIrqEnableReset;
   if (verbose) std::printf("cycle %lld: reset released\n", static_cast<long long>(cycle));
   model.reset_memory();
   model.set_detect_only(false);
