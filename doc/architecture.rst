@@ -624,13 +624,100 @@ fewer than 5 entries are free or idle, so they never displace a finding.
 ------------------------------------------
 
 hf_regs is an APB4 slave with 32-bit data and no wait states. It holds the
-registers of the interface specification, section 9.1. The event counters
-are one saturating counter module each, fed by per-bank pulses that are
-summed in the cycle. ``REMAP_INDEX`` drives the read-out of one bank's
-hf_remap, whose registered answer is ready for the next APB transfer.
+registers of the interface specification, section 9.1, and is split into
+three modules: hf_regs for decode, controls, counters and read data,
+hf_reg_log for the error-log FIFO and hf_reg_irq for the interrupt status.
+Read data is a multiplexer on registered state and on the registered answers
+of other units, so a read never waits. ``apb_pready_o`` and
+``apb_pslverr_o`` are gated by ``rst_ni``, so no transfer completes in
+reset.
+
+10.1 Controls
+=============
+
+Every read-write control is a flop with byte-lane merge of the write data.
+The table below lists the controls that leave hf_regs and their users.
+
+=========================  ========================  ===================================
+Register field             Output                    User
+=========================  ========================  ===================================
+``ECC_CTRL.DETECT_ONLY``   ``detect_only_o``         every bank pipeline
+``INIT_CTRL.GO``           ``init_go_o``             hf_tmarch, held initialization sweep
+``REPAIR_CTRL.POLICY``     ``policy_o``              hf_diag
+``MARCH_CTRL``             ``march_enable_o``,       hf_tmarch
+                           ``march_interval_o``
+``REMAP_INDEX``            ``remap_bank_o``,         read-out multiplexer of the eight
+                           ``remap_index_o``         hf_remap tables
+``SCRUB_CTRL``             ``scrub_patrol_en_o``,    hf_scrub
+                           ``scrub_demand_en_o``,
+                           ``scrub_interval_o``
+``REMAP_ALLOC``            ``alloc_valid_o``,        hf_diag
+                           ``alloc_o``
+=========================  ========================  ===================================
+
 ``REMAP_ALLOC`` holds one allocation request until hf_diag takes it, and a
-write while it is held is refused with PSLVERR. The error-log FIFO and the
-interrupt sources are not built, and ``irq_o`` is tied low.
+write while it is held is refused with PSLVERR. The registered answer of the
+remap read-out is ready for the APB transfer that follows the write of
+``REMAP_INDEX``.
+
+10.2 Event pulses and counters
+==============================
+
+Every event input is registered once in hf_regs before it is used, and the
+per-bank pulses (``host_ce_i``, ``host_ue_i``, ``event_drop_i``) are summed
+by a population count ahead of that register. This keeps the long top-level
+wires and the adders out of one path. The counters and the interrupt status
+take the same registered pulses, so an event updates its counter and sets
+its status bit at the same clock edge, two edges after its pulse. Each of
+the eleven counters is one hf_reg_counter, a 32-bit saturating adder whose
+clearing write restarts the count from the step of its own cycle. The table
+below gives the source of each new counter.
+
+=====================  ==========================================  =========
+Counter                Input                                       Step
+=====================  ==========================================  =========
+``SCRUB_CE_COUNT``     ``scrub_ce_i`` from hf_scrub                0 or 1
+``SCRUB_UE_COUNT``     ``scrub_ue_i`` from hf_scrub                0 or 1
+``DEMAND_DROP_COUNT``  ``demand_drop_i`` from hf_scrub             0 or 1
+``EVENT_DROP_COUNT``   ``event_drop_i``, one pulse per bank queue  0 to 8
+``DEFERRED_COUNT``     ``deferred_i`` from hf_diag                 0 or 1
+``ERRLOG_DROP_COUNT``  records dropped by hf_reg_log               0 to 2
+=====================  ==========================================  =========
+
+10.3 Error log
+==============
+
+hf_reg_log is a 32-entry FIFO of ``log_rec_t`` records in flops, with a read
+pointer, a write pointer and a level counter. The record storage has no
+reset, and the head reads zero while the level is zero. The two push ports
+(``log_valid_i`` and ``log_i``) take up to two records a cycle without
+backpressure. Records take places in port order, so with one place left the
+port-0 record enters and the port-1 record is dropped. The dropped count of
+the cycle goes to ``ERRLOG_DROP_COUNT`` and to ``LOG_OVERFLOW`` through the
+event register of section 10.2.
+
+A read of ``ERRLOG_DATA1`` pops the head in its access phase, while the read
+data still shows the record. The pop is counted in the room of the same
+cycle, so a full log that is read while a record arrives takes that record
+and the level stays at 32. The new record is written into the place of the
+record being read, which the read has already returned. A read of an empty
+log pops nothing. ``ERRLOG_DATA0`` and ``ERRLOG_DATA1`` take the record
+fields in the layout of the interface specification, section 9.5, and
+``log_rec_t`` lists the fields in that order. Assertions check the level
+bound, pointer and level agreement, room for every accepted record, a still
+read pointer on an empty log, and drops only on a full log.
+
+10.4 Interrupt
+==============
+
+hf_reg_irq holds the eight sticky bits of ``IRQ_STATUS``. A bit is set by
+its registered event pulse and cleared by a write of one in an enabled byte
+lane, and a set wins over a clear at the same edge. ``LOG_PENDING`` has no
+flop and is the level of the log being nonzero. ``FAULT_FULL`` is set by any
+bank's ``fault_full_i`` pulse, and ``HOST_UE`` by any bank's ``host_ue_i``.
+``IRQ_ENABLE`` resets to ``UNREPAIRED`` only. ``irq_o`` is a flop of the OR
+of status and enable, so it follows both registers one cycle later and is
+low in reset.
 
 ----------------
 11 SRAM macros

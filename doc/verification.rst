@@ -157,6 +157,14 @@ top level only.
 | hf_sram_wrap   | The synthesis wrapper on models of the ASAP7 macros: every row   |
 |                | and bit, and read data held until the next read.                 |
 +----------------+------------------------------------------------------------------+
+| hf_regs        | Every APB response and ``irq_o`` against a cycle model of the    |
+|                | register map: reset values and lanes of the new controls, the    |
+|                | error log filled, overflowed and drained, two records with one   |
+|                | place, a pop meeting a push on a full log, every interrupt       |
+|                | source with its lane clear and an event meeting its clear, the   |
+|                | counters with summed bank pulses, reset with a transfer in       |
+|                | flight, and a random mix of all of these.                        |
++----------------+------------------------------------------------------------------+
 
 ---------------------
 6 Top-level tests

@@ -25,7 +25,8 @@ at 425 MHz on one clock.
           (pass, boot March,       (32-entry CAM, policy, dispatch)
            initialization)
 
- APB4 ──► hf_regs (controls, status, counters, remap read-out and restore)
+ APB4 ──► hf_regs (controls, status, counters, remap read-out and restore,
+                  error log, interrupt) ──► irq_o
 ```
 
 ## Features
@@ -43,7 +44,8 @@ tests.
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
 | Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement | built, tested |
 | APB4 registers: controls, status, error and repair counters, remap read-out, allocation requests for restore, `init_hold_i` strap | built, tested |
-| Patrol and demand scrub, error-log FIFO, interrupt sources | not built (the scrub port of each bank exists unused, `irq_o` stays low) |
+| Error-log FIFO (32 records, two a cycle), interrupt status and enables, scrub controls and counters | built, tested in the register testbench; log records, deferrals and scrub reports are not yet connected at the top level |
+| Patrol and demand scrub | not built (the scrub port of each bank exists unused) |
 
 ## Measured results
 
@@ -102,9 +104,10 @@ tools/README.rst.
 
 ## Known issues
 
-- Patrol and demand scrub, the error-log FIFO and the interrupt sources are
-  not built. An unrepaired multi-fault word is counted in UNREPAIRED_COUNT
-  but is neither logged nor signalled on `irq_o`.
+- Patrol and demand scrub are not built, and diagnosis does not yet write
+  error-log records or deferral pulses, so the log stays empty at the top
+  level. An unrepaired multi-fault word is counted in UNREPAIRED_COUNT and
+  raises `irq_o` through `IRQ_STATUS.UNREPAIRED`, but it is not logged.
 - The worst register-to-register path, from the diagnosis CAM to its dispatch
   register, misses 2,353 ps by 160 ps before buffering. The estimate after
   buffering meets by 4 ps, which leaves no margin for layout.
