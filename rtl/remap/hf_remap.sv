@@ -201,7 +201,6 @@ module hf_remap
   rep_req_t cmd_d;
   logic no_cancel_d, no_cancel_q;
   spare_t index_d, index_q;
-  logic for_cmd_d, for_cmd_q;
   logic old_valid_d, old_valid_q;
   spare_t old_index_d, old_index_q;
   logic old_cancellable_d, old_cancellable_q;
@@ -239,7 +238,6 @@ module hf_remap
     cmd_d             = cmd_q;
     no_cancel_d       = no_cancel_q || home_multi_cmd;
     index_d           = index_q;
-    for_cmd_d         = for_cmd_q;
     old_valid_d       = old_valid_q;
     old_index_d       = old_index_q;
     old_cancellable_d = old_cancellable_q;
@@ -267,7 +265,6 @@ module hf_remap
 
       // Keep the entry at each pointer tested, then the spares of the pass
       CtlIdle: begin
-        for_cmd_d = 1'b0;
         if (cmd_valid_q) begin
           state_d = CtlCheck;
         end else if (can_start && !full && !rc2f_tested) begin
@@ -297,7 +294,6 @@ module hf_remap
             state_d = CtlReport;
           end else if (!full && !target_tested) begin
             index_d    = target_index;
-            for_cmd_d  = 1'b1;
             seq_start  = 1'b1;
             seq_target = phys_row_t'(HomeRows) | phys_row_t'(target_index);
             state_d    = CtlTest;
@@ -334,7 +330,7 @@ module hf_remap
           cam_cmd.index = index_q;
           cam_fire      = 1'b1;
           gap_d         = '0;
-          state_d       = for_cmd_q ? CtlCheck : CtlIdle;
+          state_d       = cmd_valid_q ? CtlCheck : CtlIdle;
         end
       end
 
@@ -427,7 +423,6 @@ module hf_remap
       cmd_q             <= '0;
       no_cancel_q       <= 1'b0;
       index_q           <= '0;
-      for_cmd_q         <= 1'b0;
       old_valid_q       <= 1'b0;
       old_index_q       <= '0;
       old_cancellable_q <= 1'b0;
@@ -440,7 +435,6 @@ module hf_remap
       cmd_q             <= cmd_d;
       no_cancel_q       <= no_cancel_d;
       index_q           <= index_d;
-      for_cmd_q         <= for_cmd_d;
       old_valid_q       <= old_valid_d;
       old_index_q       <= old_index_d;
       old_cancellable_q <= old_cancellable_d;

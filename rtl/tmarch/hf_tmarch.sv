@@ -576,6 +576,7 @@ module hf_tmarch
                             (diag_req_i))
   `HF_ASSERT(EventHold_A, event_valid_o && !event_ready_i |=> event_valid_o && $stable(event_o))
   `HF_ASSERT(OneEventSource_A, $onehot0(boot_fail_ready | elem_rpt_ready_o))
+  `HF_ASSERT(PickOneHot_A, stage_load |-> $onehot(pick))
   `HF_ASSERT(PassSpacing_A, load_pass |=> !load_pass [* MinInterval - 1])
   `HF_ASSERT(HoldWhileSpares_A, (retire_valid_o != '0) |-> remap_hold_o)
   `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, elem_valid_o, event_valid_o, diag_req_ready_o,
