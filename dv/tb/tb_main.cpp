@@ -12,6 +12,7 @@
 #include "bench.h"
 #include "tests.h"
 #include "tests_march.h"
+#include "tests_repair.h"
 
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -482,7 +483,7 @@ int main(int argc, char** argv) {
       selected->body(*bench);
     } else {
       int status = 1;
-      known = march_test(name, *bench, status);
+      known = march_test(name, *bench, status) || repair_test(name, *bench, status);
       if (known && status != 0) reason = "test ended with status " + std::to_string(status);
     }
   } catch (const std::exception& error) {

@@ -1,0 +1,10 @@
+# ----------------------------------------------------------------------------
+# repair.mk : lock, hold, repair and intake bound tests
+# ----------------------------------------------------------------------------
+
+TOP_TB_CPP     += dv/tb/tests_repair.cpp
+
+TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 \
+                  march_reports_busy:1 repair_untested_target:1
+
+TOP_KNOWN_FAIL +=

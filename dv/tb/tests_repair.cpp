@@ -1,0 +1,1318 @@
+// ----------------------------------------------------------------------------
+// tests_repair.cpp : lock, hold, repair and intake bound tests
+// ----------------------------------------------------------------------------
+
+#include "tests_repair.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+
+namespace {
+
+// ============================================================================
+// Bounds of the interface specification
+// ============================================================================
+
+constexpr int64_t kRepairBound   = 256;  // section 8.1
+constexpr int64_t kHoldBound     = 12;   // section 7
+constexpr int64_t kLockAge       = 16;   // section 7
+constexpr int64_t kIntakeBound   = 40;   // section 8.2
+constexpr int64_t kSequenceMax   = 12;   // one open sequence of another source
+constexpr int64_t kMarchInterval = 16;
+
+// An event waits at most one intake bound at the head of its 2-entry queue,
+// so a full queue only holds events that entered within two bounds.
+constexpr int64_t kQueueWindow = 2 * kIntakeBound;
+
+// Report seen in MARCH_FAIL_COUNT after the fifth read of its element: the
+// close two slots later, the intake bound, and 8 cycles for the report
+// register, the counter and the APB read, which the specification leaves
+// open.
+constexpr int64_t kReportBound = 2 + kIntakeBound + 8;
+
+// ============================================================================
+// Common steps
+// ============================================================================
+
+std::string hex32(uint32_t value) { return "0x" + hex64(value).substr(8); }
+
+uint64_t byte_mask(uint8_t strb) {
+  uint64_t mask = 0;
+  for (int lane = 0; lane < 8; ++lane) {
+    if ((strb >> lane) & 1) mask |= 0xFFULL << (8 * lane);
+  }
+  return mask;
+}
+
+uint64_t merge(uint64_t old_data, uint64_t new_data, uint8_t strb) {
+  return (old_data & ~byte_mask(strb)) | (new_data & byte_mask(strb));
+}
+
+bool is_pattern(const Code72& value) {
+  const uint64_t patterns[] = {0, ~0ULL, 0x5555555555555555ULL, 0xAAAAAAAAAAAAAAAAULL};
+  for (uint64_t pattern : patterns) {
+    if (value.data == pattern && value.check == uint8_t(pattern)) return true;
+  }
+  return false;
+}
+
+std::pair<int, int> two_bits(Bench& bench) {
+  int first  = int(bench.random_below(72));
+  int second = (first + 1 + int(bench.random_below(71))) % 72;
+  return {std::min(first, second), std::max(first, second)};
+}
+
+void stick(Bench& bench, int bank, int row, int bit, bool value) {
+  CellFault fault;
+  fault.kind  = FaultKind::StuckAt;
+  fault.bit   = bit;
+  fault.value = value;
+  bench.cells.inject(bank, row, fault);
+  if (row < kHomeRows) bench.model.note_cells_changed(bank, row);
+}
+
+void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
+  bench.submit(bench.make_write(bench.address_of(word), {data}, {strb}));
+}
+
+int64_t wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit, const std::string& what) {
+  int64_t start = bench.cycle;
+  while (!done()) {
+    if (bench.cycle - start > limit) fail(what + " not seen within " + std::to_string(limit) + " cycles");
+    bench.tick();
+  }
+  return bench.cycle - start;
+}
+
+void tick_until(Bench& bench, int64_t cycle) {
+  while (bench.cycle < cycle) bench.tick();
+}
+
+// Reset with the March held, so that it starts its pass at word 0 when it
+// is enabled and reaches word w about 32 w cycles later.
+void quiet_start(Bench& bench) {
+  bench.power_up();
+  bench.ticks(2);
+  bench.apb_write(reg::kMarchCtrl, 0);
+  bench.wait_init_done(8000);
+  bench.set_march(false, kMarchInterval);
+}
+
+int64_t element_due(int64_t enabled, uint32_t word) { return enabled + 2 * kMarchInterval * int64_t(word); }
+
+// Registers that this release may not map yet read as -1.
+int64_t optional_register(Bench& bench, uint32_t address) {
+  auto result = bench.apb(false, address);
+  return result.slverr ? -1 : int64_t(result.data);
+}
+
+// ============================================================================
+// Array access log
+// ============================================================================
+
+struct Access {
+  int64_t cycle = 0;
+  int     bank  = 0;
+  int     row   = 0;
+  bool    write = false;
+  Code72  value;
+};
+
+class ArrayLog {
+ public:
+  explicit ArrayLog(Bench& bench) : bench_(bench), previous_(bench.cells.observer) {
+    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
+      if (previous_) previous_(bank, row, write, value);
+      accesses.push_back({bench_.cycle, bank, row, write, value});
+    };
+  }
+  ~ArrayLog() { bench_.cells.observer = previous_; }
+
+  std::vector<Access> of_row(int bank, int row) const {
+    std::vector<Access> result;
+    for (const auto& access : accesses) {
+      if (access.bank == bank && access.row == row) result.push_back(access);
+    }
+    return result;
+  }
+
+  // first spare write from position on whose data is one of the values
+  const Access* spare_write(int bank, const std::set<uint64_t>& values, size_t from = 0) const {
+    for (size_t index = from; index < accesses.size(); ++index) {
+      const auto& access = accesses[index];
+      if (access.bank != bank || !access.write || access.row < kHomeRows || is_pattern(access.value)) continue;
+      Decoded read = hsiao::decode(access.value);
+      if (read.klass != EccClass::Uncorrectable && values.count(read.data)) return &access;
+    }
+    return nullptr;
+  }
+
+  std::vector<Access> accesses;
+
+ private:
+  Bench& bench_;
+
+  std::function<void(int, int, bool, const Code72&)> previous_;
+};
+
+// Runs a step in every cycle, including the cycles of APB transfers.
+class EveryCycle {
+ public:
+  EveryCycle(Bench& bench, std::function<void()> step) : bench_(bench), previous_(bench.monitor) {
+    auto earlier = previous_;
+    bench.monitor = [earlier, step](Bench& state) {
+      if (earlier) earlier(state);
+      if (!state.in_reset) step();
+    };
+  }
+  ~EveryCycle() { bench_.monitor = previous_; }
+
+ private:
+  Bench&                      bench_;
+  std::function<void(Bench&)> previous_;
+};
+
+// Groups of maintenance accesses to one word's rows. A group ends at a gap
+// of more than 5 cycles or at a host access, which cannot pass under a lock.
+struct Sequence {
+  int64_t start  = 0;
+  int64_t last   = 0;
+  int     reads  = 0;
+  int     writes = 0;
+  std::vector<int64_t> read_cycles;
+
+  bool element() const { return reads >= 5 && writes >= 4; }
+};
+
+// ============================================================================
+// Remap table and diagnosis registers
+// ============================================================================
+
+struct Entry {
+  int      index = 0;
+  uint32_t row   = 0;
+  uint32_t state = 0;
+  bool     multi = false;
+  int      rc2f  = 0;
+  int      rc1f  = 0;
+};
+
+Entry read_entry(Bench& bench, int bank, int index) {
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
+  uint32_t value = bench.apb_read(reg::kRemapEntry);
+  Entry entry;
+  entry.index = index;
+  entry.row   = (value & HF_BISR_REMAP_ENTRY_ROW_MASK) >> HF_BISR_REMAP_ENTRY_ROW_SHIFT;
+  entry.state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
+  entry.multi = (value & HF_BISR_REMAP_ENTRY_MULTI_MASK) != 0;
+  entry.rc2f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT));
+  entry.rc1f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT));
+  return entry;
+}
+
+// valid entries of a bank by logical row
+std::map<uint32_t, int> mapped_rows(Bench& bench, int bank) {
+  std::map<uint32_t, int> rows;
+  for (int index = 0; index < 64; ++index) {
+    Entry entry = read_entry(bench, bank, index);
+    if (entry.state == HF_BISR_REMAP_STATE_VALID) rows[entry.row] = index;
+  }
+  return rows;
+}
+
+// entry index that maps the word, or -1
+int entry_of(Bench& bench, uint32_t word) {
+  auto rows  = mapped_rows(bench, RefModel::bank_of(word));
+  auto found = rows.find(uint32_t(RefModel::row_of(word)));
+  return found == rows.end() ? -1 : found->second;
+}
+
+int count_unmapped(Bench& bench, int bank, const std::vector<uint32_t>& words) {
+  auto rows  = mapped_rows(bench, bank);
+  int  count = 0;
+  for (uint32_t word : words) count += rows.count(uint32_t(RefModel::row_of(word))) ? 0 : 1;
+  return count;
+}
+
+std::string word_name(uint32_t word) {
+  return "bank " + std::to_string(RefModel::bank_of(word)) + " row " + std::to_string(RefModel::row_of(word));
+}
+
+std::vector<uint32_t> allocate(Bench& bench, int bank, int count, bool multi, int first_row) {
+  std::vector<uint32_t> words;
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  uint32_t changes = bench.apb_read(reg::kRemapChanges);
+  for (int index = 0; index < count; ++index) {
+    uint32_t word = word_index(bank, first_row + 3 * index);
+    wait_for(bench, [&]() { return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0; },
+             20000, "REMAP_ALLOC idle");
+    bench.apb_write(reg::kRemapAlloc, (uint32_t(first_row + 3 * index) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
+                                          (uint32_t(bank) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
+                                          (multi ? HF_BISR_REMAP_ALLOC_MULTI_MASK : 0u));
+    bench.model.touch(word);
+    words.push_back(word);
+  }
+  bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRemapChanges) >= changes + uint32_t(count); }, 40000,
+           std::to_string(count) + " allocations in bank " + std::to_string(bank));
+  return words;
+}
+
+struct DiagLast {
+  int bank  = 0;
+  int row   = 0;
+  int count = 0;
+  int klass = 0;
+};
+
+DiagLast decode_diag_last(uint32_t raw) {
+  DiagLast last;
+  last.bank  = int((raw & HF_BISR_DIAG_LAST_BANK_MASK) >> HF_BISR_DIAG_LAST_BANK_SHIFT);
+  last.row   = int((raw & HF_BISR_DIAG_LAST_ROW_MASK) >> HF_BISR_DIAG_LAST_ROW_SHIFT);
+  last.count = int((raw & HF_BISR_DIAG_LAST_COUNT_MASK) >> HF_BISR_DIAG_LAST_COUNT_SHIFT);
+  last.klass = int((raw & HF_BISR_DIAG_LAST_CLASS_MASK) >> HF_BISR_DIAG_LAST_CLASS_SHIFT);
+  return last;
+}
+
+uint32_t diag_last_value(uint32_t word, int count, int klass) {
+  return (uint32_t(RefModel::bank_of(word)) << HF_BISR_DIAG_LAST_BANK_SHIFT) |
+         (uint32_t(RefModel::row_of(word)) << HF_BISR_DIAG_LAST_ROW_SHIFT) |
+         (uint32_t(count) << HF_BISR_DIAG_LAST_COUNT_SHIFT) | (uint32_t(klass) << HF_BISR_DIAG_LAST_CLASS_SHIFT);
+}
+
+void expect_register(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
+  uint32_t read = bench.apb_read(address);
+  expect(read == value, name + " read " + hex32(read) + ", expected " + hex32(value));
+}
+
+// ============================================================================
+// Beat timing at the bank
+// ============================================================================
+
+// Offsets between the port handshakes and the array access of a beat that
+// finds its bank free, taken on a quiet word. A beat is offered to its bank
+// from the later of these and the cycle after the previous beat of its
+// channel passed, and it passes in the cycle of its array access.
+struct Timing {
+  int64_t read_offer    = 0;  // AR handshake to the array read
+  int64_t read_skew     = 0;  // array read after RVALID minus 4
+  int64_t write_offer   = 0;  // later of AW and W to the array write
+  int64_t partial_offer = 0;  // later of AW and W to the read of a partial write
+};
+
+int64_t write_handshake(const TxnPtr& txn) { return std::max(txn->addr_cycle, txn->events.back()->cycle); }
+
+Timing calibrate(Bench& bench, uint32_t word) {
+  int bank = RefModel::bank_of(word);
+  int row  = RefModel::row_of(word);
+  bench.drain();
+  bench.ticks(20);
+  ArrayLog log(bench);
+  Timing   timing;
+
+  auto find = [&](bool write, int64_t from, const std::function<bool(const Access&)>& match) -> int64_t {
+    for (const auto& access : log.accesses) {
+      if (access.bank == bank && access.row == row && access.write == write && access.cycle >= from &&
+          match(access)) {
+        return access.cycle;
+      }
+    }
+    fail("calibration: access of " + word_name(word) + " not found in the array log");
+  };
+
+  uint64_t data  = bench.random();
+  auto     write = bench.make_write(bench.address_of(word), {data}, {0xFF});
+  bench.submit(write);
+  bench.drain();
+  timing.write_offer = find(true, 0, [&](const Access& access) { return hsiao::decode(access.value).data == data; }) -
+                       write_handshake(write);
+
+  auto read = bench.make_read(bench.address_of(word));
+  bench.submit(read);
+  bench.drain();
+  int64_t array_read = find(false, read->addr_cycle, [](const Access&) { return true; });
+  timing.read_offer = array_read - read->addr_cycle;
+  timing.read_skew  = array_read - (read->first_valid_cycle - 4);
+
+  uint64_t part    = bench.random();
+  uint64_t merged  = merge(data, part, 0x0F);
+  auto     partial = bench.make_write(bench.address_of(word), {part}, {0x0F});
+  bench.submit(partial);
+  bench.drain();
+  bench.ticks(16);
+  int64_t write_back = find(true, 0, [&](const Access& access) { return hsiao::decode(access.value).data == merged; });
+  int64_t partial_read = -1;
+  for (const auto& access : log.accesses) {
+    if (access.bank == bank && access.row == row && !access.write && access.cycle < write_back) {
+      partial_read = access.cycle;
+    }
+  }
+  expect(partial_read > read->addr_cycle, "calibration: read of the partial write not found");
+  timing.partial_offer = partial_read - write_handshake(partial);
+
+  metric("bank_offer_read_cycles", double(timing.read_offer));
+  metric("bank_offer_write_cycles", double(timing.write_offer));
+  metric("bank_offer_partial_cycles", double(timing.partial_offer));
+  return timing;
+}
+
+// ============================================================================
+// Back-to-back host traffic on one word
+// ============================================================================
+
+struct HostBeat {
+  TxnPtr   txn;
+  bool     partial    = false;
+  uint64_t value      = 0;   // contents of the word after a write
+  int64_t  offered    = -1;
+  int64_t  accepted   = -1;
+  int64_t  write_back = -1;
+};
+
+struct HoldReport {
+  int64_t     worst     = 0;  // counted as section 7 counts
+  int64_t     worst_raw = 0;  // with the cycles of a possibly full event queue
+  int         held      = 0;  // beats that waited on a lock
+  int         excluded  = 0;  // beats with cycles of a possibly full queue
+  int         unmatched = 0;  // beats whose array access was not found
+  std::string worst_text;
+  std::vector<Sequence> sequences;
+  int64_t     spare_from = -1;
+  int         spare_row  = -1;
+
+  void add(const HoldReport& other) {
+    if (other.worst > worst) worst_text = other.worst_text;
+    worst     = std::max(worst, other.worst);
+    worst_raw = std::max(worst_raw, other.worst_raw);
+    held += other.held;
+    excluded += other.excluded;
+    unmatched += other.unmatched;
+  }
+};
+
+// Reads, and full and partial writes, to one word without gaps: the read
+// and write channels always have a beat for the word waiting. Write data is
+// chosen so that the stuck cells of the word agree with it, which keeps the
+// host reads clean and the bank's event queue empty.
+class WordTraffic {
+ public:
+  WordTraffic(Bench& bench, uint32_t word, const Timing& timing, uint64_t contents)
+      : bench_(bench), word_(word), timing_(timing), contents_(contents) {
+    values.insert(contents);
+  }
+
+  void agree(int bit, bool value) { stuck_.push_back({bit, value}); }
+
+  void step() {
+    if (!running) return;
+    while (bench_.axi.reads_pending() < 12) {
+      HostBeat beat;
+      beat.txn = bench_.make_read(bench_.address_of(word_), 0, 3, BurstIncr, 1);
+      bench_.submit(beat.txn);
+      reads.push_back(beat);
+    }
+    while (bench_.axi.writes_pending() < 10) {
+      HostBeat beat;
+      uint8_t  strb = 0xFF;
+      if (!full_first && int(bench_.random_below(100)) < partial_pct) {
+        do strb = uint8_t(bench_.random()); while (strb == 0 || strb == 0xFF);
+      }
+      uint64_t data = 0;
+      if (!pick(strb, data)) {
+        strb = 0xFF;
+        if (!pick(strb, data)) fail("no write data agrees with the stuck cells");
+      }
+      full_first   = false;
+      contents_    = merge(contents_, data, strb);
+      beat.partial = strb != 0xFF;
+      beat.value   = contents_;
+      beat.txn     = bench_.make_write(bench_.address_of(word_), {data}, {strb}, 3, BurstIncr, 2);
+      bench_.submit(beat.txn);
+      values.insert(contents_);
+      writes.push_back(beat);
+    }
+  }
+
+  // Finds every beat's pass in the array log and the maintenance sequences
+  // on the rows that served the word, and measures the hold of every beat
+  // that was offered while a sequence held the word.
+  HoldReport analyse(const ArrayLog& log) {
+    HoldReport report;
+    int bank = RefModel::bank_of(word_);
+    int home = RefModel::row_of(word_);
+    const Access* moved = log.spare_write(bank, values);
+    if (moved) {
+      report.spare_row  = moved->row;
+      report.spare_from = moved->cycle;
+    }
+    std::map<int64_t, const Access*> serving;
+    for (const auto& access : log.accesses) {
+      if (access.bank != bank) continue;
+      if (access.row == home || (access.row == report.spare_row && access.cycle >= report.spare_from)) {
+        serving[access.cycle] = &access;
+      }
+    }
+
+    std::set<int64_t> host;
+    std::vector<int64_t> host_reads;
+    int64_t previous = -1000000;
+    for (auto& beat : reads) {
+      if (beat.txn->beats_done == 0) continue;
+      beat.accepted = beat.txn->first_valid_cycle - 4 + timing_.read_skew;
+      beat.offered  = std::max(beat.txn->addr_cycle + timing_.read_offer, previous + 1);
+      previous      = beat.accepted;
+      auto found    = serving.find(beat.accepted);
+      if (found == serving.end() || found->second->write) {
+        ++report.unmatched;
+        continue;
+      }
+      host.insert(beat.accepted);
+      host_reads.push_back(beat.accepted);
+    }
+    previous = -1000000;
+    for (auto& beat : writes) {
+      if (beat.txn->resp_cycle < 0) continue;
+      int64_t handshake = write_handshake(beat.txn);
+      for (const auto& item : serving) {
+        const Access& access = *item.second;
+        if (access.write && access.cycle >= handshake && hsiao::decode(access.value).data == beat.value &&
+            !host.count(access.cycle)) {
+          beat.write_back = access.cycle;
+          break;
+        }
+      }
+      if (beat.write_back < 0) {
+        ++report.unmatched;
+        continue;
+      }
+      if (beat.partial) {
+        auto found = serving.lower_bound(beat.write_back);
+        while (found != serving.begin()) {
+          --found;
+          if (!found->second->write) {
+            beat.accepted = found->first;
+            break;
+          }
+        }
+        if (beat.accepted < 0) {
+          ++report.unmatched;
+          continue;
+        }
+        host.insert(beat.accepted);
+        host_reads.push_back(beat.accepted);
+      } else {
+        beat.accepted = beat.write_back;
+      }
+      host.insert(beat.write_back);
+      beat.offered = std::max(handshake + (beat.partial ? timing_.partial_offer : timing_.write_offer), previous + 1);
+      previous     = beat.accepted;
+    }
+
+    // maintenance sequences
+    Sequence current;
+    bool     open = false;
+    for (const auto& item : serving) {
+      const Access& access = *item.second;
+      if (host.count(access.cycle)) continue;
+      bool split = !open || access.cycle - current.last > 5;
+      if (open && !split) {
+        auto between = host.upper_bound(current.last);
+        split = between != host.end() && *between < access.cycle;
+      }
+      if (split) {
+        if (open) report.sequences.push_back(current);
+        current = Sequence{};
+        current.start = access.cycle;
+        open = true;
+      }
+      current.last = access.cycle;
+      if (access.write) {
+        ++current.writes;
+      } else {
+        ++current.reads;
+        current.read_cycles.push_back(access.cycle);
+      }
+    }
+    if (open) report.sequences.push_back(current);
+
+    // host read events of the bank, from the codewords the reads found
+    std::vector<int64_t> events;
+    for (int64_t cycle : host_reads) {
+      if (hsiao::syndrome(serving[cycle]->value) != 0) events.push_back(cycle);
+    }
+    std::sort(events.begin(), events.end());
+    auto possibly_full = [&](int64_t cycle) {
+      auto low  = std::upper_bound(events.begin(), events.end(), cycle - kQueueWindow);
+      auto high = std::upper_bound(events.begin(), events.end(), cycle);
+      return high - low >= 2;
+    };
+
+    auto measure = [&](const HostBeat& beat, const char* kind) {
+      if (beat.accepted < 0) return;
+      for (const auto& sequence : report.sequences) {
+        int64_t lock_end = sequence.last + 2;
+        if (sequence.start > beat.accepted - 1 || lock_end < beat.offered) continue;
+        int64_t first_wait = std::max(beat.offered, sequence.start);
+        if (beat.offered <= sequence.start) bench_.model.cover.hit("lock_over_offered_beat");
+        int64_t hold       = beat.accepted - first_wait;
+        int64_t excluded   = 0;
+        for (int64_t cycle = first_wait; cycle < beat.accepted; ++cycle) excluded += possibly_full(cycle) ? 1 : 0;
+        ++report.held;
+        if (excluded > 0) {
+          ++report.excluded;
+          bench_.model.cover.hit("hold_event_queue_full");
+        }
+        report.worst_raw = std::max(report.worst_raw, hold);
+        if (hold - excluded > report.worst) {
+          report.worst      = hold - excluded;
+          report.worst_text = std::string(kind) + " offered at " + std::to_string(beat.offered) +
+                              ", sequence from " + std::to_string(sequence.start) + " to " +
+                              std::to_string(sequence.last) + ", passed at " + std::to_string(beat.accepted);
+        }
+        return;
+      }
+    };
+    for (const auto& beat : reads) measure(beat, "read");
+    for (const auto& beat : writes) measure(beat, beat.partial ? "partial write" : "full write");
+    return report;
+  }
+
+  bool                  running     = true;
+  bool                  full_first  = false;
+  int                   partial_pct = 40;
+  std::vector<HostBeat> reads;
+  std::vector<HostBeat> writes;
+  std::set<uint64_t>    values;
+
+ private:
+  bool pick(uint8_t strb, uint64_t& data) {
+    for (int attempt = 0; attempt < 256; ++attempt) {
+      data = bench_.random();
+      Code72 code = hsiao::encode(merge(contents_, data, strb));
+      bool   fits = true;
+      for (const auto& cell : stuck_) fits = fits && code.bit(cell.first) == cell.second;
+      if (fits) return true;
+    }
+    return false;
+  }
+
+  Bench&       bench_;
+  uint32_t     word_;
+  Timing       timing_;
+  uint64_t     contents_;
+  std::vector<std::pair<int, bool>> stuck_;
+};
+
+void check_hold(const HoldReport& report, const std::string& where) {
+  expect(report.unmatched == 0, where + ": " + std::to_string(report.unmatched) +
+                                    " host beats not found in the array log, the hold cannot be measured");
+  if (report.excluded > 0) {
+    std::printf("NOTE %s: %d held beats overlap cycles in which the event queue may have been full\n",
+                where.c_str(), report.excluded);
+  }
+  expect(report.worst <= kHoldBound, where + ": host held " + std::to_string(report.worst) +
+                                         " cycles on a locked word (" + report.worst_text + ")");
+}
+
+// ============================================================================
+// Repairs under traffic to the word
+// ============================================================================
+
+struct RoundResult {
+  int64_t    latency = 0;
+  HoldReport hold;
+};
+
+// A two-fault word is found by a host read (stuck cells opposing its data)
+// or by the March (stuck cells agreeing with it), while reads and writes to
+// the word run without gaps until it is served from a spare.
+RoundResult repair_under_traffic(Bench& bench, uint32_t word, const Timing& timing, int64_t march_due,
+                                 const std::string& where) {
+  int      bank     = RefModel::bank_of(word);
+  int      row      = RefModel::row_of(word);
+  bool     by_march = march_due >= 0;
+  uint64_t data     = bench.random();
+  write_word(bench, word, data);
+  bench.drain();
+  bench.ticks(8);
+  bench.model.touch(word);
+
+  auto   bits  = two_bits(bench);
+  Code72 cells = bench.cells.peek(bank, row);
+  bool   first = by_march ? cells.bit(bits.first) : !cells.bit(bits.first);
+  bool   second = by_march ? cells.bit(bits.second) : !cells.bit(bits.second);
+  stick(bench, bank, row, bits.first, first);
+  stick(bench, bank, row, bits.second, second);
+
+  if (by_march) tick_until(bench, march_due - 300);
+  ArrayLog    log(bench);
+  WordTraffic traffic(bench, word, timing, data);
+  traffic.agree(bits.first, first);
+  traffic.agree(bits.second, second);
+  TxnPtr   probe;
+  uint64_t errors = bench.axi.r_errors;
+  if (!by_march) {
+    probe = bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 3);
+    bench.submit(probe);
+    traffic.reads.push_back(HostBeat{probe});
+    traffic.full_first = true;
+  }
+
+  bool served = false;
+  {
+    EveryCycle driver(bench, [&]() { traffic.step(); });
+    int64_t end = by_march ? march_due + 3000 : bench.cycle + 3000;
+    while (!served && bench.cycle < end) {
+      bench.tick();
+      served = log.spare_write(bank, traffic.values) != nullptr;
+    }
+    bench.ticks(60);
+    traffic.running = false;
+    bench.drain();
+  }
+
+  RoundResult result;
+  result.hold = traffic.analyse(log);
+  if (!served) {
+    int elements = 0;
+    for (const auto& sequence : result.hold.sequences) elements += sequence.element() ? 1 : 0;
+    fail(where + ": word not served from a spare within 3000 cycles of traffic to it (" +
+         std::to_string(result.hold.sequences.size()) + " maintenance sequences on it, " +
+         std::to_string(elements) + " of them elements)");
+  }
+  int64_t found = -1;
+  if (by_march) {
+    for (const auto& sequence : result.hold.sequences) {
+      if (sequence.element() && sequence.start < result.hold.spare_from) {
+        found = sequence.read_cycles[4];
+        break;
+      }
+    }
+    expect(found >= 0, where + ": no element seen on the word before its migration");
+  } else {
+    expect(probe->beats_done > 0 && bench.axi.r_errors > errors && probe->beat_data[0] == 0,
+           where + ": the finding read was not flagged");
+    found = probe->first_valid_cycle - 4 + timing.read_skew;
+  }
+  result.latency = result.hold.spare_from - found;
+  std::printf("%s: found at %lld, served from spare row %d at %lld, %d reads and %d writes to the word, "
+              "%d beats held, worst hold %lld\n",
+              where.c_str(), static_cast<long long>(found), result.hold.spare_row,
+              static_cast<long long>(result.hold.spare_from), int(traffic.reads.size()),
+              int(traffic.writes.size()), result.hold.held, static_cast<long long>(result.hold.worst));
+  expect(result.latency <= kRepairBound, where + ": two-fault word served from a spare " +
+                                             std::to_string(result.latency) + " cycles after it was found");
+  check_hold(result.hold, where);
+  expect(entry_of(bench, word) >= 0, where + ": word has no valid remap entry after its repair");
+  bench.read_back({word});
+  return result;
+}
+
+// Phases: the CAM full of single-fault entries, the first free spare with
+// stuck cells from reset, and the CAM full with the victim's spare failing
+// its test once freed. Cell faults outlive the resets between phases, so
+// each phase's March word comes earlier in the pass than the last one's.
+void test_repair_word_traffic(Bench& bench) {
+  const char* names[] = {"cam_full", "spare_faulty", "freed_spare_faulty"};
+  const int   banks[] = {2, 5, 6};
+  int64_t     worst_latency = 0;
+  HoldReport  holds;
+  for (int phase = 0; phase < 3; ++phase) {
+    int bank = banks[phase];
+    if (phase == 1) {
+      stick(bench, bank, kHomeRows, 3, true);
+      stick(bench, bank, kHomeRows, 40, false);
+    }
+    quiet_start(bench);
+    std::vector<uint32_t> singles;
+    if (phase != 1) singles = allocate(bench, bank, 64, false, 1000);
+    if (phase == 2) {
+      Code72 spare = bench.cells.peek(bank, kHomeRows);
+      stick(bench, bank, kHomeRows, 17, spare.bit(17));
+    }
+    Timing   timing  = calibrate(bench, word_index(bank, 3000));
+    uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+    std::string name = names[phase];
+    auto read_found  = repair_under_traffic(bench, word_index(bank, 200 + 10 * phase), timing, -1, name + " read");
+    int64_t enabled  = bench.cycle;
+    bench.set_march(true, kMarchInterval);
+    uint32_t march_word = word_index(bank, 30 - 12 * phase);
+    auto march_found = repair_under_traffic(bench, march_word, timing, element_due(enabled, march_word),
+                                            name + " March");
+    bench.set_march(false, kMarchInterval);
+
+    worst_latency = std::max({worst_latency, read_found.latency, march_found.latency});
+    holds.add(read_found.hold);
+    holds.add(march_found.hold);
+    expect_register(bench, reg::kRepairCount, repairs + 2, name + ": REPAIR_COUNT");
+    expect_register(bench, reg::kUnrepairCount, 0, name + ": UNREPAIRED_COUNT");
+    if (phase != 0) {
+      Entry first = read_entry(bench, bank, 0);
+      expect(first.state == HF_BISR_REMAP_STATE_RETIRED, name + ": faulty spare 0 not retired");
+      if (phase == 2) bench.model.cover.hit("freed_spare_retired");
+    }
+    if (!singles.empty()) {
+      int cancelled = count_unmapped(bench, bank, singles);
+      int expected = phase == 2 ? 3 : 2;
+      expect(cancelled == expected, name + ": " + std::to_string(cancelled) + " single-fault entries cancelled, " +
+                                        "expected " + std::to_string(expected));
+      bench.read_back(singles);
+    }
+  }
+  metric("repair_word_traffic_latency_cycles", double(worst_latency));
+  metric("repair_word_traffic_hold_cycles", double(holds.worst));
+  metric("repair_word_traffic_hold_raw_cycles", double(holds.worst_raw));
+  metric("repair_word_traffic_held_beats", double(holds.held));
+}
+
+// ============================================================================
+// March elements under traffic to the word
+// ============================================================================
+
+// A fault-free word and a word with one stuck cell, each reached by the
+// March while reads and writes to it run without gaps. The elements must
+// take the lock, and the single-fault word is repaired while a free entry
+// is left and left to ECC when the CAM is full.
+void test_march_word_traffic(Bench& bench) {
+  const char* names[] = {"cam_full", "spare_faulty"};
+  const int   banks[] = {3, 4};
+  HoldReport  holds;
+  int64_t     worst_gap = 0;
+  for (int phase = 0; phase < 2; ++phase) {
+    int bank = banks[phase];
+    if (phase == 1) {
+      stick(bench, bank, kPhysRows - 1, 5, true);
+      stick(bench, bank, kPhysRows - 1, 60, false);
+    }
+    quiet_start(bench);
+    if (phase == 0) allocate(bench, bank, 64, false, 1500);
+    Timing   timing  = calibrate(bench, word_index(bank, 3100));
+    uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+    const uint32_t words[] = {word_index(bank, 8 - 6 * phase), word_index(bank, 16 - 10 * phase)};
+    std::vector<uint64_t> contents;
+    for (uint32_t word : words) {
+      contents.push_back(bench.random());
+      write_word(bench, word, contents.back());
+      bench.model.touch(word);
+    }
+    bench.drain();
+    int    stuck_bit = int(bench.random_below(72));
+    bool   stuck_value = bench.cells.peek(bank, RefModel::row_of(words[1])).bit(stuck_bit);
+    stick(bench, bank, RefModel::row_of(words[1]), stuck_bit, stuck_value);
+
+    int64_t enabled = bench.cycle;
+    bench.set_march(true, kMarchInterval);
+    for (int pick = 0; pick < 2; ++pick) {
+      uint32_t    word  = words[pick];
+      bool        faulty = pick == 1;
+      std::string where = std::string(names[phase]) + (faulty ? " single-fault word" : " fault-free word");
+      int64_t     due   = element_due(enabled, word);
+      tick_until(bench, due - 250);
+      uint32_t    fails_before = bench.apb_read(reg::kMarchFailCount);
+
+      ArrayLog    log(bench);
+      WordTraffic traffic(bench, word, timing, contents[size_t(pick)]);
+      if (faulty) traffic.agree(stuck_bit, stuck_value);
+      {
+        EveryCycle driver(bench, [&]() { traffic.step(); });
+        tick_until(bench, due + 700);
+        traffic.running = false;
+        bench.drain();
+      }
+      HoldReport report = traffic.analyse(log);
+      std::vector<int64_t> starts;
+      for (const auto& sequence : report.sequences) {
+        if (sequence.element()) starts.push_back(sequence.start);
+      }
+      std::printf("%s: %zu elements under traffic, first at %lld (due about %lld), %d beats held, worst hold %lld\n",
+                  where.c_str(), starts.size(), static_cast<long long>(starts.empty() ? -1 : starts[0]),
+                  static_cast<long long>(due), report.held, static_cast<long long>(report.worst));
+      // The previous word of the pass is in the bank before, with no
+      // traffic. An element starts an interval after the one before and
+      // may wait for one open sequence and for the lock age.
+      uint32_t previous_word = word - 1;
+      auto     previous = log.of_row(RefModel::bank_of(previous_word), RefModel::row_of(previous_word));
+      expect(starts.size() >= 2, where + ": " + std::to_string(starts.size()) +
+                                     " March elements took the word under traffic, expected 2 (" +
+                                     std::to_string(previous.size()) + " accesses by the March to the word before)");
+      int64_t  previous_start = -1;
+      for (const auto& access : previous) {
+        if (access.cycle < starts[0] && (previous_start < 0 || access.cycle - previous_start > 12)) {
+          previous_start = access.cycle;
+        }
+      }
+      int64_t bound = kMarchInterval + kSequenceMax + kLockAge;
+      if (previous_start >= 0) {
+        int64_t gap = starts[0] - previous_start;
+        worst_gap   = std::max(worst_gap, gap);
+        expect(gap <= bound, where + ": element 0 started " + std::to_string(gap) +
+                                 " cycles after the element before it, bound " + std::to_string(bound));
+      }
+      int64_t gap = starts[1] - starts[0];
+      worst_gap   = std::max(worst_gap, gap);
+      expect(gap <= bound, where + ": element 1 started " + std::to_string(gap) + " cycles after element 0, bound " +
+                               std::to_string(bound));
+      check_hold(report, where);
+      holds.add(report);
+
+      bench.ticks(200);
+      uint32_t fails = bench.apb_read(reg::kMarchFailCount) - fails_before;
+      if (!faulty) {
+        expect(fails == 0, where + ": MARCH_FAIL_COUNT rose by " + std::to_string(fails));
+      } else {
+        uint32_t low = phase == 0 ? 2 : 1;
+        expect(fails >= low && fails <= 2, where + ": MARCH_FAIL_COUNT rose by " + std::to_string(fails) +
+                                               ", expected " + (low == 2 ? "2" : "1 or 2"));
+        expect_register(bench, reg::kDiagLast, diag_last_value(word, 1, 1), where + ": DIAG_LAST");
+        int entry = entry_of(bench, word);
+        if (phase == 0) {
+          expect(entry < 0, where + ": single-fault word mapped although the CAM was full");
+        } else {
+          expect(entry == 62, where + ": single-fault word in entry " + std::to_string(entry) +
+                                  ", expected 62 past the retired entry 63");
+        }
+      }
+      bench.read_back({word});
+    }
+    bench.set_march(false, kMarchInterval);
+    expect_register(bench, reg::kRepairCount, repairs + (phase == 0 ? 0 : 1), std::string(names[phase]) +
+                                                                                 ": REPAIR_COUNT");
+    expect_register(bench, reg::kUnrepairCount, 0, std::string(names[phase]) + ": UNREPAIRED_COUNT");
+    if (phase == 1) {
+      Entry last = read_entry(bench, bank, 63);
+      expect(last.state == HF_BISR_REMAP_STATE_RETIRED, "faulty spare 63 not retired");
+    }
+  }
+  metric("march_word_traffic_hold_cycles", double(holds.worst));
+  metric("march_word_traffic_hold_raw_cycles", double(holds.worst_raw));
+  metric("march_word_traffic_held_beats", double(holds.held));
+  metric("march_word_traffic_element_gap_cycles", double(worst_gap));
+}
+
+// ============================================================================
+// Diagnosis intake under a flood of uncorrectable reads
+// ============================================================================
+
+// Words whose every read is uncorrectable: two soft flips, which no element
+// can prove, so the diagnostic pair finds nothing and the word stays flagged.
+std::vector<uint32_t> soft_ue_words(Bench& bench, const std::vector<int>& banks, int first_row, int per_bank) {
+  std::vector<uint32_t> words;
+  for (int bank : banks) {
+    for (int index = 0; index < per_bank; ++index) {
+      uint32_t word = word_index(bank, first_row + 7 * index);
+      write_word(bench, word, bench.random());
+      words.push_back(word);
+    }
+  }
+  bench.drain();
+  bench.ticks(8);
+  for (uint32_t word : words) {
+    int bank = RefModel::bank_of(word);
+    int row  = RefModel::row_of(word);
+    int bit  = int(bench.random_below(71));
+    bench.cells.flip(bank, row, bit);
+    bench.model.note_flip(bank, row, bit);
+    bench.cells.flip(bank, row, bit + 1);
+    bench.model.note_flip(bank, row, bit + 1);
+  }
+  return words;
+}
+
+// Reads of the flood words, one a cycle, and partial writes to them, which
+// fail and leave them as they are: up to two uncorrectable reads a cycle.
+class UeFlood {
+ public:
+  UeFlood(Bench& bench, std::vector<uint32_t> words) : bench_(bench), words_(std::move(words)) {}
+
+  void step() {
+    if (!running) return;
+    while (bench_.axi.reads_pending() < 12) {
+      bench_.submit(bench_.make_read(bench_.address_of(words_[next_++ % words_.size()]), 0, 3, BurstIncr, 4));
+      ++reads;
+    }
+    while (bench_.axi.writes_pending() < 8) {
+      uint8_t strb = uint8_t(1u << bench_.random_below(8));
+      bench_.submit(bench_.make_write(bench_.address_of(words_[bench_.random_below(words_.size())]),
+                                      {bench_.random()}, {strb}, 3, BurstIncr, 5));
+      ++writes;
+    }
+  }
+
+  bool     running = true;
+  uint64_t reads   = 0;
+  uint64_t writes  = 0;
+
+ private:
+  Bench&                bench_;
+  std::vector<uint32_t> words_;
+  size_t                next_ = 0;
+};
+
+// A two-fault word found by a host read, written earlier with known data.
+uint32_t prepare_two_fault(Bench& bench, uint32_t word, uint64_t& data) {
+  data = bench.random();
+  write_word(bench, word, data);
+  bench.drain();
+  bench.ticks(8);
+  auto   bits  = two_bits(bench);
+  Code72 cells = bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word));
+  stick(bench, RefModel::bank_of(word), RefModel::row_of(word), bits.first, !cells.bit(bits.first));
+  stick(bench, RefModel::bank_of(word), RefModel::row_of(word), bits.second, !cells.bit(bits.second));
+  bench.model.touch(word);
+  return word;
+}
+
+// Uncorrectable reads flood banks 6 and 7 while two repairs run one after
+// the other in bank 2 and an element reports a failing bit in bank 3. With
+// every source taken within 40 cycles (section 8.2), the remap completion
+// of the first repair is taken so that the second proceeds, each word is
+// served within 256 cycles of its finding read, the report is counted
+// within kReportBound of its element's fifth read, and every flood word is
+// diagnosed, because its events can only be lost while two of them wait.
+void test_intake_flood(Bench& bench) {
+  quiet_start(bench);
+  auto flood_words = soft_ue_words(bench, {6, 7}, 3500, 4);
+  uint64_t first_data  = 0;
+  uint64_t second_data = 0;
+  uint32_t first  = prepare_two_fault(bench, word_index(2, 700), first_data);
+  uint32_t second = prepare_two_fault(bench, word_index(2, 760), second_data);
+  uint32_t marched = word_index(3, 12);
+  uint64_t marched_data = bench.random();
+  write_word(bench, marched, marched_data);
+  bench.drain();
+  int stuck_bit = int(bench.random_below(72));
+  stick(bench, 3, 12, stuck_bit, !bench.cells.peek(3, 12).bit(stuck_bit));
+  bench.model.touch(marched);
+  Timing timing = calibrate(bench, word_index(2, 3000));
+
+  ArrayLog log(bench);
+  UeFlood  flood(bench, flood_words);
+  EveryCycle driver(bench, [&]() { flood.step(); });
+  int64_t enabled = bench.cycle;
+  bench.set_march(true, kMarchInterval);
+  int64_t due = element_due(enabled, marched);
+
+  // march fail count polled throughout
+  uint32_t fails_start = bench.apb_read(reg::kMarchFailCount);
+  std::vector<std::pair<int64_t, uint32_t>> fail_counts;
+  std::vector<std::pair<int64_t, uint32_t>> diag_lasts;
+  auto poll = [&]() {
+    fail_counts.push_back({bench.cycle, bench.apb_read(reg::kMarchFailCount)});
+    diag_lasts.push_back({bench.cycle, bench.apb_read(reg::kDiagLast)});
+  };
+
+  TxnPtr  probe_first;
+  TxnPtr  probe_second;
+  int64_t served_first  = -1;
+  int64_t served_second = -1;
+  int64_t end           = std::max<int64_t>(due + 600, bench.cycle + 1500);
+  while (bench.cycle < end) {
+    poll();
+    if (!probe_first && bench.cycle > enabled + 200) {
+      probe_first = bench.make_read(bench.address_of(first), 0, 3, BurstIncr, 6);
+      bench.submit(probe_first);
+    }
+    if (served_first < 0) {
+      if (const Access* access = log.spare_write(2, {first_data})) served_first = access->cycle;
+    }
+    if (served_first >= 0 && !probe_second) {
+      probe_second = bench.make_read(bench.address_of(second), 0, 3, BurstIncr, 7);
+      bench.submit(probe_second);
+    }
+    if (served_second < 0) {
+      if (const Access* access = log.spare_write(2, {second_data})) served_second = access->cycle;
+    }
+    if (served_second >= 0 && bench.cycle > due + 600) break;
+  }
+  int64_t flood_end = bench.cycle;
+  flood.running = false;
+  bench.drain();
+  std::printf("flood: %llu reads and %llu partial writes from cycle %lld to %lld\n",
+              static_cast<unsigned long long>(flood.reads), static_cast<unsigned long long>(flood.writes),
+              static_cast<long long>(enabled), static_cast<long long>(flood_end));
+
+  // repairs in bank 2
+  expect(probe_first && probe_first->beats_done > 0, "the first two-fault word was not read");
+  int64_t found_first = probe_first->first_valid_cycle - 4 + timing.read_skew;
+  expect(served_first >= 0, "first two-fault word in bank 2 not served from a spare during the flood");
+  metric("intake_flood_first_repair_cycles", double(served_first - found_first));
+  expect(served_first - found_first <= kRepairBound,
+         "first two-fault word served " + std::to_string(served_first - found_first) + " cycles after its read");
+  expect(probe_second && probe_second->beats_done > 0, "the second two-fault word was not read");
+  int64_t found_second = probe_second->first_valid_cycle - 4 + timing.read_skew;
+  expect(served_second >= 0, "second repair in bank 2 did not proceed during the flood");
+  metric("intake_flood_second_repair_cycles", double(served_second - found_second));
+  expect(served_second - found_second <= kRepairBound,
+         "second two-fault word served " + std::to_string(served_second - found_second) + " cycles after its read");
+
+  // the report of the element in bank 3
+  int64_t fifth_read = -1;
+  auto    rows       = log.of_row(3, 12);
+  int     reads_seen = 0;
+  for (const auto& access : rows) {
+    if (!access.write && ++reads_seen == 5) fifth_read = access.cycle;
+  }
+  expect(fifth_read >= 0, "no element on " + word_name(marched) + " during the flood");
+  uint32_t before = fails_start;
+  for (const auto& sample : fail_counts) {
+    if (sample.first <= fifth_read) before = sample.second;
+  }
+  int64_t counted = -1;
+  for (const auto& sample : fail_counts) {
+    if (sample.first > fifth_read && sample.second > before) {
+      counted = sample.first;
+      break;
+    }
+  }
+  expect(counted >= 0, "element report of " + word_name(marched) + " never counted in MARCH_FAIL_COUNT");
+  metric("intake_flood_report_cycles", double(counted - fifth_read));
+  bench.model.cover.hit("report_under_flood");
+  expect(counted - fifth_read <= kReportBound,
+         "element report counted " + std::to_string(counted - fifth_read) + " cycles after the element's fifth read, "
+         "bound " + std::to_string(kReportBound));
+  bool shown = false;
+  for (const auto& sample : diag_lasts) {
+    if (sample.first > fifth_read && sample.first <= fifth_read + kReportBound + 4 &&
+        sample.second == diag_last_value(marched, 1, 1)) {
+      shown = true;
+    }
+  }
+  expect(shown, "DIAG_LAST never showed the report of " + word_name(marched) + " within the bound");
+
+  // every flood word got its diagnostic pair
+  for (uint32_t word : flood_words) {
+    int elements = 0;
+    int writes   = 0;
+    for (const auto& access : log.of_row(RefModel::bank_of(word), RefModel::row_of(word))) {
+      if (access.write && access.cycle < flood_end) ++writes;
+    }
+    elements = writes / 4;
+    expect(elements >= 2, "flood word " + word_name(word) + " not diagnosed during the flood (" +
+                              std::to_string(elements) + " elements)");
+  }
+  int64_t dropped = optional_register(bench, HF_BISR_EVENT_DROP_COUNT);
+  metric("intake_flood_event_drops", double(dropped));
+  bench.check_counts("after the flood");
+  expect(entry_of(bench, first) >= 0 && entry_of(bench, second) >= 0, "repaired words not mapped");
+  bench.set_march(false, kMarchInterval);
+  bench.read_back({first, second, marched});
+}
+
+// ============================================================================
+// Many banks reporting while diagnosis is busy
+// ============================================================================
+
+// Single stuck cells in consecutive words of every bank, so that the
+// elements of several banks report back to back, while uncorrectable reads
+// of two banks and diagnostic pairs of two-fault words keep diagnosis busy.
+// Under UE_ONLY no single-fault word moves, so both elements of every word
+// report a failing bit and every report must reach MARCH_FAIL_COUNT.
+void test_march_reports_busy(Bench& bench) {
+  quiet_start(bench);
+  bench.apb_write(reg::kRepairCtrl, HF_BISR_POLICY_UE_ONLY);
+  const uint32_t first_word = 8;
+  const uint32_t count      = 24;
+  std::vector<uint32_t> singles;
+  for (uint32_t word = first_word; word < first_word + count; ++word) {
+    write_word(bench, word, bench.random());
+    singles.push_back(word);
+    bench.model.touch(word);
+  }
+  bench.drain();
+  bench.ticks(8);
+  for (uint32_t word : singles) {
+    int bank = RefModel::bank_of(word);
+    int row  = RefModel::row_of(word);
+    int bit  = int(bench.random_below(72));
+    stick(bench, bank, row, bit, bench.cells.peek(bank, row).bit(bit));
+  }
+  std::vector<uint32_t> pairs;
+  std::vector<uint64_t> pair_data(4);
+  for (int index = 0; index < 4; ++index) {
+    pairs.push_back(prepare_two_fault(bench, word_index(index, 2000 + index), pair_data[size_t(index)]));
+  }
+  auto flood_words = soft_ue_words(bench, {6, 7}, 3600, 2);
+
+  ArrayLog   log(bench);
+  UeFlood    flood(bench, flood_words);
+  size_t     probed = 0;
+  EveryCycle driver(bench, [&]() { flood.step(); });
+  uint32_t   fails_start = bench.apb_read(reg::kMarchFailCount);
+  int64_t    enabled     = bench.cycle;
+  bench.set_march(true, kMarchInterval);
+  int64_t last_due = element_due(enabled, first_word + count);
+  std::map<uint32_t, int> reported;
+  uint32_t previous = fails_start;
+  while (bench.cycle < last_due + 800) {
+    uint32_t fails = bench.apb_read(reg::kMarchFailCount);
+    if (fails != previous) {
+      DiagLast last = decode_diag_last(bench.apb_read(reg::kDiagLast));
+      ++reported[word_index(last.bank, last.row)];
+      previous = fails;
+    }
+    if (probed < pairs.size() && bench.cycle > element_due(enabled, first_word + 4 * uint32_t(probed))) {
+      bench.submit(bench.make_read(bench.address_of(pairs[probed]), 0, 3, BurstIncr, 8));
+      ++probed;
+    }
+  }
+  flood.running = false;
+  bench.drain();
+  bench.ticks(2000);
+
+  // two reports per single-fault word, two per two-fault word's pair
+  uint32_t expected = 2 * count + 2 * uint32_t(pairs.size());
+  uint32_t fails    = bench.apb_read(reg::kMarchFailCount) - fails_start;
+  metric("march_reports_busy_reports", double(fails));
+  for (uint32_t word : singles) {
+    if (!reported.count(word)) std::printf("no DIAG_LAST sample of %s\n", word_name(word).c_str());
+  }
+  expect(fails == expected, "MARCH_FAIL_COUNT rose by " + std::to_string(fails) + ", expected " +
+                                std::to_string(expected) + " element reports");
+  int elements = 0;
+  for (uint32_t word : singles) {
+    int writes = 0;
+    for (const auto& access : log.of_row(RefModel::bank_of(word), RefModel::row_of(word))) writes += access.write;
+    elements += writes >= 8 ? 2 : writes / 4;
+  }
+  expect(elements == int(2 * count), std::to_string(elements) + " elements ran on the " + std::to_string(count) +
+                                         " single-fault words, expected " + std::to_string(2 * count));
+  for (size_t index = 0; index < pairs.size(); ++index) {
+    expect(entry_of(bench, pairs[index]) >= 0, "two-fault word " + word_name(pairs[index]) + " not repaired");
+  }
+  for (int bank = 0; bank < kBanks; ++bank) {
+    std::vector<uint32_t> own;
+    for (uint32_t word : singles) {
+      if (RefModel::bank_of(word) == bank) own.push_back(word);
+    }
+    expect(count_unmapped(bench, bank, own) == int(own.size()),
+           "a single-fault word of bank " + std::to_string(bank) + " was mapped under UE_ONLY");
+  }
+  bench.set_march(false, kMarchInterval);
+  bench.read_back(singles);
+  bench.read_back(pairs);
+}
+
+// ============================================================================
+// Repairs whose target spare is untested
+// ============================================================================
+
+// The CAM is full of single-fault entries, so each multi-fault word cancels
+// one and moves into the freed spare, which must be tested first inside
+// the repair. Host reads and writes to other rows of the bank saturate it
+// throughout, and the victim spare of the second repair fails its test, so
+// that repair tests two freed spares. Each word is found by a read once the
+// one before is served, and each must be served within 256 cycles.
+void test_repair_untested_target(Bench& bench) {
+  quiet_start(bench);
+  int  bank    = 4;
+  auto singles = allocate(bench, bank, 64, false, 1200);
+  std::set<uint32_t> avoid(singles.begin(), singles.end());
+  std::vector<uint32_t> targets = {word_index(bank, 300), word_index(bank, 400), word_index(bank, 500)};
+  std::vector<uint64_t> target_data(targets.size());
+  for (size_t index = 0; index < targets.size(); ++index) {
+    prepare_two_fault(bench, targets[index], target_data[index]);
+    avoid.insert(targets[index]);
+  }
+  Timing timing = calibrate(bench, word_index(bank, 3900));
+  avoid.insert(word_index(bank, 3900));
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+  bench.set_march(true, kMarchInterval);
+
+  std::set<uint32_t> written;
+  bool saturate = true;
+  auto pressure = [&]() {
+    if (!saturate) return;
+    while (bench.axi.reads_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (!avoid.count(word)) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
+    }
+    while (bench.axi.writes_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (avoid.count(word)) continue;
+      write_word(bench, word, bench.random());
+      written.insert(word);
+    }
+  };
+
+  ArrayLog   log(bench);
+  EveryCycle driver(bench, pressure);
+  std::vector<int64_t> latencies;
+  for (size_t index = 0; index < targets.size(); ++index) {
+    if (index == 1) {
+      // the next victim's spare fails its test once freed
+      Entry victim = read_entry(bench, bank, 1);
+      expect(victim.state == HF_BISR_REMAP_STATE_VALID, "entry 1 not valid before the second repair");
+      Code72 spare = bench.cells.peek(bank, kHomeRows + 1);
+      stick(bench, bank, kHomeRows + 1, 33, spare.bit(33));
+    }
+    bench.ticks(int64_t(bench.random_below(40)));
+    auto probe = bench.make_read(bench.address_of(targets[index]), 0, 3, BurstIncr, 10);
+    bench.submit(probe);
+    size_t mark = log.accesses.size();
+    wait_for(bench, [&]() { return log.spare_write(bank, {target_data[index]}, mark) != nullptr; }, 4000,
+             "spare write of multi-fault word " + std::to_string(index));
+    int64_t served = log.spare_write(bank, {target_data[index]}, mark)->cycle;
+    int64_t found  = probe->first_valid_cycle - 4 + timing.read_skew;
+    latencies.push_back(served - found);
+    std::printf("multi-fault word %zu: found at %lld, served at %lld\n", index, static_cast<long long>(found),
+                static_cast<long long>(served));
+  }
+  saturate = false;
+  bench.drain();
+  int64_t worst = *std::max_element(latencies.begin(), latencies.end());
+  metric("repair_untested_target_cycles", double(worst));
+  for (size_t index = 0; index < latencies.size(); ++index) {
+    expect(latencies[index] <= kRepairBound, "multi-fault word " + std::to_string(index) + " served " +
+                                                 std::to_string(latencies[index]) + " cycles after its read");
+  }
+  bench.set_march(false, kMarchInterval);
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(targets.size()), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect(read_entry(bench, bank, 1).state == HF_BISR_REMAP_STATE_RETIRED, "failing freed spare 1 not retired");
+  int cancelled = count_unmapped(bench, bank, singles);
+  expect(cancelled == 4, std::to_string(cancelled) + " single-fault entries cancelled, expected 4");
+  for (uint32_t target : targets) expect(entry_of(bench, target) >= 0, word_name(target) + " not mapped");
+  bench.read_back(targets);
+  bench.read_back(singles);
+  bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+}
+
+// ============================================================================
+// Test table
+// ============================================================================
+
+struct RepairCase {
+  const char* name;
+  int64_t     budget;
+  void (*body)(Bench&);
+};
+
+const RepairCase kCases[] = {
+    {"repair_word_traffic",     400000, test_repair_word_traffic},
+    {"march_word_traffic",      200000, test_march_word_traffic},
+    {"intake_flood",            100000, test_intake_flood},
+    {"march_reports_busy",      100000, test_march_reports_busy},
+    {"repair_untested_target",  200000, test_repair_untested_target},
+};
+
+}  // namespace
+
+bool repair_test(const std::string& name, Bench& bench, int& status) {
+  for (const auto& test : kCases) {
+    if (name != test.name) continue;
+    bench.set_budget(test.budget);
+    test.body(bench);
+    status = 0;
+    return true;
+  }
+  return false;
+}

@@ -1,0 +1,13 @@
+// ----------------------------------------------------------------------------
+// tests_repair.h : lock, hold, repair and intake bound tests
+// ----------------------------------------------------------------------------
+
+#pragma once
+
+#include <string>
+
+class Bench;
+
+// Runs the named test on a bench that has not been reset yet, as
+// march_test does. Returns false when the name is not one of these tests.
+bool repair_test(const std::string& name, Bench& bench, int& status);
