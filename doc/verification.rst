@@ -339,7 +339,65 @@ source to the top-level build.
 |                                   | its reset interval and at 16           |             |
 +-----------------------------------+----------------------------------------+-------------+
 
-6.4 Planned tests
+6.4 Bound tests
+===============
+
+The tests below are listed in ``dv/tb/repair.mk``. They drive the host
+traffic that the bounds of the interface specification are stated against
+and check each bound at the ports. The last column gives the section of the
+interface specification.
+
++------------------------------+---------------------------------------------+-------------+
+| Test                         | Case                                        | Section     |
++==============================+=============================================+=============+
+| ``repair_word_traffic``      | reads, partial writes and full writes to a  | 7, 8.1      |
+|                              | two-fault word without gaps from its        |             |
+|                              | finding to its migration, found by a read   |             |
+|                              | and by the March, with the CAM full, with   |             |
+|                              | the first spare faulty from reset, and with |             |
+|                              | the CAM full and the freed spare failing    |             |
+|                              | its test                                    |             |
++------------------------------+---------------------------------------------+-------------+
+| ``march_word_traffic``       | the same traffic to a fault-free and to a   | 7, 8.1, 8.3 |
+|                              | single-fault word under the March, with the |             |
+|                              | CAM full (word left to ECC) and with the    |             |
+|                              | last spare faulty from reset (word repaired |             |
+|                              | into entry 62)                              |             |
++------------------------------+---------------------------------------------+-------------+
+| ``intake_flood``             | uncorrectable reads and failing partial     | 8.1, 8.2    |
+|                              | writes on banks 6 and 7, two repairs one    |             |
+|                              | after the other in bank 2 and an element    |             |
+|                              | report in bank 3                            |             |
++------------------------------+---------------------------------------------+-------------+
+| ``march_reports_busy``       | 24 consecutive single-fault words under     | 8.2, 8.3    |
+|                              | UE_ONLY with uncorrectable reads and        |             |
+|                              | diagnostic pairs keeping diagnosis busy,    |             |
+|                              | every element report counted                |             |
++------------------------------+---------------------------------------------+-------------+
+| ``repair_untested_target``   | three multi-fault words cancelling          | 8.1         |
+|                              | single-fault entries under saturating host  |             |
+|                              | traffic to the bank, each freed spare       |             |
+|                              | tested inside the repair, one of them       |             |
+|                              | failing                                     |             |
++------------------------------+---------------------------------------------+-------------+
+
+Every write to the word under test carries data that agrees with its stuck
+cells, so that its host reads are clean and its bank's event queue stays
+empty. The March-found words come earlier in the pass with each phase,
+because cell faults outlive the reset between phases.
+
+``intake_flood`` checks the intake bound through what it implies at the
+ports. The second repair in bank 2 can only start once diagnosis has taken
+the completion of the first, and both words must be served within 256
+cycles of their finding reads. The element report in bank 3 must be counted
+in ``MARCH_FAIL_COUNT``, and shown in ``DIAG_LAST``, within 50 cycles of the
+element's fifth read: 2 cycles to its close, the intake bound of 40 cycles,
+and 8 cycles for the report register, the counter and the APB read, which
+the interface specification leaves open. Every flood word must get its
+diagnostic pair during the flood, since an event of a word that keeps being
+read can only be lost while two others wait.
+
+6.5 Planned tests
 =================
 
 The tests below are not written yet.
@@ -440,6 +498,45 @@ The host hold is measured the same way, from the first cycle a beat waits on
 a locked word to its pass, as ``host_hold_march_cycles`` and
 ``host_hold_back_to_back_cycles``, and each test fails above 12 cycles.
 
+The tests of section 6.4 measure the hold of every beat to the word under
+test. A read beat passes its bank in the cycle of its array read, which is
+the cycle of its first RVALID less 4 while ``axi_rready_i`` stays high. A
+full write passes with its array write and a partial write with the last
+array read of its row before its write-back. A beat is offered from the
+later of its handshake, shifted by the offset measured on a quiet word, and
+the cycle after the previous beat of its channel passed. The array accesses
+of the word's rows that belong to no host beat are grouped into the
+sequences that held the word. The hold of a beat offered while a sequence
+held the word runs from the later of its offer and the sequence's first
+access to its pass. The specification does not count the cycles in which
+the bank's event queue is full. A queue can only be full while two host
+reads of the bank that found an error (its own syndromes are read from the
+array log) entered it within the last 80 cycles, twice the intake bound, so
+such cycles are taken out and reported with a ``NOTE`` line. The table below
+lists the metrics of these tests.
+
++------------------------------+----------------------------------------------------+
+| Test                         | Metric                                             |
++==============================+====================================================+
+| ``repair_word_traffic``      | ``repair_word_traffic_latency_cycles``,            |
+|                              | ``..._hold_cycles``, ``..._hold_raw_cycles``,      |
+|                              | ``..._held_beats``                                 |
++------------------------------+----------------------------------------------------+
+| ``march_word_traffic``       | ``march_word_traffic_hold_cycles``,                |
+|                              | ``..._element_gap_cycles``                         |
++------------------------------+----------------------------------------------------+
+| ``intake_flood``             | ``intake_flood_first_repair_cycles``,              |
+|                              | ``..._second_repair_cycles``,                      |
+|                              | ``..._report_cycles``, ``..._event_drops``         |
++------------------------------+----------------------------------------------------+
+| ``repair_untested_target``   | ``repair_untested_target_cycles``                  |
++------------------------------+----------------------------------------------------+
+
+``march_word_traffic`` also bounds the start of each element under
+traffic. An element starts 16 cycles after the one before, and it may wait
+for one open sequence of another source (12 cycles) and for the lock age
+(16 cycles), so two element starts must lie at most 44 cycles apart.
+
 ----------------
 9 Cover points
 ----------------
@@ -487,9 +584,26 @@ with ``+cover``. Each one must be hit at least once in ``make coverage``.
 | ``remap_alloc_refused``        | a ``REMAP_ALLOC`` write refused while busy       |
 +--------------------------------+--------------------------------------------------+
 
-The repair loop has no cover points of its own yet. Its cases (victim
-skipped, re-home, unrepaired word, copy not made) are each reached by a
-directed test of section 6.2.
+The cover points below are hit by the tests of section 6.4.
+
++--------------------------------+--------------------------------------------------+
+| Cover point                    | Event                                            |
++================================+==================================================+
+| ``lock_over_offered_beat``     | a sequence took a word's lock while a host beat  |
+|                                | to it was offered                                |
++--------------------------------+--------------------------------------------------+
+| ``hold_event_queue_full``      | a held beat waited through cycles in which its   |
+|                                | bank's event queue may have been full            |
++--------------------------------+--------------------------------------------------+
+| ``freed_spare_retired``        | a spare freed by a cancellation failed its test  |
+|                                | inside the repair                                |
++--------------------------------+--------------------------------------------------+
+| ``report_under_flood``         | an element report counted during a flood of      |
+|                                | uncorrectable reads                              |
++--------------------------------+--------------------------------------------------+
+
+The other cases of the repair loop (victim skipped, re-home, unrepaired
+word, copy not made) are each reached by a directed test of section 6.2.
 
 -------------------------------
 10 Targets and measurement
@@ -531,7 +645,8 @@ only, writes only, and reads and writes together. ``axi_rready_i`` and
 handshakes divided by the cycles, and every mix must reach 0.9.
 
 The table below gives the figures measured on seed 1 of each test, with the
-simulator. The March tests of section 6.3 were not run.
+simulator. The March tests of section 6.3 were not run, and the bound
+tests of section 6.4 that are known failures give no figure yet.
 
 +------------------------------------------------------+------------+
 | Metric                                               | Value      |
@@ -565,6 +680,8 @@ simulator. The March tests of section 6.3 were not run.
 | ``host_hold_march_cycles``                           | 10         |
 +------------------------------------------------------+------------+
 | ``host_hold_back_to_back_cycles``                    | 10         |
++------------------------------------------------------+------------+
+| ``repair_untested_target_cycles``                    | 147        |
 +------------------------------------------------------+------------+
 
 The reliability campaign will scale Poisson arrivals from the ratio of
@@ -625,6 +742,16 @@ The limits below hold for this release.
 * ``model_spare_failed_after_test`` fails and is listed as a known failure
   of ``dv/tb/top.mk``. A migration still copies an uncorrectable word raw
   into a spare, against the interface specification, section 7.
+* ``repair_word_traffic`` and ``march_word_traffic`` fail and are listed as
+  known failures of ``dv/tb/repair.mk``. A sequence that needs the lock of a
+  word waits for as long as host beats to the word are offered, so under
+  back-to-back traffic no element, diagnostic pair or migration takes the
+  lock, against the lock age of the interface specification, section 7.
+* ``intake_flood`` fails and is listed as a known failure. Uncorrectable
+  bank events starve the other intake sources for as long as they arrive,
+  against the intake bound of the interface specification, section 8.2, so
+  the element reports of a diagnostic pair wait for the whole flood and the
+  repair of a two-fault word in another bank does not complete.
 * The tests of ``dv/tb/march.mk`` are not yet part of the top-level build,
   so the March coverage target has not been measured.
 * The reliability campaign under both policies is not written.
