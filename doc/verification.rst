@@ -374,11 +374,12 @@ interface specification.
 |                              | diagnostic pairs keeping diagnosis busy,    |             |
 |                              | every element report counted                |             |
 +------------------------------+---------------------------------------------+-------------+
-| ``repair_untested_target``   | three multi-fault words cancelling          | 8.1         |
-|                              | single-fault entries under saturating host  |             |
-|                              | traffic to the bank, each freed spare       |             |
-|                              | tested inside the repair, one of them       |             |
-|                              | failing                                     |             |
+| ``repair_untested_target``   | two multi-fault words of a bank with free   | 8.1         |
+|                              | spares found back to back, then three       |             |
+|                              | cancelling single-fault entries, each freed |             |
+|                              | spare tested inside the repair and one of   |             |
+|                              | them failing, all under saturating host     |             |
+|                              | traffic to the bank                         |             |
 +------------------------------+---------------------------------------------+-------------+
 
 Every write to the word under test carries data that agrees with its stuck
@@ -529,7 +530,8 @@ lists the metrics of these tests.
 |                              | ``..._second_repair_cycles``,                      |
 |                              | ``..._report_cycles``, ``..._event_drops``         |
 +------------------------------+----------------------------------------------------+
-| ``repair_untested_target``   | ``repair_untested_target_cycles``                  |
+| ``repair_untested_target``   | ``repair_untested_target_cycles``,                 |
+|                              | ``repair_back_to_back_cycles``                     |
 +------------------------------+----------------------------------------------------+
 
 ``march_word_traffic`` also bounds the start of each element under

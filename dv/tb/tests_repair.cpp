@@ -1211,8 +1211,64 @@ void test_march_reports_busy(Bench& bench) {
 // throughout, and the victim spare of the second repair fails its test, so
 // that repair tests two freed spares. Each word is found by a read once the
 // one before is served, and each must be served within 256 cycles.
+// Two multi-fault words of a bank with free spares found back to back
+// under the same traffic: the second command may arrive before the entry
+// the first one moved the pointer onto has been tested.
+void back_to_back_free(Bench& bench, const Timing& timing, std::vector<int64_t>& latencies) {
+  int bank = 1;
+  std::vector<uint32_t> targets = {word_index(bank, 600), word_index(bank, 650)};
+  std::vector<uint64_t> data(2);
+  for (size_t index = 0; index < 2; ++index) prepare_two_fault(bench, targets[index], data[index]);
+  std::set<uint32_t> written;
+  bool saturate = true;
+  auto pressure = [&]() {
+    if (!saturate) return;
+    while (bench.axi.reads_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (word != targets[0] && word != targets[1]) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
+    }
+    while (bench.axi.writes_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (word == targets[0] || word == targets[1]) continue;
+      write_word(bench, word, bench.random());
+      written.insert(word);
+    }
+  };
+  ArrayLog   log(bench);
+  EveryCycle driver(bench, pressure);
+  bench.ticks(100);
+  std::vector<TxnPtr> probes;
+  for (uint32_t target : targets) {
+    probes.push_back(bench.make_read(bench.address_of(target), 0, 3, BurstIncr, 10));
+    bench.submit(probes.back());
+  }
+  for (size_t index = 0; index < 2; ++index) {
+    wait_for(bench, [&]() { return log.spare_write(bank, {data[index]}) != nullptr; }, 4000,
+             "spare write of back-to-back multi-fault word " + std::to_string(index));
+    int64_t served = log.spare_write(bank, {data[index]})->cycle;
+    int64_t found  = probes[index]->first_valid_cycle - 4 + timing.read_skew;
+    latencies.push_back(served - found);
+    std::printf("back-to-back multi-fault word %zu: found at %lld, served at %lld\n", index,
+                static_cast<long long>(found), static_cast<long long>(served));
+  }
+  saturate = false;
+  bench.drain();
+  for (uint32_t target : targets) expect(entry_of(bench, target) >= 0, word_name(target) + " not mapped");
+  bench.read_back(targets);
+  bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+}
+
 void test_repair_untested_target(Bench& bench) {
   quiet_start(bench);
+  std::vector<int64_t> pair_latencies;
+  back_to_back_free(bench, calibrate(bench, word_index(1, 3900)), pair_latencies);
+  metric("repair_back_to_back_cycles", double(*std::max_element(pair_latencies.begin(), pair_latencies.end())));
+  for (size_t index = 0; index < pair_latencies.size(); ++index) {
+    expect(pair_latencies[index] <= kRepairBound, "back-to-back multi-fault word " + std::to_string(index) +
+                                                      " served " + std::to_string(pair_latencies[index]) +
+                                                      " cycles after its read");
+  }
+
   int  bank    = 4;
   auto singles = allocate(bench, bank, 64, false, 1200);
   std::set<uint32_t> avoid(singles.begin(), singles.end());
