@@ -1,0 +1,454 @@
+// ----------------------------------------------------------------------------
+// hf_scrub.sv : patrol and demand scrub, one slot at a time
+// ----------------------------------------------------------------------------
+
+`include "hf_assert.svh"
+
+module hf_scrub
+  import hf_pkg::*;
+(
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // Assertion disable clauses sample the asynchronous reset
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic init_done_i,
+
+    // Controls
+    input logic            patrol_en_i,
+    input logic            demand_en_i,
+    input scrub_interval_t interval_i,
+
+    // Corrected host reads of each bank
+    input logic [NumBanks-1:0] demand_valid_i,
+    input row_t [NumBanks-1:0] demand_row_i,
+
+    // MntScrub port of every bank
+    output logic     [NumBanks-1:0] mnt_valid_o,
+    output mnt_req_t                mnt_req_o,
+    input  logic     [NumBanks-1:0] mnt_ready_i,
+    output logic     [NumBanks-1:0] mnt_close_o,
+    input  logic     [NumBanks-1:0] mnt_rsp_valid_i,
+    input  mnt_rsp_t [NumBanks-1:0] mnt_rsp_i,
+
+    // Reports to diagnosis
+    output logic         event_valid_o,
+    output scrub_event_t event_o,
+    input  logic         event_ready_i,
+
+    // Status and counting pulses
+    output scrub_pass_t                pass_count_o,
+    output logic                       ce_o,
+    output logic                       ue_o,
+    output logic        [NumBanks-1:0] demand_drop_o
+);
+
+  localparam int unsigned MinInterval = 16;
+  localparam int unsigned WordW = BankW + RowW;
+  localparam int unsigned SeqAgeW = $clog2(MaxSeqLen + 1);
+
+  typedef logic [WordW-1:0] word_t;
+
+  typedef enum logic [2:0] {
+    SlotIdle   = 3'd0,
+    SlotRead   = 3'd1,  // read offered
+    SlotDecode = 3'd2,  // read taken, answer awaited
+    SlotWrite  = 3'd3,  // write-back offered
+    SlotVerify = 3'd4,  // verify read offered
+    SlotCheck  = 3'd5,  // answers of write-back and verify awaited
+    SlotDrain  = 3'd6   // sequence closed, write-back answer awaited
+  } slot_e;
+
+  // ==========================================================================
+  // Demand queue
+  // ==========================================================================
+
+  logic  demand_valid;
+  bank_t demand_bank;
+  row_t  demand_row;
+  logic  start_demand;
+
+  hf_scrub_demand u_demand (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(demand_en_i),
+      .valid_i (demand_valid_i),
+      .row_i   (demand_row_i),
+      .valid_o (demand_valid),
+      .bank_o  (demand_bank),
+      .row_o   (demand_row),
+      .pop_i   (start_demand),
+      .drop_o  (demand_drop_o)
+  );
+
+  // ==========================================================================
+  // Patrol timer
+  // ==========================================================================
+
+  scrub_interval_t limit;
+  scrub_interval_t timer_q;
+  logic            patrol_on;
+  logic            patrol_on_q;
+  logic            patrol_due;
+  logic            start_patrol;
+
+  assign patrol_on = init_done_i && patrol_en_i;
+  assign patrol_due = patrol_on && (timer_q == '0);
+
+  // Values below 16 act as 16
+  assign limit = (interval_i < scrub_interval_t'(MinInterval)) ?
+      scrub_interval_t'(MinInterval - 1) : interval_i - scrub_interval_t'(1);
+
+  // Counts down from the interval loaded at each patrol start, and at the
+  // first cycle of INIT_DONE or PATROL_EN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      patrol_on_q <= 1'b0;
+      timer_q     <= scrub_interval_t'(MinInterval - 1);
+    end else begin
+      patrol_on_q <= patrol_on;
+      if (!patrol_on || !patrol_on_q || start_patrol) begin
+        timer_q <= limit;
+      end else if (timer_q != '0) begin
+        timer_q <= timer_q - scrub_interval_t'(1);
+      end
+    end
+  end
+
+  // Word w is row w div 8 of bank w mod 8
+  word_t       word_q;
+  scrub_pass_t pass_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q       <= '0;
+      pass_count_q <= '0;
+    end else if (start_patrol) begin
+      word_q <= word_q + word_t'(1);
+      if (word_q == '1) begin
+        pass_count_q <= pass_count_q + scrub_pass_t'(1);
+      end
+    end
+  end
+
+  assign pass_count_o = pass_count_q;
+
+  // ==========================================================================
+  // Slot
+  // ==========================================================================
+
+  slot_e slot_d, slot_q;
+  logic req_valid_d, req_valid_q;
+  mnt_req_t req_d, req_q;
+  bank_t bank_d, bank_q;
+  logic first_offer_d, first_offer_q;
+  logic close_d, close_q;
+  logic wb_open_d, wb_open_q;
+  logic dropped_d, dropped_q;
+  phys_row_t phys_d, phys_q;
+  syndrome_t syndrome_d, syndrome_q;
+  bitpos_t bitpos_d, bitpos_q;
+  logic event_valid_d, event_valid_q;
+  scrub_event_t event_d, event_q;
+  logic ce_d, ce_q;
+  logic ue_d, ue_q;
+
+  logic slot_start;
+  logic take;
+  logic answer;
+  // verilator lint_off UNUSEDSIGNAL
+  // The raw codeword of an answer is not needed
+  mnt_rsp_t rsp;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Demand words go ahead of the patrol, and a report not yet taken holds
+  // every start
+  assign slot_start   = (slot_q == SlotIdle) && init_done_i && !event_valid_q;
+  assign start_demand = slot_start && demand_valid;
+  assign start_patrol = slot_start && !demand_valid && patrol_due;
+
+  assign take   = req_valid_q && mnt_ready_i[bank_q];
+  assign rsp    = mnt_rsp_i[bank_q];
+  assign answer = mnt_rsp_valid_i[bank_q] && (rsp.src == MntScrub);
+
+  function automatic scrub_event_t report(scrub_kind_e kind, bank_t bank, row_t row,
+                                          phys_row_t phys, syndrome_t syndrome, bitpos_t bitpos);
+    return
+    '{kind: kind, bank: bank, row: row, phys: phys, syndrome: syndrome, bitpos: bitpos}
+    ;
+  endfunction
+
+  always_comb begin
+    slot_d        = slot_q;
+    req_valid_d   = req_valid_q;
+    req_d         = req_q;
+    bank_d        = bank_q;
+    first_offer_d = 1'b0;
+    close_d       = 1'b0;
+    wb_open_d     = wb_open_q;
+    dropped_d     = dropped_q;
+    phys_d        = phys_q;
+    syndrome_d    = syndrome_q;
+    bitpos_d      = bitpos_q;
+    event_valid_d = event_valid_q && !event_ready_i;
+    event_d       = event_q;
+    ce_d          = 1'b0;
+    ue_d          = 1'b0;
+
+    unique case (slot_q)
+      SlotIdle: begin
+        if (start_demand || start_patrol) begin
+          slot_d      = SlotRead;
+          req_valid_d = 1'b1;
+          req_d       = '0;
+          req_d.first = 1'b1;
+          req_d.watch = 1'b1;
+          if (start_demand) begin
+            bank_d    = demand_bank;
+            req_d.row = phys_row_t'(demand_row);
+          end else begin
+            bank_d    = word_q[BankW-1:0];
+            req_d.row = phys_row_t'(word_q[WordW-1:BankW]);
+          end
+        end
+      end
+
+      SlotRead: begin
+        if (take) begin
+          slot_d      = SlotDecode;
+          req_valid_d = 1'b0;
+        end
+      end
+
+      // Only a single-bit correction is written back. A known pair is
+      // already listed in the fault table, and an uncorrectable word keeps
+      // its error for diagnosis.
+      SlotDecode: begin
+        if (answer) begin
+          phys_d     = rsp.row;
+          syndrome_d = rsp.syndrome;
+          bitpos_d   = rsp.bitpos;
+          if (rsp.status == EccCorrected) begin
+            slot_d        = SlotWrite;
+            req_valid_d   = 1'b1;
+            req_d.write   = 1'b1;
+            req_d.cond    = 1'b1;
+            req_d.first   = 1'b0;
+            req_d.watch   = 1'b0;
+            req_d.wdata   = rsp.fixed;
+            first_offer_d = 1'b1;
+          end else begin
+            slot_d  = SlotIdle;
+            close_d = 1'b1;
+            if (rsp.status == EccUncorr) begin
+              ue_d = 1'b1;
+              event_valid_d = 1'b1;
+              event_d = report(ScrubUncorr, bank_q, req_q.row[RowW-1:0], rsp.row, rsp.syndrome,
+                               rsp.bitpos);
+            end
+          end
+        end
+      end
+
+      // A write-back that passes at once is followed by the verify read in
+      // the next cycle, which no table entry or lock can hold, so the
+      // sequence ends within 6 cycles of the read. A write-back that had to
+      // wait sat behind the table entry of a host partial write accepted
+      // after the read, so the watch is gone and the write is dropped. The
+      // sequence closes right after it instead of reading.
+      SlotWrite: begin
+        if (take) begin
+          wb_open_d = 1'b1;
+          if (first_offer_q) begin
+            slot_d      = SlotVerify;
+            req_d.write = 1'b0;
+            req_d.cond  = 1'b0;
+            req_d.last  = 1'b1;
+            req_d.wdata = '0;
+          end else begin
+            slot_d      = SlotDrain;
+            req_valid_d = 1'b0;
+            close_d     = 1'b1;
+          end
+        end
+      end
+
+      SlotVerify: begin
+        if (take) begin
+          slot_d      = SlotCheck;
+          req_valid_d = 1'b0;
+        end
+      end
+
+      // The write-back answers first. A dropped write-back ends the slot
+      // without a result, and the verify read is ignored.
+      SlotCheck: begin
+        if (answer && wb_open_q) begin
+          wb_open_d = 1'b0;
+          dropped_d = rsp.dropped;
+        end else if (answer) begin
+          slot_d = SlotIdle;
+          if (!dropped_q) begin
+            unique case (rsp.status)
+              EccClean: begin
+                ce_d = 1'b1;
+                event_valid_d = 1'b1;
+                event_d = report(ScrubCorrected, bank_q, req_q.row[RowW-1:0], phys_q, syndrome_q,
+                                 bitpos_q);
+              end
+              EccCorrected: begin
+                event_valid_d = 1'b1;
+                event_d = report(ScrubRecur, bank_q, req_q.row[RowW-1:0], rsp.row, rsp.syndrome,
+                                 rsp.bitpos);
+              end
+              EccUncorr: begin
+                ue_d = 1'b1;
+                event_valid_d = 1'b1;
+                event_d = report(ScrubUncorr, bank_q, req_q.row[RowW-1:0], rsp.row, rsp.syndrome,
+                                 rsp.bitpos);
+              end
+              default: begin
+              end
+            endcase
+          end
+        end
+      end
+
+      SlotDrain: begin
+        if (answer) begin
+          slot_d    = SlotIdle;
+          wb_open_d = 1'b0;
+        end
+      end
+
+      default: begin
+        slot_d      = SlotIdle;
+        req_valid_d = 1'b0;
+      end
+    endcase
+
+    if (slot_d == SlotIdle) begin
+      dropped_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q        <= SlotIdle;
+      req_valid_q   <= 1'b0;
+      req_q         <= '0;
+      bank_q        <= '0;
+      first_offer_q <= 1'b0;
+      close_q       <= 1'b0;
+      wb_open_q     <= 1'b0;
+      dropped_q     <= 1'b0;
+      phys_q        <= '0;
+      syndrome_q    <= '0;
+      bitpos_q      <= '0;
+      event_valid_q <= 1'b0;
+      event_q       <= '0;
+      ce_q          <= 1'b0;
+      ue_q          <= 1'b0;
+    end else begin
+      slot_q        <= slot_d;
+      req_valid_q   <= req_valid_d;
+      req_q         <= req_d;
+      bank_q        <= bank_d;
+      first_offer_q <= first_offer_d;
+      close_q       <= close_d;
+      wb_open_q     <= wb_open_d;
+      dropped_q     <= dropped_d;
+      phys_q        <= phys_d;
+      syndrome_q    <= syndrome_d;
+      bitpos_q      <= bitpos_d;
+      event_valid_q <= event_valid_d;
+      event_q       <= event_d;
+      ce_q          <= ce_d;
+      ue_q          <= ue_d;
+    end
+  end
+
+  always_comb begin
+    mnt_valid_o         = '0;
+    mnt_close_o         = '0;
+    mnt_valid_o[bank_q] = req_valid_q;
+    mnt_close_o[bank_q] = close_q;
+  end
+
+  assign mnt_req_o     = req_q;
+  assign event_valid_o = event_valid_q;
+  assign event_o       = event_q;
+  assign ce_o          = ce_q;
+  assign ue_o          = ue_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // Sequence age as the bank counts it, from the read to the last step or
+  // the close
+  logic seq_open_q;
+  logic [SeqAgeW-1:0] seq_age_q;
+  logic seq_end;
+
+  assign seq_end = close_q || (take && req_q.last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_open_q <= 1'b0;
+      seq_age_q  <= '0;
+    end else if (take && req_q.first) begin
+      seq_open_q <= 1'b1;
+      seq_age_q  <= SeqAgeW'(1);
+    end else if (seq_end) begin
+      seq_open_q <= 1'b0;
+    end else if (seq_open_q && (seq_age_q != '1)) begin
+      seq_age_q <= seq_age_q + 1'b1;
+    end
+  end
+
+  // The slot's read was corrected at one bit
+  logic corrected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_q <= 1'b0;
+    end else if (slot_q == SlotDecode && answer) begin
+      corrected_q <= (rsp.status == EccCorrected);
+    end else if (slot_q == SlotIdle) begin
+      corrected_q <= 1'b0;
+    end
+  end
+
+  // Banks with a scrub answer on the bus
+  logic [NumBanks-1:0] answering;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      answering[b] = mnt_rsp_valid_i[b] && (mnt_rsp_i[b].src == MntScrub);
+    end
+  end
+
+  `HF_ASSERT(OneSlot_A, $onehot0(mnt_valid_o))
+  `HF_ASSERT(AnswerFromSlot_A, (answering & ~(NumBanks'(1) << bank_q)) == '0)
+  `HF_ASSERT(AnswerInSlot_A, answer |-> slot_q inside {SlotDecode, SlotCheck, SlotDrain})
+  `HF_ASSERT(IdleNoRequest_A, slot_q == SlotIdle |-> !req_valid_q)
+  `HF_ASSERT(ReqHold_A, req_valid_q && !mnt_ready_i[bank_q] |=> req_valid_q && $stable(req_q)
+                        && $stable(bank_q))
+  `HF_ASSERT(EventHold_A, event_valid_o && !event_ready_i |=> event_valid_o && $stable(event_o))
+  `HF_ASSERT(SlotLength_A, seq_open_q |-> seq_age_q < SeqAgeW'(MaxSeqLen))
+  `HF_ASSERT(CloseInSeq_A, close_q |-> seq_open_q)
+  `HF_ASSERT(WriteAfterCorrected_A, req_valid_q && req_q.write |-> corrected_q && req_q.cond)
+  `HF_ASSERT(WaitedWriteDropped_A, slot_q == SlotDrain && answer |-> rsp.dropped)
+  `HF_ASSERT(VerifyAtOnce_A, slot_q == SlotVerify |-> take)
+  `HF_ASSERT(NoStartBeforeInit_A, !init_done_i |-> slot_q == SlotIdle && !req_valid_q)
+  `HF_ASSERT(NoStartWithReport_A, event_valid_q |-> !(start_demand || start_patrol))
+  `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, mnt_close_o, event_valid_o, ce_o, ue_o})
+
+  `HF_COVER(WriteBack_C, take && req_q.write)
+  `HF_COVER(WriteWaited_C, slot_q == SlotWrite && !first_offer_q)
+  `HF_COVER(WriteDropped_C, slot_q == SlotCheck && answer && wb_open_q && rsp.dropped)
+  `HF_COVER(DemandOverPatrol_C, start_demand && patrol_due)
+  `HF_COVER(ReportHolds_C, event_valid_q && !event_ready_i && (demand_valid || patrol_due))
+
+endmodule : hf_scrub
