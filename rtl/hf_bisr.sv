@@ -155,6 +155,24 @@ module hf_bisr
   alloc_req_t                  alloc;
   logic                        alloc_ready;
 
+  // Scrub
+  logic                           scrub_patrol_en;
+  logic                           scrub_demand_en;
+  scrub_interval_t                scrub_interval;
+  scrub_pass_t                    scrub_pass_count;
+  logic                           scrub_ce;
+  logic                           scrub_ue;
+  logic          [NumBanks-1:0]   demand_drop;
+  logic          [NumBanks-1:0]   demand_valid;
+  row_t          [NumBanks-1:0]   demand_row;
+  logic          [NumBanks-1:0]   scrub_valid;
+  mnt_req_t                       scrub_req;
+  logic          [NumBanks-1:0]   scrub_ready;
+  logic          [NumBanks-1:0]   scrub_close;
+  logic                           scrub_event_valid;
+  scrub_event_t                   scrub_event;
+  logic                           scrub_event_ready;
+
   // Remap read-out
   bank_t                          remap_bank;
   spare_t                         remap_index;
@@ -220,7 +238,6 @@ module hf_bisr
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic fault_full;
-    logic scrub_ready;
     logic event_drop;
     logic remap_busy;
     logic march_busy;
@@ -250,13 +267,15 @@ module hf_bisr
       .rmw_rsp_o          (rmw_rsp[b]),
       .host_ce_o          (host_ce[b]),
       .host_ue_o          (host_ue[b]),
+      .demand_valid_o     (demand_valid[b]),
+      .demand_row_o       (demand_row[b]),
       .init_valid_i       (init_valid[b]),
       .init_req_i         (init_req),
       .init_ready_o       (init_ready[b]),
-      .scrub_valid_i      (1'b0),
-      .scrub_req_i        ('0),
-      .scrub_ready_o      (scrub_ready),
-      .scrub_close_i      (1'b0),
+      .scrub_valid_i      (scrub_valid[b]),
+      .scrub_req_i        (scrub_req),
+      .scrub_ready_o      (scrub_ready[b]),
+      .scrub_close_i      (scrub_close[b]),
       .mnt_rsp_valid_o    (mnt_rsp_valid[b]),
       .mnt_rsp_o          (mnt_rsp[b]),
       .fault_set_valid_i  (fault_set_valid[b]),
@@ -296,10 +315,10 @@ module hf_bisr
       .seq_open_o         (seq_open)
     );
 
-    // The scrub port, the fault-table full flag and the queue drop pulse
-    // feed the scrub unit and the error log, which join this build later.
+    // The fault-table full flag and the queue drop pulse feed the error log,
+    // which joins this build later.
     logic unused_bank_status;
-    assign unused_bank_status = ^{fault_full, scrub_ready, event_drop, remap_busy, march_busy, lock_valid,
+    assign unused_bank_status = ^{fault_full, event_drop, remap_busy, march_busy, lock_valid,
                                   lock_row, seq_open};
   end
 
@@ -343,6 +362,48 @@ module hf_bisr
     .fail_count_o     (march_fail),
     .last_o           (march_last)
   );
+
+  // ==========================================================================
+  // Scrub
+  // ==========================================================================
+
+  hf_scrub u_scrub (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .init_done_i      (init_done),
+    .patrol_en_i      (scrub_patrol_en),
+    .demand_en_i      (scrub_demand_en),
+    .interval_i       (scrub_interval),
+    .demand_valid_i   (demand_valid),
+    .demand_row_i     (demand_row),
+    .mnt_valid_o      (scrub_valid),
+    .mnt_req_o        (scrub_req),
+    .mnt_ready_i      (scrub_ready),
+    .mnt_close_o      (scrub_close),
+    .mnt_rsp_valid_i  (mnt_rsp_valid),
+    .mnt_rsp_i        (mnt_rsp),
+    .event_valid_o    (scrub_event_valid),
+    .event_o          (scrub_event),
+    .event_ready_i    (scrub_event_ready),
+    .pass_count_o     (scrub_pass_count),
+    .ce_o             (scrub_ce),
+    .ue_o             (scrub_ue),
+    .demand_drop_o    (demand_drop)
+  );
+
+  // Temporary: SCRUB_CTRL at its reset value until the registers drive it
+  assign scrub_patrol_en = 1'b1;
+  assign scrub_demand_en = 1'b1;
+  assign scrub_interval  = scrub_interval_t'(1024);
+
+  // Temporary: every scrub report is taken until diagnosis reads them
+  assign scrub_event_ready = 1'b1;
+
+  // Scrub status and counting pulses go to the registers and the error log,
+  // which join this build later
+  logic unused_scrub;
+  assign unused_scrub = ^{scrub_pass_count, scrub_ce, scrub_ue, demand_drop, scrub_event_valid,
+                          scrub_event};
 
   // ==========================================================================
   // Diagnosis and repair policy

@@ -26,6 +26,8 @@ rtl/bank/hf_bank_pipe.sv
 rtl/bank/hf_bank.sv
 rtl/tmarch/hf_boot_march.sv
 rtl/tmarch/hf_tmarch.sv
+rtl/scrub/hf_scrub_demand.sv
+rtl/scrub/hf_scrub.sv
 rtl/diag/hf_diag_intake.sv
 rtl/diag/hf_diag_cam.sv
 rtl/diag/hf_diag_dispatch.sv

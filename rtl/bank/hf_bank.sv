@@ -69,6 +69,10 @@ module hf_bank
     output logic host_ce_o,
     output logic host_ue_o,
 
+    // Host read and RMW read corrected at one bit, for the demand scrub
+    output logic demand_valid_o,
+    output row_t demand_row_o,
+
     // Repair command and report
     input  logic      rep_valid_i,
     input  rep_req_t  rep_i,
@@ -347,6 +351,10 @@ module hf_bank
   assign host_ce_o = pipe_event_valid &&
                      ((pipe_event.status == EccCorrected) || (pipe_event.status == EccPair));
   assign host_ue_o = pipe_event_valid && (pipe_event.status == EccUncorr);
+
+  // Taken ahead of the queue, so that a full queue hides no demand word
+  assign demand_valid_o = pipe_event_valid && (pipe_event.status == EccCorrected);
+  assign demand_row_o = pipe_event.row;
 
   hf_bank_events u_events (
       .clk_i       (clk_i),
