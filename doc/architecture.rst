@@ -63,7 +63,7 @@ The table below lists the instances of the top level and what each holds.
 | hf_regs        | 1       | APB4 slave, controls, status, counters, remap      | built      |
 |                |         | read-out and allocation                            |            |
 +----------------+---------+----------------------------------------------------+------------+
-| hf_scrub       | 1       | patrol timer and pointer, demand queue, one slot   | not built  |
+| hf_scrub       | 1       | patrol timer and pointer, demand queue, one slot   | built      |
 |                |         | in flight                                          |            |
 +----------------+---------+----------------------------------------------------+------------+
 |                |         | error-log FIFO and interrupt sources in hf_regs    | not built  |
@@ -275,8 +275,7 @@ write accepted to that row, full or partial, or a lock taken on it, disarms
 the watch. A maintenance write with ``cond`` set is performed only while the
 watch is armed on its row, and otherwise it is dropped and answered with
 ``dropped`` set. The conditional write also disarms the watch. This is how a
-scrub write-back will lose to a host write. No unit drives ``MntScrub`` in
-this release.
+scrub write-back loses to a host write (section 8).
 
 4.7 Fault table
 ===============
@@ -553,17 +552,169 @@ once and single-fault rows when ``boot_done`` rises. Because the spares are
 finished before any home row is tested, repairs and spare tests never write
 a row still under March (design rule, S-6).
 
----------------------
-8 Scrub (not built)
----------------------
+-------
+8 Scrub
+-------
 
-hf_scrub will start a patrol slot every SCRUB_INTERVAL cycles on the next
-logical word, bank-interleaved, and serve a 4-entry demand queue of words
-that host reads found correctable ahead of the patrol. A slot reads the word
-with the watch armed, writes a correctable word back with ``cond`` set and
-reads it again. A correctable verify read will ask hf_diag for a diagnostic
-pair, not count as a hard fault by itself. The bank already provides the
-watch, the conditional write and the ``MntScrub`` port with its close input.
+hf_scrub sits at the top level and drives the ``MntScrub`` port of all eight
+banks from one request register, with a valid, a ready and a close line per
+bank. It runs one slot at a time over the whole block. A slot comes from a
+4-entry demand queue of words that host reads found corrected, or from the
+patrol, which walks every logical word at a programmed interval. The slot's
+report to diagnosis waits in one output register, and no slot starts while
+that register is full.
+
+8.1 Slot
+========
+
+A slot is one bank sequence on ``MntScrub`` that never takes the lock. Its
+read carries ``first`` and ``watch`` and addresses the logical row through
+the remap lookup, so a mapped word is scrubbed in its spare. The table below
+gives the steps, with cycle 0 the cycle in which the read passes L.
+
++----------------------+-------+-------------------------------------------------------+
+| Step                 | Cycle | Action                                                |
++======================+=======+=======================================================+
+| read                 | 0     | ``first``, ``watch``, logical row                     |
++----------------------+-------+-------------------------------------------------------+
+| read answer          | 3     | status, corrected codeword, syndrome and bit taken    |
++----------------------+-------+-------------------------------------------------------+
+| close                | 4     | when the read was clean, a known pair or              |
+|                      |       | uncorrectable                                         |
++----------------------+-------+-------------------------------------------------------+
+| write-back           | 4     | corrected codeword with ``cond``, when the read was   |
+|                      |       | corrected at one bit                                  |
++----------------------+-------+-------------------------------------------------------+
+| verify read          | 5     | ``last``, in the cycle after the write-back passed    |
++----------------------+-------+-------------------------------------------------------+
+| answers              | 7, 8  | write-back (``dropped``), then verify read            |
++----------------------+-------+-------------------------------------------------------+
+| report and counters  | 9     | the slot ends                                         |
++----------------------+-------+-------------------------------------------------------+
+
+The verify read is offered before the write-back's answer is known, because
+nothing can hold it in L. No lock exists while the scrub owns the bank's
+sequence, and a table entry for the row could only come from a partial write
+accepted in the cycle of the write-back, which the write-back itself
+occupies. A write-back whose answer shows ``dropped`` ends the slot with no
+report, and the answer of its verify read is ignored.
+
+A write-back that does not pass L in the cycle it is first offered waits on
+the in-flight write table. Such an entry belongs to a host partial write to
+the word accepted in cycles 1 to 3, which has disarmed the watch, so the
+write-back will be dropped. The slot therefore offers no verify read and
+closes in the cycle after the write-back passes. The entry's own write-back
+is ready by cycle 7 and passes by cycle 9, behind at most one held host beat
+and one other write-back, so the scrub's write-back passes by cycle 10 and
+the close comes by cycle 11. Every sequence thus ends within the 12 cycles of
+section 4.3. The table below gives the length of each kind of slot.
+
++-------------------------------------------+----------------+-----------------+
+| Slot                                      | Sequence ends  | Slot ends       |
++===========================================+================+=================+
+| clean, known pair or uncorrectable read   | cycle 4        | cycle 4         |
++-------------------------------------------+----------------+-----------------+
+| write-back passed at once                 | cycle 5        | cycle 9         |
++-------------------------------------------+----------------+-----------------+
+| write-back held                           | cycle 11 at    | cycle 14 at     |
+|                                           | most           | most            |
++-------------------------------------------+----------------+-----------------+
+
+The read itself waits like any other maintenance request. It ranks at
+priority 5 until it has waited 8 cycles and at priority 3 after that, waits
+for a sequence open in its bank and for a lock on its word, and waits for a
+partial write in flight to the word, which therefore completes before the
+read. An assertion in hf_scrub checks that a write-back that had to wait is
+answered ``dropped``.
+
+8.2 Demand queue
+================
+
+Each bank raises ``demand_valid_o`` with the logical row in stage C for a
+host read or partial-write read corrected at one bit. The tap is taken ahead
+of the bank's event queue, so a full event queue hides no word. hf_scrub
+registers the eight pulses while ``DEMAND_EN`` is set and queues them in the
+next cycle. At most one host read and one partial-write read finish in a
+cycle, so the lowest and the highest pulsing bank cover every word, and the
+lower bank is queued first.
+
+The queue is a 4-entry shift register with the oldest word at entry 0. A word
+equal to a queued entry is not added, and the compare includes the head that
+a slot takes in the same cycle. A new word is added while entries are free
+after that cycle's pop, and otherwise it is dropped. Drops are reported as
+one pulse per bank (``demand_drop_o``), because two words can be dropped in
+one cycle, and the register file adds them up as it does for
+``HOST_CE_COUNT``.
+
+8.3 Patrol
+==========
+
+A down-counter is loaded with the interval less one at each patrol start,
+while the patrol is off, and in the first cycle it is on, where values of
+``SCRUB_CTRL.INTERVAL`` below 16 count as 16. The patrol is on while
+``PATROL_EN`` is set and ``INIT_DONE`` reads 1. A slot is due when the counter
+reaches zero, so the first slot comes one interval after the patrol turns on
+and each further slot one interval after the previous patrol start. A due
+slot waits while a slot runs, a demand word is queued or a report is held.
+
+The 15-bit word pointer gives the bank in bits 2 to 0 and the row in bits
+14 to 3. It advances at each patrol start, and the start of word 32,767 adds
+one to ``PASS_COUNT``, which wraps at 16 bits.
+
+8.4 Reports and counters
+========================
+
+A slot reports to diagnosis through ``event_o``, which is held until
+``event_ready_i``. The table below gives the reports and pulses, with the
+read whose syndrome and bit the report carries.
+
++-------------------------------+--------------------+--------------+----------+
+| Outcome                       | Report             | Read         | Pulse    |
++===============================+====================+==============+==========+
+| verify read clean             | ``ScrubCorrected`` | slot read    | ``ce_o`` |
++-------------------------------+--------------------+--------------+----------+
+| verify read corrected again   | ``ScrubRecur``     | verify read  |          |
++-------------------------------+--------------------+--------------+----------+
+| slot read uncorrectable       | ``ScrubUncorr``    | slot read    | ``ue_o`` |
++-------------------------------+--------------------+--------------+----------+
+| verify read uncorrectable     | ``ScrubUncorr``    | verify read  | ``ue_o`` |
++-------------------------------+--------------------+--------------+----------+
+| verify read at a known pair,  | none               |              |          |
+| write-back dropped, clean or  |                    |              |          |
+| known-pair slot read          |                    |              |          |
++-------------------------------+--------------------+--------------+----------+
+
+``ue_o`` also sets ``IRQ_STATUS.SCRUB_UE``. The report carries the bank, the
+logical row and the physical row that was read.
+
+8.5 Connections
+===============
+
+The table below gives the nets of hf_scrub at the top level. In this build
+the register file does not yet hold ``SCRUB_CTRL`` and diagnosis does not
+yet take scrub reports, so the controls are tied to their reset values
+(patrol and demand on, interval 1,024) and every report is taken at once.
+
++-----------------------------------+-----------------------------------------------+
+| Net                               | Connects                                      |
++===================================+===============================================+
+| ``scrub_patrol_en``,              | ``SCRUB_CTRL`` fields to hf_scrub             |
+| ``scrub_demand_en``,              |                                               |
+| ``scrub_interval``                |                                               |
++-----------------------------------+-----------------------------------------------+
+| ``demand_valid``, ``demand_row``  | bank demand taps to the queue                 |
++-----------------------------------+-----------------------------------------------+
+| ``scrub_valid``, ``scrub_req``,   | the ``MntScrub`` port of every bank           |
+| ``scrub_ready``, ``scrub_close``  |                                               |
++-----------------------------------+-----------------------------------------------+
+| ``scrub_event_valid``,            | reports to diagnosis                          |
+| ``scrub_event``,                  |                                               |
+| ``scrub_event_ready``             |                                               |
++-----------------------------------+-----------------------------------------------+
+| ``scrub_pass_count``,             | ``SCRUB_STATUS``, ``SCRUB_CE_COUNT``,         |
+| ``scrub_ce``, ``scrub_ue``,       | ``SCRUB_UE_COUNT`` and ``DEMAND_DROP_COUNT``, |
+| ``demand_drop``                   | one ``demand_drop`` bit a bank                |
++-----------------------------------+-----------------------------------------------+
 
 -------------------------------
 9 Diagnosis and repair policy

@@ -818,7 +818,8 @@ decode status.
 |                  | ``SCRUB_CE_COUNT``. A verify read corrected again is a        |
 |                  | recurring error and is reported to diagnosis, which runs a    |
 |                  | diagnostic pair on the word (section 8.2). An uncorrectable   |
-|                  | verify read is reported as below.                             |
+|                  | verify read is reported as below, and a verify read corrected |
+|                  | at a known pair ends the slot without a report.               |
 +------------------+---------------------------------------------------------------+
 | known pair       | ends without a write-back, because diagnosis already holds    |
 |                  | both bits                                                     |
@@ -847,9 +848,12 @@ Two sources start slots, and the demand queue goes first.
   of bank w mod 8, as for the March) while ``SCRUB_CTRL.PATROL_EN`` is set
   and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due
   ``SCRUB_CTRL.INTERVAL`` cycles after the previous one started, and values
-  below 16 act as 16. A due slot that finds another slot running or a word
-  in the demand queue waits, and it is not skipped. After word 32,767 the
-  walk starts again at word 0 and ``SCRUB_STATUS.PASS_COUNT`` adds one.
+  below 16 act as 16. The first patrol slot is due ``INTERVAL`` cycles after
+  the patrol turns on, that is after ``INIT_DONE`` rises or ``PATROL_EN`` is
+  set. A due slot that finds another slot running or a word in the demand
+  queue waits, and it is not skipped. After word 32,767 the walk starts
+  again at word 0, and ``SCRUB_STATUS.PASS_COUNT`` adds one when the slot of
+  word 32,767 starts.
 
 A report that diagnosis has not yet taken holds the scrub, which starts no
 further slot until it is taken, so no finding is lost. At the reset interval
