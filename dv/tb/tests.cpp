@@ -41,6 +41,9 @@ void read_word(Bench& bench, uint32_t word) {
   bench.submit(bench.make_read(bench.address_of(word)));
 }
 
+// Cycles after which a demand scrub of the words just read has finished
+constexpr int64_t kScrubSettle = 200;
+
 // Pin a cell to the opposite of its stored value, so that it reads wrong now.
 void stick_opposite(Bench& bench, uint32_t word, int bit) {
   int    bank  = RefModel::bank_of(word);
@@ -975,15 +978,24 @@ void test_detect_only(Bench& bench) {
   for (uint32_t word : words) write_word(bench, word, bench.random());
   bench.drain();
 
-  // words 0..7 stuck bit, 8..15 soft flip, 16..23 clean
-  for (size_t index = 0; index < 16; ++index) {
-    int bit = int(bench.random_below(72));
-    if (index < 8) stick_opposite(bench, words[index], bit);
-    else flip(bench, words[index], bit);
+  // words 0..7 stuck bit, 8..15 soft flip, 16..23 clean. The demand scrub
+  // may rewrite a soft flip after its first corrected read, so the flipped
+  // words are read once a pass and flipped afresh for the next pass.
+  std::vector<uint32_t> flipped(words.begin() + 8, words.begin() + 16);
+  std::vector<uint32_t> steady(words.begin(), words.begin() + 8);
+  steady.insert(steady.end(), words.begin() + 16, words.end());
+  for (size_t index = 0; index < 8; ++index) {
+    stick_opposite(bench, words[index], int(bench.random_below(72)));
   }
 
   for (int pass = 0; pass < 2; ++pass) {
     bool detect = pass == 0;
+    if (pass > 0) {
+      for (uint32_t word : flipped) write_word(bench, word, bench.random());
+      bench.drain();
+      bench.ticks(kScrubSettle);
+    }
+    for (uint32_t word : flipped) flip(bench, word, int(bench.random_below(72)));
     bench.set_detect_only(detect);
     uint64_t flagged = bench.axi.r_errors;
     bench.read_back(words);
@@ -996,18 +1008,19 @@ void test_detect_only(Bench& bench) {
       expect(bench.axi.r_errors == flagged, "reads flagged with correction on");
     }
 
-    // partial writes to faulty and clean words, then read back
-    for (size_t index = 0; index < words.size(); index += 3) {
-      write_word(bench, words[index], bench.random(), uint8_t(1u << bench.random_below(8)));
+    // partial writes to stuck and clean words, then read back
+    for (size_t index = 0; index < steady.size(); index += 3) {
+      write_word(bench, steady[index], bench.random(), uint8_t(1u << bench.random_below(8)));
     }
     bench.drain();
-    bench.read_back(words);
+    bench.read_back(steady);
     bench.check_counts(detect ? "partial writes in detect-only" : "partial writes");
 
     // full writes clear soft flips in either mode
     write_word(bench, words[8 + pass], bench.random());
     bench.drain();
-    bench.read_back(words);
+    bench.read_back(steady);
+    bench.read_back({words[8 + pass]});
   }
   expect(bench.axi.b_errors > 0, "no partial write refused in detect-only mode");
   bench.check_counts("after detect-only test");
@@ -1016,7 +1029,7 @@ void test_detect_only(Bench& bench) {
   bench.axi.pacing = busy_pacing();
   TrafficMix reads;
   reads.write_pct = 0;
-  reads.hot_words = words;
+  reads.hot_words = steady;
   TrafficMix writes;
   writes.write_pct   = 100;
   writes.max_beats   = 1;
@@ -1032,7 +1045,7 @@ void test_detect_only(Bench& bench) {
   bench.drain();
   for (int pass = 0; pass < 2; ++pass) {
     bench.set_detect_only(pass == 0);
-    bench.read_back(words);
+    bench.read_back(steady);
   }
 }
 
@@ -1047,15 +1060,21 @@ void test_corrected_reads(Bench& bench) {
     if (index < 32) stick_opposite(bench, words[index], bit);
     else flip(bench, words[index], bit);
   }
-  for (int pass = 0; pass < 3; ++pass) bench.read_back(words);
-  expect(bench.model.expected_ce == 3 * words.size(),
+
+  // The demand scrub may rewrite a soft flip after its first corrected read,
+  // so flipped words are read once and only stuck cells are read again.
+  std::vector<uint32_t> stuck(words.begin(), words.begin() + 32);
+  std::vector<uint32_t> flipped(words.begin() + 32, words.end());
+  bench.read_back(flipped);
+  for (int pass = 0; pass < 3; ++pass) bench.read_back(stuck);
+  expect(bench.model.expected_ce == flipped.size() + 3 * stuck.size(),
          "model expected " + std::to_string(bench.model.expected_ce) + " corrections");
   bench.check_counts("after corrected reads");
 
   // corrected RMW reads count too
-  for (uint32_t word : words) write_word(bench, word, bench.random(), 0x81);
+  for (uint32_t word : stuck) write_word(bench, word, bench.random(), 0x81);
   bench.drain();
-  bench.read_back(words);
+  bench.read_back(stuck);
   bench.check_counts("after partial writes to corrected words");
 
   // counters clear on any write
