@@ -157,6 +157,15 @@ top level only.
 | hf_sram_wrap   | The synthesis wrapper on models of the ASAP7 macros: every row   |
 |                | and bit, and read data held until the next read.                 |
 +----------------+------------------------------------------------------------------+
+| hf_scrub       | Every slot outcome against behavioural banks with an array and   |
+|                | fault model (clean, corrected, recurring, uncorrectable, known   |
+|                | pair, write-back lost to a host write, write-back held), request |
+|                | fields and holds, the 12-cycle sequence limit, demand merge and  |
+|                | drops with two pulses a cycle, demand ahead of the patrol,       |
+|                | patrol order, pacing and wrap, report hold, enable changes,      |
+|                | reset in every phase of a slot, and nothing before               |
+|                | ``INIT_DONE``.                                                   |
++----------------+------------------------------------------------------------------+
 
 ---------------------
 6 Top-level tests
@@ -628,8 +637,10 @@ The limits below hold for this release.
 * The tests of ``dv/tb/march.mk`` are not yet part of the top-level build,
   so the March coverage target has not been measured.
 * The reliability campaign under both policies is not written.
-* Patrol and demand scrub are not built, so the scrub race, the scrub
-  verify read and the throughput with scrub running are not covered.
+* The scrub runs in every top-level test at its reset setting, but no
+  top-level test checks its reports or counters, because the registers and
+  diagnosis do not read them yet. ``scrub_flip_during_rmw`` and
+  ``scrub_writeback_loses`` are still planned.
 * ``make formal`` does not exist yet. The remap CAM invariants are checked
   by concurrent assertions in every simulation only.
 * The counters cannot reach saturation in simulation. Their saturating

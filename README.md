@@ -43,7 +43,8 @@ tests.
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
 | Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement | built, tested |
 | APB4 registers: controls, status, error and repair counters, remap read-out, allocation requests for restore, `init_hold_i` strap | built, tested |
-| Patrol and demand scrub, error-log FIFO, interrupt sources | not built (the scrub port of each bank exists unused, `irq_o` stays low) |
+| Patrol and demand scrub: 4-entry demand queue of corrected host reads, patrol walk at a set interval, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested (controls at their reset values, reports and counts not yet read) |
+| Error-log FIFO, interrupt sources | not built (`irq_o` stays low) |
 
 ## Measured results
 
@@ -53,7 +54,7 @@ from the top-level tests of `make test` on seed 1 unless stated.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
-| Uniform random full-word traffic, March at its default rate, single-beat bursts | 0.9 beats per cycle | 0.98 reads only, 0.98 writes only, 0.92 reads and 0.92 writes mixed | `make test` (`throughput_read`, `throughput_write`, `throughput_mixed`) |
+| Uniform random full-word traffic, March and scrub at their default rates, single-beat bursts | 0.9 beats per cycle | 0.98 reads only, 0.98 writes only, 0.91 reads and 0.92 writes mixed | `make test` (`throughput_read`, `throughput_write`, `throughput_mixed`) |
 | One transparent pass, stuck-at faults detected | 99% | 100% (1,698 faults) | `make test` (`march_cov_stuck`) |
 | One transparent pass, transition faults detected | 99% | 100% (1,728 faults) | `make test` (`march_cov_transition`) |
 | One transparent pass, intra-word coupling faults detected | 90% | 99.6% to 99.9% by seed (inversion and state 100%, idempotent 98.7% to 99.7%) | `make test` (`march_cov_coupling`) |
@@ -62,8 +63,8 @@ from the top-level tests of `make test` on seed 1 unless stated.
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +4 ps estimated after buffering, -160 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 239,835 cells, 56 macros | `make synth` |
 
-Scrub is not built, so the throughput figures were measured with the
-transparent March alone. Each coverage test covers the words of the first
+The throughput figures were measured with the transparent March and the
+patrol and demand scrub at their reset settings. Each coverage test covers the words of the first
 7,168 element slots of a pass (rows 0 to 895 of every bank) together with
 every mapped spare and a sample of free spares, because a whole pass takes
 about 4.5 minutes of simulation. The slack estimate after buffering is the
@@ -102,9 +103,14 @@ tools/README.rst.
 
 ## Known issues
 
-- Patrol and demand scrub, the error-log FIFO and the interrupt sources are
-  not built. An unrepaired multi-fault word is counted in UNREPAIRED_COUNT
-  but is neither logged nor signalled on `irq_o`.
+- The error-log FIFO and the interrupt sources are not built. An unrepaired
+  multi-fault word is counted in UNREPAIRED_COUNT but is neither logged nor
+  signalled on `irq_o`.
+- The registers do not yet hold SCRUB_CTRL, SCRUB_STATUS and the scrub
+  counters, so the scrub runs at its reset setting (patrol and demand on,
+  interval 1,024). Diagnosis does not yet take scrub reports, which are
+  discarded, so a recurring or uncorrectable scrub finding starts no
+  diagnostic pair.
 - The worst register-to-register path, from the diagnosis CAM to its dispatch
   register, misses 2,353 ps by 160 ps before buffering. The estimate after
   buffering meets by 4 ps, which leaves no margin for layout.
