@@ -143,7 +143,7 @@ module hf_scrub
   bank_t bank_d, bank_q;
   logic first_offer_d, first_offer_q;
   logic close_d, close_q;
-  logic wb_open_d, wb_open_q;
+  logic wb_pending_d, wb_pending_q;
   logic dropped_d, dropped_q;
   phys_row_t phys_d, phys_q;
   syndrome_t syndrome_d, syndrome_q;
@@ -173,9 +173,14 @@ module hf_scrub
 
   function automatic scrub_event_t report(scrub_kind_e kind, bank_t bank, row_t row,
                                           phys_row_t phys, syndrome_t syndrome, bitpos_t bitpos);
-    return
-    '{kind: kind, bank: bank, row: row, phys: phys, syndrome: syndrome, bitpos: bitpos}
-    ;
+    scrub_event_t result;
+    result.kind     = kind;
+    result.bank     = bank;
+    result.row      = row;
+    result.phys     = phys;
+    result.syndrome = syndrome;
+    result.bitpos   = bitpos;
+    return result;
   endfunction
 
   always_comb begin
@@ -185,7 +190,7 @@ module hf_scrub
     bank_d        = bank_q;
     first_offer_d = 1'b0;
     close_d       = 1'b0;
-    wb_open_d     = wb_open_q;
+    wb_pending_d  = wb_pending_q;
     dropped_d     = dropped_q;
     phys_d        = phys_q;
     syndrome_d    = syndrome_q;
@@ -258,7 +263,7 @@ module hf_scrub
       // sequence closes right after it instead of reading.
       SlotWrite: begin
         if (take) begin
-          wb_open_d = 1'b1;
+          wb_pending_d = 1'b1;
           if (first_offer_q) begin
             slot_d      = SlotVerify;
             req_d.write = 1'b0;
@@ -283,8 +288,8 @@ module hf_scrub
       // The write-back answers first. A dropped write-back ends the slot
       // without a result, and the verify read is ignored.
       SlotCheck: begin
-        if (answer && wb_open_q) begin
-          wb_open_d = 1'b0;
+        if (answer && wb_pending_q) begin
+          wb_pending_d = 1'b0;
           dropped_d = rsp.dropped;
         end else if (answer) begin
           slot_d = SlotIdle;
@@ -317,7 +322,7 @@ module hf_scrub
       SlotDrain: begin
         if (answer) begin
           slot_d    = SlotIdle;
-          wb_open_d = 1'b0;
+          wb_pending_d = 1'b0;
         end
       end
 
@@ -340,7 +345,7 @@ module hf_scrub
       bank_q        <= '0;
       first_offer_q <= 1'b0;
       close_q       <= 1'b0;
-      wb_open_q     <= 1'b0;
+      wb_pending_q  <= 1'b0;
       dropped_q     <= 1'b0;
       phys_q        <= '0;
       syndrome_q    <= '0;
@@ -356,7 +361,7 @@ module hf_scrub
       bank_q        <= bank_d;
       first_offer_q <= first_offer_d;
       close_q       <= close_d;
-      wb_open_q     <= wb_open_d;
+      wb_pending_q  <= wb_pending_d;
       dropped_q     <= dropped_d;
       phys_q        <= phys_d;
       syndrome_q    <= syndrome_d;
@@ -447,7 +452,7 @@ module hf_scrub
 
   `HF_COVER(WriteBack_C, take && req_q.write)
   `HF_COVER(WriteWaited_C, slot_q == SlotWrite && !first_offer_q)
-  `HF_COVER(WriteDropped_C, slot_q == SlotCheck && answer && wb_open_q && rsp.dropped)
+  `HF_COVER(WriteDropped_C, slot_q == SlotCheck && answer && wb_pending_q && rsp.dropped)
   `HF_COVER(DemandOverPatrol_C, start_demand && patrol_due)
   `HF_COVER(ReportHolds_C, event_valid_q && !event_ready_i && (demand_valid || patrol_due))
 
