@@ -829,7 +829,8 @@ decode status.
 |                  | ``SCRUB_CE_COUNT``. A verify read corrected again is a        |
 |                  | recurring error and is reported to diagnosis, which runs a    |
 |                  | diagnostic pair on the word (section 8.2). An uncorrectable   |
-|                  | verify read is reported as below.                             |
+|                  | verify read is reported as below, and a verify read corrected |
+|                  | at a known pair ends the slot without a report.               |
 +------------------+---------------------------------------------------------------+
 | known pair       | ends without a write-back, because diagnosis already holds    |
 |                  | both bits                                                     |
@@ -865,10 +866,11 @@ again and again cannot hold the patrol back.
   whichever is later. The interval in force is used, so a shorter interval
   written while a slot is waiting can make it due at once. Values below 16
   act as 16. The first patrol slot after reset serves word 0. A due slot
-  that finds another slot running waits, and it is not skipped. After word 32,767 the walk starts again at word 0
-  and ``SCRUB_STATUS.PASS_COUNT`` adds one. When ``PATROL_EN`` is set again
-  after being cleared, the walk resumes at the word after the last one it
-  served.
+  that finds another slot running waits, and it is not skipped. After word
+  32,767 the walk starts again at word 0, and ``SCRUB_STATUS.PASS_COUNT``
+  adds one when the slot of word 32,767 starts. When ``PATROL_EN`` is set
+  again after being cleared, the walk resumes at the word after the last one
+  it served.
 
 A report that diagnosis has not yet taken holds the scrub, which starts no
 further slot until it is taken, so no finding is lost. At the reset interval

@@ -111,17 +111,6 @@ module hf_bisr
   logic      [NumBanks-1:0] fault_full;
   logic                     deferred;
 
-  // ==========================================================================
-  // Scrub and error log
-  // ==========================================================================
-
-  logic                     scrub_patrol_en;
-  logic                     scrub_demand_en;
-  scrub_interval_t          scrub_interval;
-  scrub_pass_t              scrub_pass_count;
-  logic                     scrub_ce;
-  logic                     scrub_ue;
-  logic                     demand_drop;
   logic      [LogPorts-1:0] log_valid;
   log_rec_t  [LogPorts-1:0] log_rec;
 
@@ -171,6 +160,24 @@ module hf_bisr
   logic                        alloc_valid;
   alloc_req_t                  alloc;
   logic                        alloc_ready;
+
+  // Scrub
+  logic                           scrub_patrol_en;
+  logic                           scrub_demand_en;
+  scrub_interval_t                scrub_interval;
+  scrub_pass_t                    scrub_pass_count;
+  logic                           scrub_ce;
+  logic                           scrub_ue;
+  logic          [NumBanks-1:0]   demand_drop;
+  logic          [NumBanks-1:0]   demand_valid;
+  row_t          [NumBanks-1:0]   demand_row;
+  logic          [NumBanks-1:0]   scrub_valid;
+  mnt_req_t                       scrub_req;
+  logic          [NumBanks-1:0]   scrub_ready;
+  logic          [NumBanks-1:0]   scrub_close;
+  logic                           scrub_event_valid;
+  scrub_event_t                   scrub_event;
+  logic                           scrub_event_ready;
 
   // Remap read-out
   bank_t                          remap_bank;
@@ -236,7 +243,6 @@ module hf_bisr
   // ==========================================================================
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic scrub_ready;
     logic remap_busy;
     logic march_busy;
     logic lock_valid;
@@ -265,13 +271,15 @@ module hf_bisr
       .rmw_rsp_o          (rmw_rsp[b]),
       .host_ce_o          (host_ce[b]),
       .host_ue_o          (host_ue[b]),
+      .demand_valid_o     (demand_valid[b]),
+      .demand_row_o       (demand_row[b]),
       .init_valid_i       (init_valid[b]),
       .init_req_i         (init_req),
       .init_ready_o       (init_ready[b]),
-      .scrub_valid_i      (1'b0),
-      .scrub_req_i        ('0),
-      .scrub_ready_o      (scrub_ready),
-      .scrub_close_i      (1'b0),
+      .scrub_valid_i      (scrub_valid[b]),
+      .scrub_req_i        (scrub_req),
+      .scrub_ready_o      (scrub_ready[b]),
+      .scrub_close_i      (scrub_close[b]),
       .mnt_rsp_valid_o    (mnt_rsp_valid[b]),
       .mnt_rsp_o          (mnt_rsp[b]),
       .fault_set_valid_i  (fault_set_valid[b]),
@@ -311,11 +319,9 @@ module hf_bisr
       .seq_open_o         (seq_open)
     );
 
-    // The scrub port and the lock status feed the scrub unit, which joins
-    // this build later.
+    // Bank status outputs that no unit of this build consumes
     logic unused_bank_status;
-    assign unused_bank_status = ^{scrub_ready, remap_busy, march_busy, lock_valid, lock_row,
-                                  seq_open};
+    assign unused_bank_status = ^{remap_busy, march_busy, lock_valid, lock_row, seq_open};
   end
 
   // ==========================================================================
@@ -360,6 +366,41 @@ module hf_bisr
   );
 
   // ==========================================================================
+  // Scrub
+  // ==========================================================================
+
+  hf_scrub u_scrub (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .init_done_i      (init_done),
+    .patrol_en_i      (scrub_patrol_en),
+    .demand_en_i      (scrub_demand_en),
+    .interval_i       (scrub_interval),
+    .demand_valid_i   (demand_valid),
+    .demand_row_i     (demand_row),
+    .mnt_valid_o      (scrub_valid),
+    .mnt_req_o        (scrub_req),
+    .mnt_ready_i      (scrub_ready),
+    .mnt_close_o      (scrub_close),
+    .mnt_rsp_valid_i  (mnt_rsp_valid),
+    .mnt_rsp_i        (mnt_rsp),
+    .event_valid_o    (scrub_event_valid),
+    .event_o          (scrub_event),
+    .event_ready_i    (scrub_event_ready),
+    .pass_count_o     (scrub_pass_count),
+    .ce_o             (scrub_ce),
+    .ue_o             (scrub_ue),
+    .demand_drop_o    (demand_drop)
+  );
+
+  // Temporary: every scrub report is taken until diagnosis reads them
+  assign scrub_event_ready = 1'b1;
+
+  // Temporary: the scrub reports reach diagnosis with its scrub source
+  logic unused_scrub_event;
+  assign unused_scrub_event = ^{scrub_event_valid, scrub_event};
+
+  // ==========================================================================
   // Diagnosis and repair policy
   // ==========================================================================
 
@@ -400,18 +441,11 @@ module hf_bisr
   logic unused_unrepaired;
   assign unused_unrepaired = ^{unrepaired_bank, unrepaired_row};
 
-  // Temporary: the scrub unit and the diagnosis log records are not in this
-  // build yet, so their reports are held idle and the scrub controls unused.
-  assign scrub_pass_count = '0;
-  assign scrub_ce         = 1'b0;
-  assign scrub_ue         = 1'b0;
-  assign demand_drop      = 1'b0;
-  assign deferred         = 1'b0;
-  assign log_valid        = '0;
-  assign log_rec          = '0;
-
-  logic unused_scrub_ctrl;
-  assign unused_scrub_ctrl = ^{scrub_patrol_en, scrub_demand_en, scrub_interval};
+  // Temporary: the diagnosis log records and deferred findings join with
+  // the diagnosis changes
+  assign deferred  = 1'b0;
+  assign log_valid = '0;
+  assign log_rec   = '0;
 
   // ==========================================================================
   // Registers

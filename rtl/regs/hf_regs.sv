@@ -63,7 +63,7 @@ module hf_regs
     input  scrub_pass_t     scrub_pass_count_i,
     input  logic            scrub_ce_i,
     input  logic            scrub_ue_i,
-    input  logic            demand_drop_i,
+    input  logic [NumBanks-1:0] demand_drop_i,
 
     // Diagnosis and bank status
     input logic                deferred_i,
@@ -334,7 +334,7 @@ module hf_regs
   logic       march_fail_q;
   logic       scrub_ce_q;
   logic       scrub_ue_q;
-  logic       demand_drop_q;
+  event_sum_t demand_drop_sum_q;
   logic       deferred_q;
   logic       fault_full_q;
   log_drop_t  log_drop_q;
@@ -350,7 +350,7 @@ module hf_regs
       march_fail_q     <= 1'b0;
       scrub_ce_q       <= 1'b0;
       scrub_ue_q       <= 1'b0;
-      demand_drop_q    <= 1'b0;
+      demand_drop_sum_q <= '0;
       deferred_q       <= 1'b0;
       fault_full_q     <= 1'b0;
       log_drop_q       <= '0;
@@ -363,7 +363,7 @@ module hf_regs
       march_fail_q     <= march_fail_i;
       scrub_ce_q       <= scrub_ce_i;
       scrub_ue_q       <= scrub_ue_i;
-      demand_drop_q    <= demand_drop_i;
+      demand_drop_sum_q <= event_sum_t'($countones(demand_drop_i));
       deferred_q       <= deferred_i;
       fault_full_q     <= |fault_full_i;
       log_drop_q       <= log_drop;
@@ -465,11 +465,11 @@ module hf_regs
 
   hf_reg_counter #(
       .Width(CountW),
-      .StepW(1)
+      .StepW(EventSumW)
   ) u_demand_drop_count (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .step_i (demand_drop_q),
+      .step_i (demand_drop_sum_q),
       .clear_i(write_access && hit_demand_drop),
       .count_o(demand_drop_count)
   );

@@ -44,8 +44,8 @@ tests.
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
 | Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement | built, tested |
 | APB4 registers: controls, status, error and repair counters, remap read-out, allocation requests for restore, `init_hold_i` strap | built, tested |
-| Error-log FIFO (32 records, two a cycle), interrupt status and enables, scrub controls and counters | built, tested in the register testbench; log records, deferrals and scrub reports are not yet connected at the top level |
-| Patrol and demand scrub | not built (the scrub port of each bank exists unused) |
+| Patrol and demand scrub: 4-entry demand queue of corrected host reads, patrol walk at a set interval, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested; diagnosis does not yet take its reports |
+| Error-log FIFO (32 records, two a cycle), interrupt status and enables, scrub controls and counters | built, tested in the register testbench; log records and deferrals from diagnosis are not yet connected |
 
 ## Measured results
 
@@ -55,7 +55,7 @@ from the top-level tests of `make test` on seed 1 unless stated.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
-| Uniform random full-word traffic, March at its default rate, single-beat bursts | 0.9 beats per cycle | 0.98 reads only, 0.98 writes only, 0.92 reads and 0.92 writes mixed | `make test` (`throughput_read`, `throughput_write`, `throughput_mixed`) |
+| Uniform random full-word traffic, March and scrub at their default rates, single-beat bursts | 0.9 beats per cycle | 0.98 reads only, 0.98 writes only, 0.91 reads and 0.92 writes mixed | `make test` (`throughput_read`, `throughput_write`, `throughput_mixed`) |
 | One transparent pass, stuck-at faults detected | 99% | 100% (1,698 faults) | `make test` (`march_cov_stuck`) |
 | One transparent pass, transition faults detected | 99% | 100% (1,728 faults) | `make test` (`march_cov_transition`) |
 | One transparent pass, intra-word coupling faults detected | 90% | 99.6% to 99.9% by seed (inversion and state 100%, idempotent 98.7% to 99.7%) | `make test` (`march_cov_coupling`) |
@@ -64,8 +64,8 @@ from the top-level tests of `make test` on seed 1 unless stated.
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +4 ps estimated after buffering, -160 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 239,835 cells, 56 macros | `make synth` |
 
-Scrub is not built, so the throughput figures were measured with the
-transparent March alone. Each coverage test covers the words of the first
+The throughput figures were measured with the transparent March and the
+patrol and demand scrub at their reset settings. Each coverage test covers the words of the first
 7,168 element slots of a pass (rows 0 to 895 of every bank) together with
 every mapped spare and a sample of free spares, because a whole pass takes
 about 4.5 minutes of simulation. The slack estimate after buffering is the
@@ -104,10 +104,11 @@ tools/README.rst.
 
 ## Known issues
 
-- Patrol and demand scrub are not built, and diagnosis does not yet write
-  error-log records or deferral pulses, so the log stays empty at the top
-  level. An unrepaired multi-fault word is counted in UNREPAIRED_COUNT and
-  raises `irq_o` through `IRQ_STATUS.UNREPAIRED`, but it is not logged.
+- Diagnosis does not yet write error-log records, deferral pulses or take
+  scrub reports, so the log stays empty at the top level and a recurring
+  or uncorrectable scrub finding starts no diagnostic pair. An unrepaired
+  multi-fault word is counted in UNREPAIRED_COUNT and raises `irq_o`
+  through `IRQ_STATUS.UNREPAIRED`, but it is not logged.
 - The worst register-to-register path, from the diagnosis CAM to its dispatch
   register, misses 2,353 ps by 160 ps before buffering. The estimate after
   buffering meets by 4 ps, which leaves no margin for layout.
