@@ -86,31 +86,32 @@ module hf_scrub
   // ==========================================================================
 
   scrub_interval_t limit;
-  scrub_interval_t timer_q;
+  scrub_interval_t elapsed_q;
   logic            patrol_on;
   logic            patrol_on_q;
   logic            patrol_due;
   logic            start_patrol;
 
   assign patrol_on = init_done_i && patrol_en_i;
-  assign patrol_due = patrol_on && (timer_q == '0);
+  assign patrol_due = patrol_on && patrol_on_q && (elapsed_q >= limit);
 
   // Values below 16 act as 16
   assign limit = (interval_i < scrub_interval_t'(MinInterval)) ?
       scrub_interval_t'(MinInterval - 1) : interval_i - scrub_interval_t'(1);
 
-  // Counts down from the interval loaded at each patrol start, and at the
-  // first cycle of INIT_DONE or PATROL_EN
+  // Cycles since the last patrol start, or since the patrol turned on. The
+  // count is compared with the interval in force, so a shorter interval
+  // written while a slot waits applies at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       patrol_on_q <= 1'b0;
-      timer_q     <= scrub_interval_t'(MinInterval - 1);
+      elapsed_q   <= '0;
     end else begin
       patrol_on_q <= patrol_on;
       if (!patrol_on || !patrol_on_q || start_patrol) begin
-        timer_q <= limit;
-      end else if (timer_q != '0) begin
-        timer_q <= timer_q - scrub_interval_t'(1);
+        elapsed_q <= '0;
+      end else if (elapsed_q != '1) begin
+        elapsed_q <= elapsed_q + scrub_interval_t'(1);
       end
     end
   end
@@ -161,11 +162,12 @@ module hf_scrub
   mnt_rsp_t rsp;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Demand words go ahead of the patrol, and a report not yet taken holds
-  // every start
+  // Demand words go ahead of the patrol unless a patrol slot is due, so a
+  // word read corrected again and again cannot hold the patrol back. A report
+  // not yet taken holds every start.
   assign slot_start   = (slot_q == SlotIdle) && init_done_i && !event_valid_q;
-  assign start_demand = slot_start && demand_valid;
-  assign start_patrol = slot_start && !demand_valid && patrol_due;
+  assign start_patrol = slot_start && patrol_due;
+  assign start_demand = slot_start && demand_valid && !patrol_due;
 
   assign take   = req_valid_q && mnt_ready_i[bank_q];
   assign rsp    = mnt_rsp_i[bank_q];
@@ -453,7 +455,7 @@ module hf_scrub
   `HF_COVER(WriteBack_C, take && req_q.write)
   `HF_COVER(WriteWaited_C, slot_q == SlotWrite && !first_offer_q)
   `HF_COVER(WriteDropped_C, slot_q == SlotCheck && answer && wb_pending_q && rsp.dropped)
-  `HF_COVER(DemandOverPatrol_C, start_demand && patrol_due)
+  `HF_COVER(PatrolOverDemand_C, start_patrol && demand_valid)
   `HF_COVER(ReportHolds_C, event_valid_q && !event_ready_i && (demand_valid || patrol_due))
 
 endmodule : hf_scrub

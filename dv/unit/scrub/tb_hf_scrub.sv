@@ -248,7 +248,6 @@ module tb_hf_scrub;
 
   bit patrol_ref_valid;
   int patrol_ref;
-  int patrol_gap;
   int patrol_word;
   int pass_expected;
   int patrol_starts[$];
@@ -451,13 +450,11 @@ module tb_hf_scrub;
     if (started && !slot_demand) begin
       patrol_ref_valid = 1'b1;
       patrol_ref       = cycle - 1;
-      patrol_gap       = effective(int'(interval));
       if (patrol_word == NumWords - 1) pass_expected++;
       patrol_word = (patrol_word + 1) % NumWords;
     end else if (on_last && !on_prev) begin
       patrol_ref_valid = 1'b1;
       patrol_ref       = cycle - 1;
-      patrol_gap       = effective(int'(interval));
     end
     on_prev = on_last;
   endfunction
@@ -795,11 +792,11 @@ module tb_hf_scrub;
 
     // What must start in this cycle, from the state the device sees
     on_now = patrol_en && init_done;
-    start_demand_expected = !slot_active && slot_end < cycle && init_done && !event_valid &&
-                            queue.size() > 0;
     start_patrol_expected = !slot_active && slot_end < cycle && init_done && !event_valid &&
-                            queue.size() == 0 && on_now && on_prev && patrol_ref_valid &&
-                            cycle - patrol_ref >= patrol_gap;
+                            on_now && on_prev && patrol_ref_valid &&
+                            cycle - patrol_ref >= effective(int'(interval));
+    start_demand_expected = !slot_active && slot_end < cycle && init_done && !event_valid &&
+                            queue.size() > 0 && !start_patrol_expected;
 
     if (queue.size() == 0 && !slot_active) progress_cycle = cycle;
     else if (cycle - progress_cycle > StallLimit) error("no slot progress");
@@ -1030,7 +1027,7 @@ module tb_hf_scrub;
     require(served.size() == 2, $sformatf(
             "%0d words served with demand off, expected 2", served.size()));
 
-    // A waiting patrol slot goes after the queued words
+    // Queued words and a due patrol slot share the slots
     served.delete();
     patrol_starts.delete();
     set_interval  = 16;
