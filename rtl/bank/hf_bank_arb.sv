@@ -63,20 +63,30 @@ module hf_bank_arb
   logic lock_valid_d, lock_valid_q;
   row_t lock_row_d, lock_row_q;
   logic [NumMntSrc-1:0][AgeW-1:0] wait_age_d, wait_age_q;
+  logic [NumMntSrc-1:0][LockAgeW-1:0] lock_wait_d, lock_wait_q;
   src_idx_t rr_d, rr_q;
   logic host_last_wr_d, host_last_wr_q;
+
+  // Host beats held by a lock
+  logic rd_waiter_d, rd_waiter_q;
+  logic wr_waiter_d, wr_waiter_q;
 
   // ==========================================================================
   // Host eligibility
   // ==========================================================================
 
+  logic close_now;
   logic rd_lock_hit;
   logic wr_lock_hit;
   logic rd_ok;
   logic wr_ok;
 
-  assign rd_lock_hit = lock_valid_q && (host_rd_row_i == lock_row_q);
-  assign wr_lock_hit = lock_valid_q && (host_wr_row_i == lock_row_q);
+  // The owner's close comes from a flop and the owner makes no access after
+  // it, so the host may use the word in the close cycle. This lets two held
+  // beats pass by slot 12 of an element that closes at slot 11.
+  assign close_now = seq_open_q && mnt_close_i[seq_src_q];
+  assign rd_lock_hit = lock_valid_q && !close_now && (host_rd_row_i == lock_row_q);
+  assign wr_lock_hit = lock_valid_q && !close_now && (host_wr_row_i == lock_row_q);
 
   // Reads that can raise an event also need room in the event queue
   assign rd_ok = host_rd_valid_i && !rd_lock_hit && !host_rd_wif_hit_i && event_room_i;
@@ -95,6 +105,8 @@ module hf_bank_arb
   logic [NumMntSrc-1:0] seq_busy;
   logic [NumMntSrc-1:0] repair_start;
   logic [NumMntSrc-1:0] aged;
+  logic [NumMntSrc-1:0] lock_aged;
+  logic [NumMntSrc-1:0] open_held;
   logic [NumMntSrc-1:0] mnt_ok;
   row_t [NumMntSrc-1:0] mnt_row;
 
@@ -108,14 +120,19 @@ module hf_bank_arb
       seq_busy[i] = mnt_req_i[i].first && seq_open_q && !owner[i];
       repair_start[i] = mnt_req_i[i].first && mnt_req_i[i].repair;
       aged[i] = (wait_age_q[i] >= AgeW'(AgeLimit));
+      lock_aged[i] = (lock_wait_q[i] >= LockAgeW'(LockAgeLimit));
 
-      // A waiting host beat passes before a new lock on its row
+      // No sequence opens while a held host beat waits
+      open_held[i] = mnt_req_i[i].first && !mnt_req_i[i].last && (rd_waiter_q || wr_waiter_q);
+
+      // Host beats to the row go before a new lock on it, until the lock
+      // request has waited on them for LockAgeLimit cycles
       host_same_row[i] = (host_rd_valid_i && (host_rd_row_i == mnt_row[i])) ||
                          (host_wr_valid_i && (host_wr_row_i == mnt_row[i]));
 
-      mnt_ok[i] = mnt_valid_i[i] && !seq_busy[i] &&
+      mnt_ok[i] = mnt_valid_i[i] && !seq_busy[i] && !open_held[i] &&
                   !(logical[i] && (lock_hit[i] || mnt_wif_hit_i[i])) &&
-                  !(takes_lock[i] && host_same_row[i]);
+                  !(takes_lock[i] && host_same_row[i] && !lock_aged[i]);
     end
   end
 
@@ -141,26 +158,25 @@ module hf_bank_arb
 
   // The host accept must not wait on the maintenance compares, so the
   // classes above the host claim the slot with a blocked flag worked out one
-  // cycle ahead against the next lock, sequence and table state. The flag is
-  // exact for a request that keeps waiting. A claim whose request is blocked
-  // on arrival, or by a new host beat to the row of its lock, holds the host
-  // off for that cycle and leaves the slot to the round robin.
+  // cycle ahead against the next lock, sequence, held-beat and table state.
+  // The flag is exact for a request that keeps waiting. A claim whose
+  // request is blocked on arrival, or by a new host beat to the row of its
+  // lock, holds the host off for that cycle and leaves the slot to the round
+  // robin.
   logic [NumMntSrc-1:0] mnt_blocked_d, mnt_blocked_q;
   logic [NumMntSrc-1:0] claim;
   logic [NumMntSrc-1:0] claim_seq;
   logic [NumMntSrc-1:0] claim_urgent;
   logic                 host_go;
 
-  assign claim        = mnt_valid_i & ~mnt_blocked_q & ~seq_busy;
+  assign claim        = mnt_valid_i & ~mnt_blocked_q & ~seq_busy & ~open_held;
   assign claim_seq    = claim & owner;
   assign claim_urgent = claim & ~owner & (repair_start | aged);
   assign host_go      = rst_ni && !wb_pending_i && (claim_seq == '0) && (claim_urgent == '0);
 
-  // A host beat that waited on a lock ranks just below the running
-  // sequence, so that one sequence and the steps of another bound its wait.
-  // The read goes first when both beats waited.
-  logic rd_waiter_d, rd_waiter_q;
-  logic wr_waiter_d, wr_waiter_q;
+  // A host beat held by a lock ranks just below the steps of the sequence
+  // that holds it, and no other sequence opens until it has passed. The
+  // read goes first when both beats are held.
   logic waiter_go;
   logic rd_waiter_ok;
   logic wr_waiter_ok;
@@ -168,9 +184,6 @@ module hf_bank_arb
   assign waiter_go    = rst_ni && (claim_seq == '0);
   assign rd_waiter_ok = rd_waiter_q && rd_ok;
   assign wr_waiter_ok = wr_waiter_q && wr_ok;
-
-  assign rd_waiter_d = host_rd_valid_i && !grant_host_rd_o && (rd_waiter_q || rd_lock_hit);
-  assign wr_waiter_d = host_wr_valid_i && !grant_host_wr_o && (wr_waiter_q || wr_lock_hit);
 
   // Otherwise read and write take turns when both may go
   always_comb begin
@@ -299,28 +312,52 @@ module hf_bank_arb
 
   always_comb begin
     for (int i = 0; i < NumMntSrc; i++) begin
-      wait_age_d[i] = '0;
+      wait_age_d[i]  = '0;
+      lock_wait_d[i] = '0;
       if (mnt_valid_i[i] && !grant_mnt_o[i]) begin
         wait_age_d[i] = aged[i] ? wait_age_q[i] : wait_age_q[i] + 1'b1;
       end
+      if (mnt_valid_i[i] && !grant_mnt_o[i] && takes_lock[i]) begin
+        lock_wait_d[i] = (host_same_row[i] && !lock_aged[i]) ? lock_wait_q[i] + 1'b1 :
+                                                               lock_wait_q[i];
+      end
     end
   end
+
+  // A beat is held from the first cycle a lock refuses it, or from the cycle
+  // a lock is taken on its row while it is offered
+  logic new_lock;
+  logic rd_take_hit;
+  logic wr_take_hit;
+
+  assign new_lock = lock_valid_d && !lock_valid_q;
+  assign rd_take_hit = new_lock && (host_rd_row_i == lock_row_d);
+  assign wr_take_hit = new_lock && (host_wr_row_i == lock_row_d);
+
+  assign rd_waiter_d = host_rd_valid_i && !grant_host_rd_o &&
+                       (rd_waiter_q || rd_lock_hit || rd_take_hit);
+  assign wr_waiter_d = host_wr_valid_i && !grant_host_wr_o &&
+                       (wr_waiter_q || wr_lock_hit || wr_take_hit);
 
   // Blocked flags for the next cycle
   logic [NumMntSrc-1:0] owner_next;
   logic [NumMntSrc-1:0] blocked_next;
   logic [NumMntSrc-1:0] host_same_next;
+  logic [NumMntSrc-1:0] lock_aged_next;
 
   always_comb begin
     for (int i = 0; i < NumMntSrc; i++) begin
       owner_next[i] = seq_open_d && (seq_src_d == mnt_src_e'(i));
       host_same_next[i] = (host_rd_valid_i && !grant_host_rd_o && (host_rd_row_i == mnt_row[i])) ||
                           (host_wr_valid_i && !grant_host_wr_o && (host_wr_row_i == mnt_row[i]));
+      lock_aged_next[i] = (lock_wait_d[i] >= LockAgeW'(LockAgeLimit));
       blocked_next[i] = (mnt_req_i[i].first && seq_open_d && !owner_next[i]) ||
+                        (mnt_req_i[i].first && !mnt_req_i[i].last &&
+                         (rd_waiter_d || wr_waiter_d)) ||
                         (logical[i] && mnt_wif_next_hit_i[i]) ||
                         (logical[i] && lock_valid_d && (lock_row_d == mnt_row[i]) &&
                          !owner_next[i]) ||
-                        (takes_lock[i] && host_same_next[i]);
+                        (takes_lock[i] && host_same_next[i] && !lock_aged_next[i]);
     end
   end
 
@@ -334,6 +371,7 @@ module hf_bank_arb
       lock_valid_q   <= 1'b0;
       lock_row_q     <= '0;
       wait_age_q     <= '0;
+      lock_wait_q    <= '0;
       rr_q           <= '0;
       host_last_wr_q <= 1'b0;
       mnt_blocked_q  <= '0;
@@ -346,6 +384,7 @@ module hf_bank_arb
       lock_valid_q   <= lock_valid_d;
       lock_row_q     <= lock_row_d;
       wait_age_q     <= wait_age_d;
+      lock_wait_q    <= lock_wait_d;
       rr_q           <= rr_d;
       host_last_wr_q <= host_last_wr_d;
       mnt_blocked_q  <= mnt_blocked_d;
@@ -383,27 +422,40 @@ module hf_bank_arb
   `HF_ASSERT(LockHostRd_A, grant_host_rd_o |-> !rd_lock_hit)
   `HF_ASSERT(LockHostWr_A, grant_host_wr_o |-> !wr_lock_hit)
   `HF_ASSERT(LockMnt_A, (grant_mnt_o & logical & lock_hit) == '0)
-  `HF_ASSERT(LockHostFirst_A, lock_take_o |-> !host_same_row[grant_idx])
+  `HF_ASSERT(LockHostFirst_A, lock_take_o |-> !host_same_row[grant_idx] || lock_aged[grant_idx])
+  `HF_ASSERT(NoOpenWhileHeld_A,
+             grant_any_mnt && grant_first && !grant_last |-> !(rd_waiter_q || wr_waiter_q))
+  `HF_ASSERT(LockLastAccess_A, owner_step && lock_valid_q |-> seq_age_q < SeqAgeW'(MaxSeqLen - 1))
   `HF_ASSERT(LockNoTable_A, lock_take_o |-> !mnt_wif_hit_i[grant_idx])
   `HF_ASSERT(OneSequence_A, grant_any_mnt && grant_first |-> !seq_open_q || owner_step)
   `HF_ASSERT_KNOWN(GrantKnown_A, {grant_host_rd_o, grant_host_wr_o, grant_wb_o, grant_mnt_o})
 
-  // Cycles a host beat has been held since a lock first stopped it. One
-  // sequence holds the lock and the steps of at most one more can pass first.
-  logic [5:0] rd_held_q, wr_held_q;
+  // Cycles a held beat has waited, leaving out those with no event room.
+  // The lock ends by slot 11 and no other sequence opens, so the read and
+  // then the write pass by slot 12.
+  localparam int unsigned HeldW = $clog2(HoldLimit + 2);
+
+  logic [HeldW-1:0] rd_held_q, wr_held_q;
+
+  function automatic logic [HeldW-1:0] held_next(logic waiting, logic [HeldW-1:0] held);
+    if (!waiting) begin
+      return '0;
+    end
+    return (event_room_i && (held != '1)) ? held + 1'b1 : held;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_held_q <= '0;
       wr_held_q <= '0;
     end else begin
-      rd_held_q <= rd_waiter_d ? rd_held_q + 1'b1 : '0;
-      wr_held_q <= wr_waiter_d ? wr_held_q + 1'b1 : '0;
+      rd_held_q <= held_next(rd_waiter_d, rd_held_q);
+      wr_held_q <= held_next(wr_waiter_d, wr_held_q);
     end
   end
 
-  `HF_ASSERT(LockWaitRead_A, rd_held_q < 6'(2 * MaxSeqLen))
-  `HF_ASSERT(LockWaitWrite_A, wr_held_q < 6'(2 * MaxSeqLen))
+  `HF_ASSERT(LockWaitRead_A, rd_held_q <= HeldW'(HoldLimit))
+  `HF_ASSERT(LockWaitWrite_A, wr_held_q <= HeldW'(HoldLimit))
   `HF_ASSERT(WaiterBeforeWriteBack_A, waiter_grant |-> !grant_wb_o && prio_seq == '0)
 
   // Requests left waiting in the last cycle, for the blocked-flag check
@@ -426,5 +478,8 @@ module hf_bank_arb
   `HF_COVER(HostAlternate_C, rd_ok && wr_ok && host_go)
   `HF_COVER(StaleClaim_C, host_go && !grant_host_rd_o && !grant_host_wr_o && (rd_ok || wr_ok))
   `HF_COVER(HostWaitsLock_C, host_rd_valid_i && rd_lock_hit)
+  `HF_COVER(LockAgedTake_C, lock_take_o && host_same_row[grant_idx])
+  `HF_COVER(HeldAtClose_C, waiter_grant && close_now)
+  `HF_COVER(TwoHeld_C, rd_waiter_q && wr_waiter_q)
 
 endmodule : hf_bank_arb

@@ -61,6 +61,9 @@ package hf_pkg;
   localparam int unsigned MaxSeqLen    = 12;  // longest locked sequence
   localparam int unsigned AgeLimit     = 8;   // maintenance wait before priority 3
   localparam int unsigned AgeW         = $clog2(AgeLimit + 1);
+  localparam int unsigned LockAgeLimit = 16;  // lock request wait on host beats to its word
+  localparam int unsigned LockAgeW     = $clog2(LockAgeLimit + 1);
+  localparam int unsigned HoldLimit    = 12;  // host beat held on a locked word
 
   typedef logic [RowW-1:0]     row_t;
   typedef logic [PhysRowW-1:0] phys_row_t;
