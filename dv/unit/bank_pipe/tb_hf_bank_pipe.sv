@@ -10,6 +10,12 @@ module tb_hf_bank_pipe;
   localparam int unsigned CycleBudget = 200_000;
   localparam int unsigned StallLimit = 400;
 
+  // Longest wait of a lock request on one hot row, leaving out cycles
+  // without event room: host beats to the row for LockAgeLimit cycles, the
+  // sequences of the two other sources that lock it with their two held
+  // beats, a partial write to the row in flight and the table's write-backs
+  localparam int unsigned LockRequestBound = LockAgeLimit + 2 * (MaxSeqLen + 2) + 4 + WifDepth;
+
   // Requesters as the checker numbers them
   localparam int SrcRead = 0;
   localparam int SrcWrite = 1;
@@ -17,11 +23,6 @@ module tb_hf_bank_pipe;
   localparam int NumReq = 6;
   localparam int SrcBack = 6;  // RMW write-back, internal
   localparam int SrcNone = -1;
-
-  // Eligibility of a request in one cycle
-  localparam int No = 0;
-  localparam int Yes = 1;
-  localparam int Maybe = 2;
 
   // ==========================================================================
   // Clock, reset and device
@@ -47,6 +48,7 @@ module tb_hf_bank_pipe;
   logic         [NumMntSrc-1:0] mnt_valid;
   mnt_req_t     [NumMntSrc-1:0] mnt_req;
   logic         [NumMntSrc-1:0] mnt_ready;
+  logic         [NumMntSrc-1:0] mnt_close;
   logic                         mnt_rsp_valid;
   mnt_rsp_t                     mnt_rsp;
   row_t                         lookup_row;
@@ -58,6 +60,7 @@ module tb_hf_bank_pipe;
   logic                         fault_full;
   logic                         event_valid;
   bank_event_t                  event_out;
+  logic                         event_room;
   logic                         lock_valid;
   row_t                         lock_row;
   logic                         seq_open;
@@ -94,6 +97,7 @@ module tb_hf_bank_pipe;
       .mnt_valid_i      (mnt_valid),
       .mnt_req_i        (mnt_req),
       .mnt_ready_o      (mnt_ready),
+      .mnt_close_i      (mnt_close),
       .mnt_rsp_valid_o  (mnt_rsp_valid),
       .mnt_rsp_o        (mnt_rsp),
       .lookup_row_o     (lookup_row),
@@ -105,6 +109,7 @@ module tb_hf_bank_pipe;
       .fault_full_o     (fault_full),
       .event_valid_o    (event_valid),
       .event_o          (event_out),
+      .event_room_i     (event_room),
       .lock_valid_o     (lock_valid),
       .lock_row_o       (lock_row),
       .seq_open_o       (seq_open),
@@ -135,8 +140,10 @@ module tb_hf_bank_pipe;
   int          hot_pct;
   int          flip_pct;  // soft flip per cycle, per mille
   int          detect_toggle_pct;
+  int          room_drop_pct;  // cycles without event room
+  int          element_pct;  // March jobs shaped as an element
+  int          repair_pct;  // remap jobs that open a repair
   int          remap_count;
-  bit          check_priority;  // order between eligible requests
   bit          scramble_idle;  // random request fields while valid is low
   int          fault_ops;  // fault table operations in quiet windows
   int          host_gap_max;  // idle cycles after a host beat is taken
@@ -211,16 +218,16 @@ module tb_hf_bank_pipe;
     bit    lock;
     bit    watch;
     bit    cond;
+    bit    repair;
+    bit    close;  // no access, pulses the close input
     int    gap;
   } mnt_step_t;
 
-  mnt_step_t mnt_script                                              [NumMntSrc] [$];
-  int        mnt_wait                                                [NumMntSrc];
-  int        mnt_age                                                 [NumMntSrc];
+  mnt_step_t mnt_script   [NumMntSrc] [$];
+  int        mnt_wait     [NumMntSrc];
+  int        mnt_age      [NumMntSrc];
   int        host_rd_wait;
   int        host_wr_wait;
-  longint    host_rd_since;  // first cycle of the current read offer
-  longint    host_wr_since;
 
   typedef enum int {
     KindHostRead,
@@ -252,7 +259,6 @@ module tb_hf_bank_pipe;
     bit     valid;
     int     row;
     longint free_cycle;  // first cycle the row may be used again
-    bit     unsure;      // dropped write-back, release cycle not fixed
   } wif_t;
   wif_t wif[WifDepth];
 
@@ -262,7 +268,7 @@ module tb_hf_bank_pipe;
     code_t  wdata;
     longint ready;
   } write_back_t;
-  write_back_t write_backs                                         [        $];
+  write_back_t write_backs                                                              [        $];
 
   // Sequence, lock and watch
   bit          seq_valid;
@@ -278,16 +284,28 @@ module tb_hf_bank_pipe;
   // Arbitration history
   int          last_host_grant;
   bit          last_both_host;
-  longint      rr_last_grant                                       [NumMntSrc];
-  longint      rr_eligible_since                                   [NumMntSrc];
+  longint      rr_last_grant                                                            [NumMntSrc];
+  longint      rr_eligible_since                                                        [NumMntSrc];
   int          last_mnt_grant;
+  bit          mnt_waited                                                               [NumMntSrc];
+  int          lock_wait                                                                [NumMntSrc];
+  longint      lock_req_since                                                           [NumMntSrc];
+  int          lock_req_no_room                                                         [NumMntSrc];
+  bit          rd_held_over;  // read beat refused last cycle
+  bit          wr_held_over;
+
+  // Host beats held by a lock
+  bit          rd_waiter;
+  bit          wr_waiter;
+  int          rd_held;
+  int          wr_held;
 
   // Bookkeeping
   longint      cycle;
   int unsigned errors;
   string       first_error;
   longint      progress_cycle;
-  int          count_grant                                         [SrcBack+1];
+  int          count_grant                                                              [SrcBack+1];
   int          count_pair;
   int          count_corrected;
   int          count_uncorr;
@@ -296,6 +314,12 @@ module tb_hf_bank_pipe;
   int          count_lock_wait;
   int          host_lock_wait_max;
   int          count_aged;
+  int          count_aged_lock;  // locks taken while a host beat to the row was offered
+  int          count_two_held;
+  int          count_close_pass;  // held beats that passed in the close cycle
+  int          count_stale_claim;
+  int          count_low_over_host;  // priority 5 behind a blocked claim
+  int          lock_req_wait_max;
   bit          quiet;  // sources hold off for a fault table change
 
   function automatic void error(string message);
@@ -319,6 +343,12 @@ module tb_hf_bank_pipe;
       $display("METRIC lock_waits %0d", count_lock_wait);
       $display("METRIC aged_grants %0d", count_aged);
       $display("METRIC host_lock_wait_max %0d", host_lock_wait_max);
+      $display("METRIC lock_request_wait_max %0d", lock_req_wait_max);
+      $display("METRIC aged_lock_takes %0d", count_aged_lock);
+      $display("METRIC two_held %0d", count_two_held);
+      $display("METRIC held_pass_at_close %0d", count_close_pass);
+      $display("METRIC stale_claims %0d", count_stale_claim);
+      $display("METRIC priority5_over_host %0d", count_low_over_host);
       $display("METRIC fault_sets_refused %0d", fault_refused);
       $display("PASS %s seed=%0d cycles=%0d", test_name, seed, cycle);
       $finish;
@@ -361,145 +391,200 @@ module tb_hf_bank_pipe;
     return int'(mnt_req[src-SrcMnt].row[RowW-1:0]);
   endfunction
 
-  // Table state of a row this cycle: No entry, Yes an entry, Maybe released
-  function automatic int wif_state(int row, longint now);
-    int state;
-    state = No;
-    for (int i = 0; i < WifDepth; i++) begin
-      if (!wif[i].valid || wif[i].row != row) continue;
-      if (now < wif[i].free_cycle) return Yes;
-      state = Maybe;
-    end
-    return state;
+  // In-flight entry for the row in this cycle
+  function automatic bit wif_hit(int row, longint now);
+    for (int i = 0; i < WifDepth; i++)
+    if (wif[i].valid && wif[i].row == row && now < wif[i].free_cycle) return 1'b1;
+    return 1'b0;
   endfunction
 
-  function automatic int wif_used(longint now, output bit unsure);
+  function automatic int wif_used(longint now);
     int used;
-    used   = 0;
-    unsure = 1'b0;
-    for (int i = 0; i < WifDepth; i++) begin
-      if (!wif[i].valid) continue;
-      if (now < wif[i].free_cycle) used++;
-      else unsure = 1'b1;
-    end
+    used = 0;
+    for (int i = 0; i < WifDepth; i++) if (wif[i].valid && now < wif[i].free_cycle) used++;
     return used;
   endfunction
 
-  function automatic int eligible(int src, longint now);
+  function automatic bit owner_closes();
+    return seq_valid && mnt_close[seq_owner-SrcMnt];
+  endfunction
+
+  function automatic bit takes_lock(int src);
+    if (src < SrcMnt || src >= SrcBack) return 1'b0;
+    return mnt_req[src-SrcMnt].first && mnt_req[src-SrcMnt].lock && !mnt_req[src-SrcMnt].phys;
+  endfunction
+
+  // A host beat to the row of src is offered. With held_only set, only a
+  // beat that was refused in the last cycle counts.
+  function automatic bit host_on_row(int src, bit held_only);
+    int row;
+    row = row_of(src);
+    return (host_rd_valid && (!held_only || rd_held_over) && int'(host_rd_row) == row)
+        || (host_wr_valid && (!held_only || wr_held_over) && int'(host_wr_row) == row);
+  endfunction
+
+  function automatic bit eligible(int src, longint now, bit held_only);
     int       row;
-    int       result;
-    int       table_state;
-    int       used;
-    bit       unsure;
     mnt_req_t req;
-    if (!offered(src)) return No;
-    result = Yes;
+    if (!offered(src)) return 1'b0;
     row = row_of(src);
     if (src >= SrcMnt) begin
       req = mnt_req[src-SrcMnt];
-      if (seq_valid && seq_owner != src && req.first) return No;
-      if (req.phys) return Yes;
-      if (req.first && req.lock
-          && ((host_rd_valid && int'(host_rd_row) == row)
-              || (host_wr_valid && int'(host_wr_row) == row)))
-        return No;
+      if (req.first && seq_valid && seq_owner != src) return 1'b0;
+      if (req.first && !req.last && (rd_waiter || wr_waiter)) return 1'b0;
+      if (req.phys) return 1'b1;
+      if (takes_lock(src) && lock_wait[src-SrcMnt] < LockAgeLimit && host_on_row(src, held_only))
+        return 1'b0;
+      if (lock_held && lock_owner != src && held_row == row) return 1'b0;
+    end else begin
+      // The host may use the word in the cycle of the owner's close
+      if (lock_held && held_row == row && !owner_closes()) return 1'b0;
+      if (!event_room && (src == SrcRead || host_wr_strb != '1)) return 1'b0;
     end
-    if (lock_held && lock_owner != src && held_row == row) return No;
-    table_state = wif_state(row, now);
-    if (table_state == Yes) return No;
-    if (table_state == Maybe) result = Maybe;
-    if (src == SrcWrite && host_wr_strb != '1) begin
-      used = wif_used(now, unsure);
-      if (used >= WifDepth) return No;
-      if (used == WifDepth - 1 && unsure) result = Maybe;
-    end
-    return result;
+    if (wif_hit(row, now)) return 1'b0;
+    if (src == SrcWrite && host_wr_strb != '1 && wif_used(now) >= WifDepth) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit held_beat(int src);
+    return (src == SrcRead && rd_waiter) || (src == SrcWrite && wr_waiter);
   endfunction
 
   function automatic int level_of(int src);
     if (src == SrcBack) return 2;
-    if (src < SrcMnt) return 4;
+    if (src < SrcMnt) return held_beat(src) ? 1 : 4;
     if (seq_valid && seq_owner == src) return 1;
-    if ((src - SrcMnt == int'(MntRemap) && mnt_req[src-SrcMnt].first)
+    if ((mnt_req[src-SrcMnt].first && mnt_req[src-SrcMnt].repair)
         || mnt_age[src-SrcMnt] >= AgeLimit)
       return 3;
     return 5;
+  endfunction
+
+  // Maintenance at priority 1 or 3 claims the slot unless it is a first
+  // request behind an open sequence or a held beat, or it waited in the last
+  // cycle and is still blocked. Still blocked is judged without host beats
+  // offered for the first time in this cycle.
+  function automatic bit claims(int src, longint now);
+    mnt_req_t req;
+    int       level;
+    if (src < SrcMnt || src >= SrcBack || !offered(src)) return 1'b0;
+    level = level_of(src);
+    if (level != 1 && level != 3) return 1'b0;
+    req = mnt_req[src-SrcMnt];
+    if (req.first && seq_valid && seq_owner != src) return 1'b0;
+    if (req.first && !req.last && (rd_waiter || wr_waiter)) return 1'b0;
+    if (mnt_waited[src-SrcMnt] && !eligible(src, now, 1'b1)) return 1'b0;
+    return 1'b1;
   endfunction
 
   // ==========================================================================
   // Cycle checks
   // ==========================================================================
 
-  int prev_elig[SrcBack+1];
+  function automatic string names_of(bit set[SrcBack+1]);
+    string names;
+    names = "";
+    for (int src = 0; src <= SrcBack; src++) if (set[src]) names = {names, " ", source_name(src)};
+    return names == "" ? " none" : names;
+  endfunction
 
-  function automatic void check_grant(longint now, int grant, int elig[SrcBack+1]);
-    int best;
-    bit both_host;
-    best = 9;
-    for (int src = 0; src <= SrcBack; src++)
-    if (elig[src] == Yes && level_of(src) < best) best = level_of(src);
+  // Accesses that may pass L in this cycle, by the rule of the priority table
+  function automatic void expected_grants(longint now, bit elig[SrcBack+1],
+                                          output bit allowed[SrcBack+1], output string rule,
+                                          output bit general_rr);
+    bit claim         [SrcBack+1];
+    bit owner_claims;
+    bit urgent_claims;
+    bit urgent_ok;
+    int owner;
 
-    if (!check_priority) begin
-      prev_elig = elig;
-      if (grant != SrcNone && elig[grant] == No)
-        error($sformatf(
-              "%s passed L while it had to wait (row %0d)",
-              source_name(
-                  grant
-              ),
-              grant == SrcBack ? -1 : row_of(
-                  grant
-              )
-              ));
-      return;
+    foreach (allowed[i]) allowed[i] = 1'b0;
+    for (int src = 0; src <= SrcBack; src++) claim[src] = claims(src, now);
+    owner = seq_valid ? seq_owner : SrcNone;
+    owner_claims = owner != SrcNone && claim[owner];
+    urgent_claims = 1'b0;
+    urgent_ok = 1'b0;
+    for (int src = SrcMnt; src < NumReq; src++) begin
+      if (src == owner || !claim[src]) continue;
+      urgent_claims = 1'b1;
+      if (elig[src]) urgent_ok = 1'b1;
     end
+    if ((owner_claims && !elig[owner]) || (urgent_claims && !urgent_ok)) count_stale_claim++;
+    general_rr = 1'b0;
 
-    if (grant == SrcNone) begin
-      if (best < 9) begin
-        string names;
-        names = "";
-        for (int src = 0; src <= SrcBack; src++)
-        if (elig[src] == Yes) names = {names, " ", source_name(src)};
-        for (int src = 0; src <= SrcBack; src++)
-        if (prev_elig[src] == Yes && elig[src] == No)
-          names = {names, ", waiting since last cycle: ", source_name(src)};
-        error($sformatf("idle L slot while eligible:%s", names));
-      end
+    if (owner_claims && elig[owner]) begin
+      allowed[owner] = 1'b1;
+      rule = "sequence step";
+    end else if (!owner_claims && rd_waiter && elig[SrcRead]) begin
+      allowed[SrcRead] = 1'b1;
+      rule = "held read";
+    end else if (!owner_claims && wr_waiter && elig[SrcWrite]) begin
+      allowed[SrcWrite] = 1'b1;
+      rule = "held write";
+    end else if (elig[SrcBack]) begin
+      allowed[SrcBack] = 1'b1;
+      rule = "write-back";
+    end else if (urgent_ok) begin
+      for (int src = SrcMnt; src < NumReq; src++)
+      if (src != owner && claim[src] && elig[src]) allowed[src] = 1'b1;
+      rule = "priority-3 claim";
+    end else if (!owner_claims && !urgent_claims && (elig[SrcRead] || elig[SrcWrite])) begin
+      allowed[SrcRead] = elig[SrcRead];
+      allowed[SrcWrite] = elig[SrcWrite];
+      rule = "host beat";
     end else begin
-      if (elig[grant] == No)
-        error($sformatf(
-              "%s passed L while it had to wait (row %0d)",
-              source_name(
-                  grant
-              ),
-              grant == SrcBack ? -1 : row_of(
-                  grant
-              )
-              ));
-      else if (level_of(grant) > best) begin
-        string names;
-        names = "";
-        for (int src = 0; src <= SrcBack; src++)
-        if (elig[src] == Yes && level_of(src) == best)
-          names = {names, " ", source_name(src), prev_elig[src] == Yes ? "" : " (new this cycle)"};
-        error($sformatf(
-              "%s (priority %0d) passed L over priority %0d:%s",
-              source_name(
-                  grant
-              ),
-              level_of(
-                  grant
-              ),
-              best,
-              names
-              ));
-      end
+      // A blocked claim holds the host off, and any maintenance may take the slot
+      for (int src = SrcMnt; src < NumReq; src++) allowed[src] = elig[src];
+      general_rr = 1'b1;
+      rule = (owner_claims || urgent_claims) ? "round robin behind a blocked claim" : "round robin";
     end
+  endfunction
 
-    prev_elig = elig;
+  function automatic void check_grant(longint now, int grant, bit elig[SrcBack+1]);
+    bit    allowed   [SrcBack+1];
+    bit    any;
+    bit    both_host;
+    bit    host_ready;
+    bit    general_rr;
+    string rule;
+
+    if (grant != SrcNone && !elig[grant])
+      error($sformatf(
+            "%s passed L while it had to wait (row %0d)",
+            source_name(
+                grant
+            ),
+            grant == SrcBack ? -1 : row_of(
+                grant
+            )
+            ));
+
+    expected_grants(now, elig, allowed, rule, general_rr);
+    any = 1'b0;
+    foreach (allowed[i]) any |= allowed[i];
+    if (grant == SrcNone && any)
+      error($sformatf("idle L slot, expected%s (%s)", names_of(allowed), rule));
+    else if (grant != SrcNone && elig[grant] && !allowed[grant])
+      error($sformatf(
+            "%s (priority %0d) passed L, expected%s (%s)",
+            source_name(
+                grant
+            ),
+            level_of(
+                grant
+            ),
+            names_of(
+                allowed
+            ),
+            rule
+            ));
+
+    host_ready = elig[SrcRead] || elig[SrcWrite];
+    if (host_ready && grant >= SrcMnt && grant < SrcBack && level_of(grant) == 5)
+      count_low_over_host++;
 
     // Host alternation when both want the bank
-    both_host = elig[SrcRead] == Yes && elig[SrcWrite] == Yes;
+    both_host = elig[SrcRead] && elig[SrcWrite] && !rd_waiter && !wr_waiter;
     if (both_host && (grant == SrcRead || grant == SrcWrite)) begin
       if (last_both_host && last_host_grant == grant)
         error($sformatf("%s won twice in a row over the other host beat", source_name(grant)));
@@ -510,16 +595,17 @@ module tb_hf_bank_pipe;
     end
 
     // Round robin among plain maintenance requests. Whether grants at other
-    // priorities move the pointer is left open, so only two plain grants to
-    // one source with no other maintenance grant between them are checked.
+    // priorities move the pointer is left open, so only two round-robin
+    // grants to one source with no other maintenance grant between them are
+    // checked.
     for (int s = 0; s < NumMntSrc; s++) begin
-      if (elig[SrcMnt+s] == No || grant == SrcMnt + s) rr_eligible_since[s] = -1;
+      if (!elig[SrcMnt+s] || grant == SrcMnt + s) rr_eligible_since[s] = -1;
       else if (rr_eligible_since[s] < 0) rr_eligible_since[s] = now;
     end
     if (grant >= SrcMnt && grant < SrcBack) begin
       int s;
       s = grant - SrcMnt;
-      if (level_of(grant) == 5 && last_mnt_grant == s) begin
+      if (general_rr && last_mnt_grant == s) begin
         for (int other = 0; other < NumMntSrc; other++) begin
           if (other == s || rr_last_grant[s] < 0 || rr_eligible_since[other] < 0) continue;
           if (rr_eligible_since[other] <= rr_last_grant[s])
@@ -624,12 +710,9 @@ module tb_hf_bank_pipe;
     if (grant == SrcWrite) begin
       if (watch_armed && watch_row == row) watch_armed = 1'b0;
       if (host_wr_strb == '1) return;
-      // A dropped write-back in its release cycle counts as free once used
       free = -1;
-      for (int i = WifDepth - 1; i >= 0; i--) if (!wif[i].valid) free = i;
-      if (free < 0)
-        for (int i = WifDepth - 1; i >= 0; i--)
-        if (wif[i].unsure && now >= wif[i].free_cycle) free = i;
+      for (int i = WifDepth - 1; i >= 0; i--)
+      if (!wif[i].valid || now >= wif[i].free_cycle) free = i;
       if (free < 0) begin
         error("model table overflow");
         return;
@@ -637,7 +720,6 @@ module tb_hf_bank_pipe;
       wif[free].valid = 1'b1;
       wif[free].row = row;
       wif[free].free_cycle = 64'h7FFF_FFFF_FFFF;
-      wif[free].unsure = 1'b0;
       item.kind = KindRmwRead;
       item.tag = int'(host_wr_tag);
       item.data = host_wr_data;
@@ -771,10 +853,8 @@ module tb_hf_bank_pipe;
         check_event(EvHostRmw, rmw_item);
       end
       if (fail) begin
-        // The write-back slot is skipped, so the entry frees in the next
-        // cycle or the one after.
-        wif[rmw_item.entry].free_cycle = now + 1;
-        wif[rmw_item.entry].unsure = 1'b1;
+        // The write-back is dropped and the entry frees two cycles after C
+        wif[rmw_item.entry].free_cycle = now + 2;
       end else begin
         merged = rmw_item.result.code[63:0];
         for (int lane = 0; lane < 8; lane++)
@@ -923,16 +1003,16 @@ module tb_hf_bank_pipe;
   task automatic cycle_checks(longint now);
     int grant;
     int handshakes;
-    int elig[SrcBack+1];
+    bit elig[SrcBack+1];
 
     check_status_outputs();
     check_results(now);
     for (int i = 0; i < WifDepth; i++)
-      if (wif[i].valid && wif[i].unsure && now > wif[i].free_cycle) wif[i].valid = 1'b0;
+      if (wif[i].valid && now >= wif[i].free_cycle) wif[i].valid = 1'b0;
 
     // Eligibility before this cycle's updates
-    for (int src = 0; src < NumReq; src++) elig[src] = eligible(src, now);
-    elig[SrcBack] = (write_backs.size() > 0 && write_backs[0].ready <= now) ? Yes : No;
+    for (int src = 0; src < NumReq; src++) elig[src] = eligible(src, now, 1'b0);
+    elig[SrcBack] = write_backs.size() > 0 && write_backs[0].ready <= now;
 
     // Which access passed L
     grant = SrcNone;
@@ -992,10 +1072,8 @@ module tb_hf_bank_pipe;
     end
 
     // Counters of waits
-    if (host_wr_valid && !host_wr_ready && host_wr_strb != '1) begin
-      bit unsure;
-      if (wif_used(now, unsure) >= WifDepth) count_full_wait++;
-    end
+    if (host_wr_valid && !host_wr_ready && host_wr_strb != '1 && wif_used(now) >= WifDepth)
+      count_full_wait++;
     if (host_rd_valid && !host_rd_ready && lock_held && held_row == int'(host_rd_row))
       count_lock_wait++;
     if (host_wr_valid && !host_wr_ready && lock_held && held_row == int'(host_wr_row))
@@ -1010,18 +1088,20 @@ module tb_hf_bank_pipe;
     if (sram_req && !sram_we) read_data_q = cell_read(int'(sram_addr));
     else read_data_q = code_t'({rng.next(), rng.next()});
 
-    // Host wait on a locked row
-    if (grant == SrcRead && host_rd_since >= 0) note_host_wait(now - host_rd_since);
-    if (grant == SrcWrite && host_wr_since >= 0) note_host_wait(now - host_wr_since);
-
+    update_held(grant);
+    update_lock_requests(now, grant);
     apply_grant(grant, now);
+    apply_close();
     if (sram_req && sram_we) cell_write(int'(sram_addr), sram_wdata);
 
-    // Ages of waiting maintenance requests
+    // Ages of waiting maintenance requests, and who waited for the claims
     for (int s = 0; s < NumMntSrc; s++) begin
       if (mnt_valid[s] && !(grant == SrcMnt + s)) mnt_age[s]++;
       else mnt_age[s] = 0;
+      mnt_waited[s] = mnt_valid[s] && grant != SrcMnt + s;
     end
+    rd_held_over = host_rd_valid && grant != SrcRead;
+    wr_held_over = host_wr_valid && grant != SrcWrite;
 
     // Fault table full pulse, in the set cycle or the next
     if (fault_full) begin
@@ -1042,10 +1122,10 @@ module tb_hf_bank_pipe;
     if (seq_valid && now - seq_start > MaxSeqLen) error("model sequence longer than the limit");
   endtask
 
-  function automatic void trace_cycle(longint now, int grant, int elig[SrcBack+1]);
+  function automatic void trace_cycle(longint now, int grant, bit elig[SrcBack+1]);
     string line;
     line = $sformatf(
-        "TRACE %0d grant=%s seq=%0d/%0d lock=%0d/%0d watch=%0d/%0d dut_lock=%0d/%0d dut_seq=%0d wif:",
+        "TRACE %0d grant=%s seq=%0d/%0d lock=%0d/%0d close=%b held=%0d%0d room=%0d watch=%0d/%0d dut_lock=%0d/%0d dut_seq=%0d wif:",
         now,
         source_name(
             grant
@@ -1054,6 +1134,10 @@ module tb_hf_bank_pipe;
         seq_owner - SrcMnt,
         lock_held,
         held_row,
+        mnt_close,
+        rd_waiter,
+        wr_waiter,
+        event_room,
         watch_armed,
         watch_row,
         lock_valid,
@@ -1061,7 +1145,7 @@ module tb_hf_bank_pipe;
         seq_open
     );
     for (int i = 0; i < WifDepth; i++)
-    if (wif[i].valid) line = {line, $sformatf(" %0d%s", wif[i].row, wif[i].unsure ? "?" : "")};
+    if (wif[i].valid && now < wif[i].free_cycle) line = {line, $sformatf(" %0d", wif[i].row)};
     if (host_wr_valid) line = {line, $sformatf(" wstrb=%02h", host_wr_strb)};
     for (int src = 0; src <= SrcBack; src++) begin
       if (src < NumReq && !offered(src)) continue;
@@ -1072,13 +1156,18 @@ module tb_hf_bank_pipe;
         line = {
           line,
           $sformatf(
-              " f%0d l%0d k%0d w%0d p%0d age=%0d",
+              " f%0d l%0d k%0d w%0d p%0d r%0d age=%0d lock_wait=%0d claim=%0d",
               mnt_req[src-SrcMnt].first,
               mnt_req[src-SrcMnt].last,
               mnt_req[src-SrcMnt].lock,
               mnt_req[src-SrcMnt].write,
               mnt_req[src-SrcMnt].phys,
-              mnt_age[src-SrcMnt]
+              mnt_req[src-SrcMnt].repair,
+              mnt_age[src-SrcMnt],
+              lock_wait[src-SrcMnt],
+              claims(
+                  src, now
+              )
           )
         };
       line = {line, $sformatf(" elig=%0d lvl=%0d", elig[src], level_of(src))};
@@ -1086,8 +1175,94 @@ module tb_hf_bank_pipe;
     $display("%s", line);
   endfunction
 
-  function automatic void note_host_wait(longint wait_cycles);
-    if (wait_cycles > host_lock_wait_max) host_lock_wait_max = int'(wait_cycles);
+  // A held beat passes within HoldLimit counted cycles of the first cycle it
+  // waited. Cycles without event room are not counted.
+  function automatic void note_held(int held, string port);
+    if (held > host_lock_wait_max) host_lock_wait_max = held;
+    if (held > HoldLimit)
+      error($sformatf("host %s held %0d cycles on a locked row, limit %0d", port, held, HoldLimit));
+  endfunction
+
+  function automatic void update_held(int grant);
+    bit closes;
+    bit new_lock;
+    int new_row;
+    closes   = owner_closes();
+    new_lock = 1'b0;
+    new_row  = -1;
+    if (takes_lock(grant) && !mnt_req[grant-SrcMnt].last && !mnt_close[grant-SrcMnt]) begin
+      new_lock = 1'b1;
+      new_row  = row_of(grant);
+    end
+
+    if (!host_rd_valid) begin
+      rd_waiter = 1'b0;
+      rd_held   = 0;
+    end else if (grant == SrcRead) begin
+      if (rd_waiter) begin
+        note_held(rd_held, "read");
+        if (closes) count_close_pass++;
+      end
+      rd_waiter = 1'b0;
+      rd_held   = 0;
+    end else begin
+      if ((lock_held && held_row == int'(host_rd_row) && !closes)
+          || (new_lock && new_row == int'(host_rd_row)))
+        rd_waiter = 1'b1;
+      if (rd_waiter && event_room) rd_held++;
+    end
+
+    if (!host_wr_valid) begin
+      wr_waiter = 1'b0;
+      wr_held   = 0;
+    end else if (grant == SrcWrite) begin
+      if (wr_waiter) begin
+        note_held(wr_held, "write");
+        if (closes) count_close_pass++;
+      end
+      wr_waiter = 1'b0;
+      wr_held   = 0;
+    end else begin
+      if ((lock_held && held_row == int'(host_wr_row) && !closes)
+          || (new_lock && new_row == int'(host_wr_row)))
+        wr_waiter = 1'b1;
+      if (wr_waiter && event_room) wr_held++;
+    end
+
+    if (rd_waiter && wr_waiter) count_two_held++;
+  endfunction
+
+  // Cycles a lock request has waited on host beats to its row
+  function automatic void update_lock_requests(longint now, int grant);
+    for (int s = 0; s < NumMntSrc; s++) begin
+      if (!mnt_valid[s] || !takes_lock(SrcMnt + s)) begin
+        lock_wait[s] = 0;
+        lock_req_since[s] = -1;
+        continue;
+      end
+      if (lock_req_since[s] < 0) begin
+        lock_req_since[s]   = now;
+        lock_req_no_room[s] = 0;
+      end
+      if (grant == SrcMnt + s) begin
+        if (host_on_row(grant, 1'b0)) count_aged_lock++;
+        if (now - lock_req_since[s] - lock_req_no_room[s] > lock_req_wait_max)
+          lock_req_wait_max = int'(now - lock_req_since[s] - lock_req_no_room[s]);
+        lock_wait[s] = 0;
+        lock_req_since[s] = -1;
+        continue;
+      end
+      if (!event_room) lock_req_no_room[s]++;
+      if (host_on_row(SrcMnt + s, 1'b0) && lock_wait[s] < LockAgeLimit) lock_wait[s]++;
+    end
+  endfunction
+
+  // A close takes effect after the access of its cycle
+  function automatic void apply_close();
+    if (owner_closes()) begin
+      seq_valid = 1'b0;
+      lock_held = 1'b0;
+    end
   endfunction
 
   // ==========================================================================
@@ -1117,9 +1292,11 @@ module tb_hf_bank_pipe;
     step.first = 1'b1;
     step.last  = 1'b1;
     step.lock  = 1'b0;
-    step.watch = 1'b0;
-    step.cond  = 1'b0;
-    step.gap   = rng.below(4);
+    step.watch  = 1'b0;
+    step.cond   = 1'b0;
+    step.repair = 1'b0;
+    step.close  = 1'b0;
+    step.gap    = rng.below(4);
     return step;
   endfunction
 
@@ -1157,13 +1334,49 @@ module tb_hf_bank_pipe;
       return;
     end
 
+    // Element: first read under the lock, accesses at slots 2 to 9, close at
+    // slot 11 after an idle slot
+    if (s == int'(MntMarch) && rng.chance(element_pct)) begin
+      for (int k = 0; k < 9; k++) begin
+        step = plain_step(k % 2 == 1, row);
+        step.first = k == 0;
+        step.last = 1'b0;
+        step.lock = 1'b1;
+        if (k > 0) step.gap = k == 1 ? 1 : 0;
+        mnt_script[s].push_back(step);
+      end
+      step = plain_step(1'b0, row);
+      step.first = 1'b0;
+      step.last = 1'b0;
+      step.close = 1'b1;
+      step.gap = 1;
+      mnt_script[s].push_back(step);
+      return;
+    end
+
+    // Repair move: locked read, then the spare write once the word is known
+    if (s == int'(MntRemap) && rng.chance(repair_pct)) begin
+      step = plain_step(1'b0, row);
+      step.last = 1'b0;
+      step.lock = 1'b1;
+      step.repair = rng.chance(70);
+      mnt_script[s].push_back(step);
+      step = plain_step(1'b1, HomeRows + (row % NumSpares));
+      step.phys = 1'b1;
+      step.first = 1'b0;
+      step.gap = 2;
+      mnt_script[s].push_back(step);
+      return;
+    end
+
     if (!rng.chance(seq_pct)) begin
       step = plain_step(rng.chance(40), row);
       if (physical) begin
         step.phys = 1'b1;
         step.row  = rng.chance(50) ? HomeRows + rng.below(NumSpares) : row;
       end
-      step.lock = rng.chance(lock_pct);
+      step.lock   = rng.chance(lock_pct);
+      step.repair = s == int'(MntRemap) && rng.chance(50);
       mnt_script[s].push_back(step);
       return;
     end
@@ -1175,6 +1388,7 @@ module tb_hf_bank_pipe;
       step.gap = k == 0 ? rng.below(4) : rng.below(2);
       step.first = k == 0;
       step.last = k == steps - 1;
+      step.repair = k == 0 && s == int'(MntRemap) && rng.chance(50);
       // A logical sequence takes the lock, so no RMW entry can stall its steps
       if (physical) begin
         step.phys = 1'b1;
@@ -1195,10 +1409,7 @@ module tb_hf_bank_pipe;
 
   task automatic drive_cycle(longint now);
     // Host read, held until taken
-    if (host_rd_valid && host_rd_ready) begin
-      host_rd_since = -1;
-      host_rd_wait  = rng.below(host_gap_max + 1);
-    end
+    if (host_rd_valid && host_rd_ready) host_rd_wait = rng.below(host_gap_max + 1);
     if (!(host_rd_valid && !host_rd_ready)) begin
       host_rd_valid <= 1'b0;
       if (scramble_idle) host_rd_row <= row_t'(rng.next());
@@ -1206,16 +1417,12 @@ module tb_hf_bank_pipe;
       else if (!quiet && host_left > 0 && rng.chance(host_rd_pct)) begin
         host_rd_valid <= 1'b1;
         host_rd_row   <= row_t'(draw_row());
-        host_rd_since = now + 1;
         host_left--;
       end
     end
 
     // Host write
-    if (host_wr_valid && host_wr_ready) begin
-      host_wr_since = -1;
-      host_wr_wait  = rng.below(host_gap_max + 1);
-    end
+    if (host_wr_valid && host_wr_ready) host_wr_wait = rng.below(host_gap_max + 1);
     if (!(host_wr_valid && !host_wr_ready)) begin
       host_wr_valid <= 1'b0;
       if (scramble_idle) begin
@@ -1231,13 +1438,13 @@ module tb_hf_bank_pipe;
         host_wr_data  <= rng.next();
         host_wr_strb  <= !rng.chance(partial_pct) ? '1 : rng.chance(5) ? '0 : strb_t'(rng.next());
         host_wr_tag   <= wr_tag_t'(rng.next());
-        host_wr_since = now + 1;
         host_left--;
       end
     end
 
     // Maintenance sources hold each step until it is taken
     for (int s = 0; s < NumMntSrc; s++) begin
+      mnt_close[s] <= 1'b0;
       if (mnt_valid[s] && mnt_ready[s]) begin
         void'(mnt_script[s].pop_front());
         if (mnt_script[s].size() > 0) mnt_wait[s] = mnt_script[s][0].gap;
@@ -1253,24 +1460,32 @@ module tb_hf_bank_pipe;
       if (mnt_script[s].size() == 0) continue;
       if (mnt_wait[s] > 0) begin
         mnt_wait[s]--;
+      end else if (mnt_script[s][0].close) begin
+        mnt_close[s] <= 1'b1;
+        void'(mnt_script[s].pop_front());
+        if (mnt_script[s].size() > 0) mnt_wait[s] = mnt_script[s][0].gap;
       end else if (!quiet || !mnt_script[s][0].first) begin
         mnt_step_t step;
         step = mnt_script[s][0];
         mnt_valid[s] <= 1'b1;
-        mnt_req[s].write <= step.write;
-        mnt_req[s].phys <= step.phys;
-        mnt_req[s].row <= phys_row_t'(step.row);
-        mnt_req[s].wdata <= step.wdata;
-        mnt_req[s].first <= step.first;
-        mnt_req[s].last <= step.last;
-        mnt_req[s].lock <= step.lock;
-        mnt_req[s].watch <= step.watch;
-        mnt_req[s].cond <= step.cond;
+        mnt_req[s] <= '{
+            write: step.write,
+            phys: step.phys,
+            row: phys_row_t'(step.row),
+            wdata: step.wdata,
+            first: step.first,
+            last: step.last,
+            lock: step.lock,
+            watch: step.watch,
+            cond: step.cond,
+            repair: step.repair
+        };
       end
     end
 
-    // Detect-only and soft flips
+    // Detect-only, event room and soft flips
     if (rng.chance(detect_toggle_pct)) detect_only <= !detect_only;
+    event_room <= room_drop_pct == 0 || !rng.chance(room_drop_pct);
     if (rng.below(1000) < flip_pct) begin
       int row;
       row = phys_of(draw_row());
@@ -1383,8 +1598,10 @@ module tb_hf_bank_pipe;
     hot_pct = 60;
     flip_pct = 20;
     detect_toggle_pct = 0;
+    room_drop_pct = 0;
+    element_pct = 30;
+    repair_pct = 30;
     remap_count = 12;
-    check_priority = 1'b0;
     scramble_idle = 1'b0;
     host_gap_max = 2;
     fault_ops = 0;
@@ -1440,14 +1657,12 @@ module tb_hf_bank_pipe;
       if (rng.chance(50)) begin
         host_rd_valid = 1'b1;
         host_rd_row   = row_t'(row);
-        host_rd_since = cycle + 1;
       end else begin
         host_wr_valid = 1'b1;
         host_wr_row   = row_t'(row);
         host_wr_data  = rng.next();
         host_wr_strb  = rng.chance(50) ? '1 : strb_t'(rng.next());
         host_wr_tag   = wr_tag_t'(rng.next());
-        host_wr_since = cycle + 1;
       end
       if (rng.chance(60)) begin
         step = plain_step(1'b0, row);
@@ -1464,8 +1679,7 @@ module tb_hf_bank_pipe;
       repeat (20) @(posedge clk_i);
     end
     drain();
-    if (host_lock_wait_max > MaxSeqLen)
-      error($sformatf("host waited %0d cycles on a locked row", host_lock_wait_max));
+    if (count_lock_wait == 0) error("no host beat waited on a lock");
   endtask
 
   // ==========================================================================
@@ -1492,6 +1706,12 @@ module tb_hf_bank_pipe;
     count_full_wait = 0;
     count_lock_wait = 0;
     count_aged = 0;
+    count_aged_lock = 0;
+    count_two_held = 0;
+    count_close_pass = 0;
+    count_stale_claim = 0;
+    count_low_over_host = 0;
+    lock_req_wait_max = 0;
     foreach (count_grant[i]) count_grant[i] = 0;
     set_defaults();
     reset_model();
@@ -1502,6 +1722,8 @@ module tb_hf_bank_pipe;
     host_rd_valid = 1'b0;
     host_wr_valid = 1'b0;
     mnt_valid = '0;
+    mnt_close = '0;
+    event_room = 1'b1;
     fault_set_valid = 1'b0;
     fault_clr_valid = 1'b0;
     #1 rst_ni = 1'b0;
@@ -1511,7 +1733,6 @@ module tb_hf_bank_pipe;
 
     case (test_name)
       "basic": begin
-        check_priority = 1'b1;
         for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
         jobs_left = 0;
         partial_pct = 0;
@@ -1521,7 +1742,6 @@ module tb_hf_bank_pipe;
         run_traffic();
       end
       "rmw": begin
-        check_priority = 1'b1;
         for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
         jobs_left = 0;
         partial_pct = 80;
@@ -1533,7 +1753,6 @@ module tb_hf_bank_pipe;
       end
       "table_full": begin
         // Long locked sequences delay write-backs while partial writes arrive
-        check_priority = 1'b1;
         partial_pct = 100;
         host_wr_pct = 100;
         host_rd_pct = 0;
@@ -1547,7 +1766,6 @@ module tb_hf_bank_pipe;
         if (count_full_wait == 0) error("table never filled");
       end
       "priority": begin
-        check_priority = 1'b1;
         for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 40;
         host_rd_pct = 70;
         host_wr_pct = 70;
@@ -1557,8 +1775,7 @@ module tb_hf_bank_pipe;
         if (count_aged == 0) error("no aged maintenance grant");
       end
       "idle_payload": begin
-        check_priority = 1'b1;
-        scramble_idle  = 1'b1;
+        scramble_idle = 1'b1;
         for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 30;
         jobs_left = 500;
         set_remaps();
@@ -1569,6 +1786,35 @@ module tb_hf_bank_pipe;
         jobs_left = 0;
         host_left = 0;
         test_lock();
+      end
+      "lock_stream": begin
+        // Reads and writes to one row back to back while elements and repair
+        // moves need its lock, with some cycles without event room
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
+        mnt_pct[MntMarch] = 40;
+        mnt_pct[MntRemap] = 25;
+        mnt_pct[MntInit] = 10;
+        element_pct = 100;
+        repair_pct = 100;
+        phys_pct = 0;
+        hot_rows = 1;
+        hot_pct = 100;
+        host_rd_pct = 100;
+        host_wr_pct = 100;
+        host_gap_max = 0;
+        partial_pct = 50;
+        room_drop_pct = seed % 2 == 0 ? 5 : 0;
+        flip_pct = 0;
+        jobs_left = 200;
+        host_left = 6000;
+        run_traffic();
+        if (count_aged_lock == 0) error("no lock was taken while a host beat to its row waited");
+        if (count_two_held == 0) error("a read and a write were never held together");
+        if (count_close_pass == 0) error("no held beat passed in a close cycle");
+        if (lock_req_wait_max > LockRequestBound)
+          error($sformatf(
+                "a lock request waited %0d cycles, bound %0d", lock_req_wait_max, LockRequestBound
+                ));
       end
       "scrub": begin
         for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
@@ -1640,7 +1886,6 @@ module tb_hf_bank_pipe;
           // An access offered in the first cycle after release
           host_rd_valid = 1'b1;
           host_rd_row = row_t'(draw_row());
-          host_rd_since = -1;
           rst_ni = 1'b1;
           progress_cycle = cycle;
         end
@@ -1687,8 +1932,18 @@ module tb_hf_bank_pipe;
     model_seq_q = 1'b0;
     host_rd_wait = 0;
     host_wr_wait = 0;
-    host_rd_since = -1;
-    host_wr_since = -1;
+    for (int s = 0; s < NumMntSrc; s++) begin
+      mnt_waited[s] = 1'b0;
+      lock_wait[s] = 0;
+      lock_req_since[s] = -1;
+      lock_req_no_room[s] = 0;
+    end
+    rd_held_over = 1'b0;
+    wr_held_over = 1'b0;
+    rd_waiter = 1'b0;
+    wr_waiter = 1'b0;
+    rd_held = 0;
+    wr_held = 0;
     fault_full_expect = -1;
   endfunction
 
