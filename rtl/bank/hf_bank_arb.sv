@@ -81,12 +81,13 @@ module hf_bank_arb
   logic rd_ok;
   logic wr_ok;
 
-  // The owner's close comes from a flop and the owner makes no access after
-  // it, so the host may use the word in the close cycle. This lets two held
-  // beats pass by slot 12 of an element that closes at slot 11.
+  // A host read may use the word in the owner's close cycle, which comes
+  // from a flop and carries no access of the owner. With an element that
+  // closes at slot 11, a held read then passes at slot 11 and a held write at
+  // slot 12. Writes still wait, so every host write lands after the close.
   assign close_now = seq_open_q && mnt_close_i[seq_src_q];
   assign rd_lock_hit = lock_valid_q && !close_now && (host_rd_row_i == lock_row_q);
-  assign wr_lock_hit = lock_valid_q && !close_now && (host_wr_row_i == lock_row_q);
+  assign wr_lock_hit = lock_valid_q && (host_wr_row_i == lock_row_q);
 
   // Reads that can raise an event also need room in the event queue
   assign rd_ok = host_rd_valid_i && !rd_lock_hit && !host_rd_wif_hit_i && event_room_i;
@@ -431,8 +432,9 @@ module hf_bank_arb
   `HF_ASSERT_KNOWN(GrantKnown_A, {grant_host_rd_o, grant_host_wr_o, grant_wb_o, grant_mnt_o})
 
   // Cycles a held beat has waited, leaving out those with no event room.
-  // The lock ends by slot 11 and no other sequence opens, so the read and
-  // then the write pass by slot 12.
+  // The owner's last access is by slot 10 or its close at slot 11, and no
+  // other sequence opens, so the held read passes by slot 11 and the held
+  // write by slot 12.
   localparam int unsigned HeldW = $clog2(HoldLimit + 2);
 
   logic [HeldW-1:0] rd_held_q, wr_held_q;

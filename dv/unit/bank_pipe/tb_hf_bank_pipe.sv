@@ -437,8 +437,8 @@ module tb_hf_bank_pipe;
         return 1'b0;
       if (lock_held && lock_owner != src && held_row == row) return 1'b0;
     end else begin
-      // The host may use the word in the cycle of the owner's close
-      if (lock_held && held_row == row && !owner_closes()) return 1'b0;
+      // A host read may use the word in the cycle of the owner's close
+      if (lock_held && held_row == row && !(src == SrcRead && owner_closes())) return 1'b0;
       if (!event_room && (src == SrcRead || host_wr_strb != '1)) return 1'b0;
     end
     if (wif_hit(row, now)) return 1'b0;
@@ -1216,15 +1216,11 @@ module tb_hf_bank_pipe;
       wr_waiter = 1'b0;
       wr_held   = 0;
     end else if (grant == SrcWrite) begin
-      if (wr_waiter) begin
-        note_held(wr_held, "write");
-        if (closes) count_close_pass++;
-      end
+      if (wr_waiter) note_held(wr_held, "write");
       wr_waiter = 1'b0;
       wr_held   = 0;
     end else begin
-      if ((lock_held && held_row == int'(host_wr_row) && !closes)
-          || (new_lock && new_row == int'(host_wr_row)))
+      if ((lock_held && held_row == int'(host_wr_row)) || (new_lock && new_row == int'(host_wr_row)))
         wr_waiter = 1'b1;
       if (wr_waiter && event_room) wr_held++;
     end
