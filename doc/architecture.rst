@@ -168,9 +168,10 @@ This replaced the plan's single lookup on the granted row, which left the
 macro address path about 290 ps short of the clock in synthesis.
 
 The bank decides in L whether it takes a host beat in the same cycle it is
-offered. The decision uses only registered bank state and 12-bit compares of
-the beat row with the lock row and the in-flight write rows, and it returns
-to the port issue register in the same cycle.
+offered. The decision uses only registered bank state, the owner's close
+input (which every source drives from a flop) and 12-bit compares of the
+beat row with the lock row and the in-flight write rows, and it returns to
+the port issue register in the same cycle.
 
 4.2 Arbitration
 ===============
@@ -181,9 +182,9 @@ first.
 +------------+--------------------------------------------------------------------+
 | Priority   | Source                                                             |
 +============+====================================================================+
-| 1          | the next step of the open sequence, then a host beat that waited   |
-|            | on a lock until it has passed (a waiting read before a waiting     |
-|            | write)                                                             |
+| 1          | the next step of the open sequence, then a host beat held by a     |
+|            | lock until it has passed (a held read before a held write,         |
+|            | section 4.5)                                                       |
 +------------+--------------------------------------------------------------------+
 | 2          | read-modify-write write-back                                       |
 +------------+--------------------------------------------------------------------+
@@ -208,19 +209,37 @@ priority 4 once the lock was released. Aged maintenance and a remap start
 could then overtake it, or a waiting partial write could pass first and hold
 a waiting read behind its in-flight entry, and the host was held for more
 than 12 cycles (protocol models, cases 7 and 8). A held beat now ranks right
-below the sequence step, the read first, and no new lock is taken on the
-word until both have passed.
+below the sequence step, the read first, and no sequence opens in the bank
+until both have passed.
 
 The host accept is decided from registered state and the host row's own
 compares, so it never waits on the maintenance compares. To allow this, a
 request at priority 1 or 3 claims the slot in the cycle it is offered unless
-it was already waiting in the previous cycle and is still blocked. A first
-request that waits on another source's open sequence never claims. The
-maintenance grant itself is exact: the owner's request if eligible, else the
-write-back, else a round robin over eligible priority-3 claims, else, when no
-host beat passes, a round robin over all eligible requests. A claim that
-turns out to be blocked therefore only holds the host off for that cycle.
-From the second cycle of waiting the ranking of the table is exact.
+it was already waiting in the previous cycle and is still blocked. Whether a
+waiting request is still blocked is worked out one cycle ahead, so a host
+beat to its word that is offered for the first time in this cycle does not
+count. A first request that waits on another source's open sequence, or on a
+held host beat (section 4.5), never claims. A claim holds off the host beats
+at priority 4, and a priority-1 claim also holds off the held beats.
+
+The grant itself is exact and follows this order:
+
+1. the owner's step, if it claims and is eligible,
+2. a held read, then a held write, if eligible and no priority-1 claim is
+   made,
+3. the write-back,
+4. a round robin over the eligible priority-3 claims,
+5. a host beat, if no claim is made,
+6. a round robin over all eligible maintenance requests.
+
+A claim that turns out to be blocked therefore holds the host off for that
+cycle only. The slot then goes to the write-back or an eligible priority-3
+claim if there is one, and otherwise to any eligible maintenance request. In
+the first cycle of a priority-1 or priority-3 request, a priority-5 request
+can therefore take the slot ahead of an eligible priority-4 beat. From the
+second cycle of waiting the ranking of the table is exact. The round robin
+pointer moves to the source after the one granted by steps 4 and 6, and the
+owner's steps leave it in place.
 
 4.3 Sequences
 =============
@@ -232,10 +251,15 @@ ends when the owner's request with ``last`` set passes L, or when the owner
 pulses its close input (``mnt_close_i``), which applies after an access of
 the same cycle. The close lets a March element keep its lock past its last
 read until its last compare is known, and lets a copy-back end without its
-write. A request with ``first`` set from another source waits while a
-sequence is open. While the owner offers nothing, other sources use L
-normally. An assertion checks that no sequence is longer than 12 cycles from
-its first access to its end.
+write. Every source drives its close input from a flop. A request with
+``first`` set from another source waits while a sequence is open, and a
+request that would open a sequence also waits while a host beat is held
+(section 4.5). While the owner offers nothing, other sources use L normally.
+Assertions check that no sequence is longer than 12 cycles from its first
+access to its end, and that a locked sequence makes its last access by slot
+10, counting the slot of its first access as slot 0. The March element
+(accesses at slots 2 to 9, close at slot 11) and the remap sequences (last
+access by slot 4) meet both.
 
 4.4 Partial writes and the in-flight write table
 ================================================
@@ -250,22 +274,64 @@ write-back is dropped and the beat reports SLVERR through its write slot.
 Each bank keeps an in-flight write table of 4 entries, keyed by logical row,
 which also stores the physical row found at the read. A read-modify-write
 holds an entry from the L slot of its read until the L slot of its
-write-back. Any logical access to a row with an entry, from any source, waits
-in L, and a partial write waits while the table is full. Maintenance
-accesses with ``phys`` set skip the lookup, the lock and the table, which is
-used for spare rows and the boot March.
+write-back. An entry whose write-back is dropped is free for accesses that
+enter L two cycles after its read was in C. Any logical access to a row with
+an entry, from any source, waits in L, and a partial write waits while the
+table is full. Maintenance accesses with ``phys`` set skip the lookup, the
+lock and the table, which is used for spare rows and the boot March.
 
 4.5 Word lock
 =============
 
 A bank holds at most one lock, a logical row and an owner. The lock is taken
 in the cycle the first request of a locked sequence passes L, and only when
-the in-flight write table has no entry for that row and no host beat to that
-row is offered or held. While it is held, every access to that row from
-another source waits in L. The lock is released with the end of its
-sequence (section 4.3). With the held-host rank of section 4.2, a host beat
-passes L within 12 cycles of the first cycle it waited on a lock, which the
-pipeline model proves at its sizes.
+the in-flight write table has no entry for that row. While it is held, every
+access to that row from another source waits in L. The lock is released with
+the end of its sequence (section 4.3), and a host read may already use the
+row in the cycle of the owner's close.
+
+A request that would take the lock waits while a host beat to its row is
+offered, so that beats already queued for the word go first. Every cycle in
+which it waits with such a beat offered is counted, and after
+``LockAgeLimit`` (16) counted cycles host beats no longer hold it back. It
+then takes the lock at the rank of section 4.2, although a beat is offered.
+The count belongs to the request and restarts only when the request passes
+L, so a stream of beats to one word delays an element or a repair by 16
+cycles at most each time it needs the lock.
+
+A host beat is held from the first cycle a lock refuses it, or from the
+cycle in which a lock is taken on its row while it is offered, until it
+passes L. Held beats rank right below the owner's steps, the read before the
+write, and no sequence opens in the bank while a beat is held. The table
+below gives the latest slot in which each held beat passes, with slot 0 the
+cycle in which the lock was taken.
+
++----------------------------------------------+----------------+-----------------+
+| End of the locked sequence                   | Held read      | Held write      |
++==============================================+================+=================+
+| last access at slot 10 or earlier            | 11             | 12              |
++----------------------------------------------+----------------+-----------------+
+| close pulse at slot 11                       | 11             | 12              |
++----------------------------------------------+----------------+-----------------+
+
+A beat held from slot 0 therefore passes within 12 cycles, and a beat that
+arrives later passes sooner. A held partial write finds an in-flight entry
+free in time, because no host beat passes L while a write-back is pending,
+so the free slots of the sequence go to the write-backs of earlier partial
+writes before any new one takes an entry. Cycles in which the event queue
+has no room (section 4.9) keep host reads and partial writes out of L in any
+case and are not counted. ``LockWaitRead_A`` and ``LockWaitWrite_A`` check
+the 12 cycles (``HoldLimit``) on every held beat.
+
+A host read may use the word in the close cycle because the close comes
+from a flop, the owner makes no access after it, and the fault-table entry
+that an element writes in that cycle is in place for the A-stage lookup of a
+read that entered L with the close. Without this rule an element that takes
+the lock with both a read and a write offered would pass the write at slot
+13. Host writes and maintenance requests of other sources still wait in the
+close cycle, so every host write to the word lands after the close. The
+pipeline model checks the hold for beats that arrive after the lock is
+taken, and does not model the lock count.
 
 4.6 Scrub watch
 ===============
@@ -290,7 +356,7 @@ refused and reported on ``fault_full_o``.
 
 Two units set entries. The March element engine sets one in its close cycle
 when two or more bits failed, visible to any access that enters L from slot
-12. hf_diag sets one when merged reports reach a second hard bit for a row,
+11. hf_diag sets one when merged reports reach a second hard bit for a row,
 four cycles after it takes the report, and holds the dispatch to that bank
 for two more cycles. When both sets meet in one cycle the element's wins and
 the other is applied a cycle later. hf_remap clears an entry: a migration
@@ -687,10 +753,13 @@ The table below gives each target and how the design meets it.
 +----------------------------------+----------------------------------------------------+
 | Two-fault word served from a     | fault table, spares tested ahead, repair sequences |
 | spare within 256 cycles, no      | at priority 1 once started and at priority 3 to    |
-| write lost                       | start, multi-fault work first                      |
+| write lost                       | start, multi-fault work first, host beats to the   |
+|                                  | word hold a lock back 16 cycles at most            |
 +----------------------------------+----------------------------------------------------+
 | Host held on a locked word 12    | one sequence per bank of 12 cycles at most, held   |
-| cycles at most                   | host beats right below the sequence                |
+| cycles at most                   | host beats right below the sequence, a held read   |
+|                                  | in the close cycle, no sequence opening while a    |
+|                                  | beat is held (4.5)                                 |
 +----------------------------------+----------------------------------------------------+
 
 At the default interval a bank sees one element every 2,048 cycles, 12 of its
@@ -701,10 +770,12 @@ partial write to another word, can wait up to 8 cycles behind the priority-1
 steps of an element (protocol models, decision 8), which adds to the B
 latency of that write but to no bound of the interface.
 
-The repair bound is met with a wide margin. The table below adds up the
-worst case of a two-fault word found by a host read, with no fault-table
-entry, the remap CAM full and saturating host traffic, from the bounds of
-the sections above.
+The table below adds up the worst case of a two-fault word found by a host
+read, with no fault-table entry, the remap CAM full and saturating host
+traffic, from the bounds of the sections above. Four of the six sequences
+take the lock of the word (the two elements, the copy-back and the
+migration), and a stream of host beats to that word can hold each of them
+back for 16 cycles.
 
 +--------------------------------------------------------+----------+
 | Step                                                   | Cycles   |
@@ -730,8 +801,15 @@ the sections above.
 | delay of 6 sequence starts by held host beats,         | 72       |
 | write-backs or aged maintenance, 12 each               |          |
 +--------------------------------------------------------+----------+
-| total                                                  | 184      |
+| delay of 4 lock takes by host beats to the word, 16    | 64       |
+| each                                                   |          |
 +--------------------------------------------------------+----------+
+| total                                                  | 248      |
++--------------------------------------------------------+----------+
+
+The sum stays within the 256 cycles, although every delay is counted at its
+worst at once. The lock count of section 4.5 overlaps the other delays of a
+start whenever host beats to the word are offered during them.
 
 ----------------------------------------
 13 Rules changed since the plan
@@ -770,9 +848,15 @@ the section that now holds it.
 |                                | tests at 5 and paced (4.2,     |                        |
 |                                | 6.3)                           |                        |
 +--------------------------------+--------------------------------+------------------------+
-| Host beat that waited on a     | right below the sequence step, | models, cases 7 and 8  |
-| lock at priority 4 after the   | read first (4.2)               |                        |
-| release (4.2)                  |                                |                        |
+| Host beat that waited on a     | right below the sequence step, | models, cases 7 and 8, |
+| lock at priority 4 after the   | read first, no sequence opens  | aged lock take with a  |
+| release (4.2)                  | while a beat is held, a held   | read and a write       |
+|                                | read may pass in the close     | offered                |
+|                                | cycle (4.2, 4.5)               |                        |
++--------------------------------+--------------------------------+------------------------+
+| Lock taken only while no host  | after 16 cycles of waiting on  | host beats to one word |
+| beat to the word is offered    | host beats the lock is taken   | starved its element or |
+| (4.5)                          | with a beat offered (4.5)      | repair                 |
 +--------------------------------+--------------------------------+------------------------+
 | One lookup on the granted row  | six lookups from registered    | synthesis, macro       |
 | in L (4.1)                     | rows, grant mux after the CAM  | address path           |

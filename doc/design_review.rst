@@ -100,10 +100,10 @@ the architecture document.
 |        |         | 75% of idempotent couplings are |                                 |                                  |
 |        |         | never seen.                     |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
-| DR-9   | medium  | Two locks on one word back to   | One sequence per bank, and a    | ``lock_hold_back_to_back`` and   |
-|        |         | back (a cancellation, then an   | host access that waited on a    | ``march_host_hold``, with the    |
-|        |         | aged March element) hold the    | lock passes before any new lock | hold measured.                   |
-|        |         | host for 17 cycles.             | on that row (4.2, 4.5).         |                                  |
+| DR-9   | medium  | Two locks on one word back to   | One sequence per bank, and no   | ``lock_hold_back_to_back`` and   |
+|        |         | back (a cancellation, then an   | sequence opens while a host     | ``march_host_hold``, with the    |
+|        |         | aged March element) hold the    | beat held by a lock waits (4.2, | hold measured, and the bank      |
+|        |         | host for 17 cycles.             | 4.5).                           | testbench's ``lock_stream``.     |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | DR-10  | medium  | Free spare rows are never       | The remap tests every free      | ``march_cov_stuck`` and          |
 |        |         | tested, which caps stuck-at     | spare once per pass, and the    | ``march_cov_transition``, with   |

@@ -142,9 +142,11 @@ top level only.
 |                | for random pairs, a pair with p equal to q, and random words     |
 |                | against the independent implementation.                          |
 +----------------+------------------------------------------------------------------+
-| hf_bank_pipe   | Arbitration priorities with the claim rule, one sequence per     |
-|                | bank and its 12-cycle limit, the close input, lock taking and    |
-|                | handover to a waiting host, the in-flight write table and its    |
+| hf_bank_pipe   | The grant of every cycle against the priority table and the      |
+|                | claim rule, one sequence per bank and its 12-cycle limit, the    |
+|                | close input, lock taking with the 16-cycle lock count, held host |
+|                | beats against the 12-cycle hold under a stream of reads and      |
+|                | partial writes to one word, the in-flight write table and its    |
 |                | hazards, the scrub watch and conditional writes, the fault table |
 |                | with known-pair correction, events, reset in mid-traffic, and    |
 |                | the fixed latency of stage C.                                    |

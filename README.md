@@ -36,7 +36,7 @@ tests.
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline: priority table, one sequence per bank, word lock, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, event queue | built, tested |
+| Bank pipeline: priority table, one sequence per bank, word lock with a 16-cycle lock count, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, event queue | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
 | Remap CAM: RC2F and RC1F allocation, spare test, migration, cancellation with home-row test, re-home, tested-ahead entries, per-pass free-spare test | built, tested |
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release | built, tested |
@@ -110,23 +110,14 @@ tools/README.rst.
   buffering meets by 4 ps, which leaves no margin for layout.
 - The full design (239,835 cells) has not been placed and routed, and no
   equivalence check or gate-level test of its netlist has been run.
-- Mutants m34 (hf_tmarch report arbiter), m40 (hf_remap allocation start)
-  and m46 (reversed round robin of the bank arbiter, which only the bank
-  testbench's failing `priority` test checks) survive their tests, so the
-  mutant shares of tmarch, remap and bank_pipe are not yet in CI. Mutants
-  m37 and m42 are waived with reasons in dv/mutants/waivers.txt.
-- The bank pipeline's own testbench lists `priority`, `table_full` and
-  `idle_payload` as known failures. In their first cycle, new priority-1 and
-  priority-3 requests claim the L slot under the claim rule of
-  doc/architecture.rst, and the testbench's priority model does not model
-  that rule yet.
-- The bank's assertion on a host beat held by a lock allows up to 24 cycles
-  (the holding sequence plus one more), not the 12 of the specification. The
-  tests measured at most 11 cycles, but the bound is not proven.
-- A lock request waits as long as host beats to the same word keep arriving,
-  so sustained traffic to one word can delay its March element or repair
-  beyond the 256-cycle bound. The tests drive saturating traffic to the
-  bank, not to the word under repair.
+- Mutants m34 (hf_tmarch report arbiter) and m40 (hf_remap allocation
+  start) survive their tests, so the mutant shares of tmarch and remap are
+  not yet in CI. The bank_pipe share has no survivor left and is not in CI
+  yet. Mutants m37 and m42 are waived with reasons in
+  dv/mutants/waivers.txt.
+- The 12-cycle host hold and the 16-cycle lock count are checked by the
+  bank testbench and by assertions. The top-level tests do not yet measure
+  them under back-to-back reads and partial writes to the word under repair.
 - Diagnosis limits: while the host reads uncorrectable words at more than one
   a cycle across the banks, every other intake source waits. A March report
   that finds the diagnosis CAM full while a diagnostic element pair runs is
