@@ -101,8 +101,12 @@ module hf_bank_arb
   logic [NumMntSrc-1:0] owner;
   logic [NumMntSrc-1:0] logical;
   logic [NumMntSrc-1:0] lock_hit;
+  logic [NumMntSrc-1:0] lock_same_row;
+  logic [NumMntSrc-1:0] rd_same_row;
+  logic [NumMntSrc-1:0] wr_same_row;
   logic [NumMntSrc-1:0] host_same_row;
   logic [NumMntSrc-1:0] takes_lock;
+  logic [NumMntSrc-1:0] last_req;
   logic [NumMntSrc-1:0] seq_busy;
   logic [NumMntSrc-1:0] repair_start;
   logic [NumMntSrc-1:0] aged;
@@ -116,8 +120,10 @@ module hf_bank_arb
       mnt_row[i] = mnt_req_i[i].row[RowW-1:0];
       owner[i] = seq_open_q && (seq_src_q == mnt_src_e'(i));
       logical[i] = !mnt_req_i[i].phys;
-      lock_hit[i] = lock_valid_q && (mnt_row[i] == lock_row_q) && !owner[i];
+      lock_same_row[i] = (mnt_row[i] == lock_row_q);
+      lock_hit[i] = lock_valid_q && lock_same_row[i] && !owner[i];
       takes_lock[i] = mnt_req_i[i].first && mnt_req_i[i].lock && logical[i];
+      last_req[i] = mnt_req_i[i].last;
       seq_busy[i] = mnt_req_i[i].first && seq_open_q && !owner[i];
       repair_start[i] = mnt_req_i[i].first && mnt_req_i[i].repair;
       aged[i] = (wait_age_q[i] >= AgeW'(AgeLimit));
@@ -128,8 +134,9 @@ module hf_bank_arb
 
       // Host beats to the row go before a new lock on it, until the lock
       // request has waited on them for LockAgeLimit cycles
-      host_same_row[i] = (host_rd_valid_i && (host_rd_row_i == mnt_row[i])) ||
-                         (host_wr_valid_i && (host_wr_row_i == mnt_row[i]));
+      rd_same_row[i] = host_rd_valid_i && (host_rd_row_i == mnt_row[i]);
+      wr_same_row[i] = host_wr_valid_i && (host_wr_row_i == mnt_row[i]);
+      host_same_row[i] = rd_same_row[i] || wr_same_row[i];
 
       mnt_ok[i] = mnt_valid_i[i] && !seq_busy[i] && !open_held[i] &&
                   !(logical[i] && (lock_hit[i] || mnt_wif_hit_i[i])) &&
@@ -237,31 +244,25 @@ module hf_bank_arb
   src_idx_t grant_idx;
   logic     grant_first;
   logic     grant_last;
-  logic     grant_lock;
-  logic     grant_phys;
   row_t     grant_row;
 
   always_comb begin
     grant_idx   = '0;
     grant_first = 1'b0;
     grant_last  = 1'b0;
-    grant_lock  = 1'b0;
-    grant_phys  = 1'b0;
     grant_row   = '0;
     for (int i = 0; i < NumMntSrc; i++) begin
       if (grant_mnt_o[i]) begin
         grant_idx   = src_idx_t'(i);
         grant_first = mnt_req_i[i].first;
         grant_last  = mnt_req_i[i].last;
-        grant_lock  = mnt_req_i[i].lock;
-        grant_phys  = mnt_req_i[i].phys;
         grant_row   = mnt_row[i];
       end
     end
   end
 
   assign grant_any_mnt = (grant_mnt_o != '0);
-  assign lock_take_o   = grant_any_mnt && grant_first && grant_lock && !grant_phys;
+  assign lock_take_o   = ((grant_mnt_o & takes_lock) != '0);
 
   // ==========================================================================
   // Next state
@@ -326,38 +327,64 @@ module hf_bank_arb
   end
 
   // A beat is held from the first cycle a lock refuses it, or from the cycle
-  // a lock is taken on its row while it is offered
-  logic new_lock;
-  logic rd_take_hit;
-  logic wr_take_hit;
+  // a lock is taken on its row while it is offered. The take is decoded per
+  // source ahead of the grant to keep the row mux and the close off this
+  // path. A first request is only granted with no sequence open.
+  logic [NumMntSrc-1:0] keeps_lock;
+  logic                 rd_take_hit;
+  logic                 wr_take_hit;
 
-  assign new_lock = lock_valid_d && !lock_valid_q;
-  assign rd_take_hit = new_lock && (host_rd_row_i == lock_row_d);
-  assign wr_take_hit = new_lock && (host_wr_row_i == lock_row_d);
+  assign keeps_lock = takes_lock & ~last_req & ~mnt_close_i;
+  assign rd_take_hit = ((grant_mnt_o & keeps_lock & rd_same_row) != '0);
+  assign wr_take_hit = ((grant_mnt_o & keeps_lock & wr_same_row) != '0);
 
   assign rd_waiter_d = host_rd_valid_i && !grant_host_rd_o &&
                        (rd_waiter_q || rd_lock_hit || rd_take_hit);
   assign wr_waiter_d = host_wr_valid_i && !grant_host_wr_o &&
                        (wr_waiter_q || wr_lock_hit || wr_take_hit);
 
-  // Blocked flags for the next cycle
-  logic [NumMntSrc-1:0] owner_next;
-  logic [NumMntSrc-1:0] blocked_next;
-  logic [NumMntSrc-1:0] host_same_next;
-  logic [NumMntSrc-1:0] lock_aged_next;
+  // Blocked flags for the next cycle, for a request that keeps waiting. The
+  // wait on held beats is left to open_held, which the claim reads from flops.
+  // The next owner and lock are decoded per source from the grant, and the
+  // row of a new lock is compared as the granted request's row ahead of the
+  // grant, so that neither the source encode nor the row mux is on this path.
+  logic [NumMntSrc-1:0][NumMntSrc-1:0] same_mnt_row;
+  logic [NumMntSrc-1:0]                opens;
+  logic                                owner_ends;
+  logic                                lock_stays;
+  logic [NumMntSrc-1:0]                owner_next;
+  logic                                seq_open_next;
+  logic [NumMntSrc-1:0]                lock_next_hit;
+  logic [NumMntSrc-1:0]                blocked_next;
+  logic [NumMntSrc-1:0]                host_same_next;
+  logic [NumMntSrc-1:0]                lock_aged_next;
 
   always_comb begin
     for (int i = 0; i < NumMntSrc; i++) begin
-      owner_next[i] = seq_open_d && (seq_src_d == mnt_src_e'(i));
-      host_same_next[i] = (host_rd_valid_i && !grant_host_rd_o && (host_rd_row_i == mnt_row[i])) ||
-                          (host_wr_valid_i && !grant_host_wr_o && (host_wr_row_i == mnt_row[i]));
-      lock_aged_next[i] = (lock_wait_d[i] >= LockAgeW'(LockAgeLimit));
-      blocked_next[i] = (mnt_req_i[i].first && seq_open_d && !owner_next[i]) ||
-                        (mnt_req_i[i].first && !mnt_req_i[i].last &&
-                         (rd_waiter_d || wr_waiter_d)) ||
+      opens[i] = mnt_req_i[i].first && !mnt_req_i[i].last;
+    end
+  end
+
+  assign owner_ends = ((grant_mnt_o & owner & last_req) != '0);
+  assign lock_stays = lock_valid_q && !owner_ends && !close_now;
+  assign owner_next    = (owner & {NumMntSrc{!owner_ends && !close_now}}) |
+                         (grant_mnt_o & opens & ~mnt_close_i & {NumMntSrc{!seq_open_q}});
+  assign seq_open_next = (owner_next != '0);
+
+  always_comb begin
+    for (int i = 0; i < NumMntSrc; i++) begin
+      for (int j = 0; j < NumMntSrc; j++) begin
+        same_mnt_row[i][j] = (mnt_row[i] == mnt_row[j]);
+      end
+      lock_next_hit[i] = (lock_stays && lock_same_row[i]) ||
+                         ((grant_mnt_o & keeps_lock & same_mnt_row[i]) != '0);
+      host_same_next[i] = (rd_same_row[i] && !grant_host_rd_o) ||
+                          (wr_same_row[i] && !grant_host_wr_o);
+      lock_aged_next[i] = lock_aged[i] ||
+                          (host_same_row[i] && (lock_wait_q[i] == LockAgeW'(LockAgeLimit - 1)));
+      blocked_next[i] = (mnt_req_i[i].first && seq_open_next && !owner_next[i]) ||
                         (logical[i] && mnt_wif_next_hit_i[i]) ||
-                        (logical[i] && lock_valid_d && (lock_row_d == mnt_row[i]) &&
-                         !owner_next[i]) ||
+                        (logical[i] && lock_next_hit[i] && !owner_next[i]) ||
                         (takes_lock[i] && host_same_next[i] && !lock_aged_next[i]);
     end
   end
@@ -426,6 +453,7 @@ module hf_bank_arb
   `HF_ASSERT(LockHostFirst_A, lock_take_o |-> !host_same_row[grant_idx] || lock_aged[grant_idx])
   `HF_ASSERT(NoOpenWhileHeld_A,
              grant_any_mnt && grant_first && !grant_last |-> !(rd_waiter_q || wr_waiter_q))
+  `HF_ASSERT(TakeDecode_A, ((grant_mnt_o & keeps_lock) != '0) == (lock_valid_d && !lock_valid_q))
   `HF_ASSERT(LockLastAccess_A, owner_step && lock_valid_q |-> seq_age_q < SeqAgeW'(MaxSeqLen - 1))
   `HF_ASSERT(LockNoTable_A, lock_take_o |-> !mnt_wif_hit_i[grant_idx])
   `HF_ASSERT(OneSequence_A, grant_any_mnt && grant_first |-> !seq_open_q || owner_step)
@@ -472,7 +500,10 @@ module hf_bank_arb
   end
 
   for (genvar i = 0; i < NumMntSrc; i++) begin : g_blocked_sva
-    `HF_ASSERT(BlockedExact_A, waiting_q[i] && !takes_lock[i] |-> mnt_blocked_q[i] == !mnt_ok[i])
+    `HF_ASSERT(OwnerNext_A, owner_next[i] == (seq_open_d && (seq_src_d == mnt_src_e'(i))))
+    `HF_ASSERT(LockNextHit_A, lock_next_hit[i] == (lock_valid_d && (lock_row_d == mnt_row[i])))
+    `HF_ASSERT(BlockedExact_A,
+               waiting_q[i] && !takes_lock[i] |-> (mnt_blocked_q[i] || open_held[i]) == !mnt_ok[i])
   end
 
   `HF_COVER(LockTaken_C, lock_take_o && !grant_last)
