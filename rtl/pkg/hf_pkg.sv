@@ -267,6 +267,7 @@ package hf_pkg;
   localparam int unsigned LogDepth     = 32;
   localparam int unsigned LogPorts     = 2;   // records pushed a cycle at most
   localparam int unsigned LogCountW    = 8;
+  localparam int unsigned LogReserve   = 4;   // places kept for urgent kinds
 
   typedef enum logic [3:0] {
     LogNone       = 4'd0,
@@ -293,6 +294,12 @@ package hf_pkg;
     logic [LogCountW-1:0]   count;     // failing bits of an element or boot read
     spare_t                 entry;     // remap entry of a repaired word
   } log_rec_t;
+
+  // Kinds that may take the places kept at the end of the log
+  function automatic logic log_urgent(log_kind_e kind);
+    return (kind == LogHostUe) || (kind == LogScrubUe) || (kind == LogUnrepaired) ||
+           (kind == LogDeferred);
+  endfunction
 
   // IRQ_STATUS and IRQ_ENABLE bit positions
   localparam int unsigned IrqHostUe      = 0;

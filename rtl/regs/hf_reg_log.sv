@@ -9,6 +9,7 @@ module hf_reg_log
 #(
     parameter int unsigned Depth  = LogDepth,
     parameter int unsigned Ports  = LogPorts,
+    parameter int unsigned Reserve = LogReserve,
     parameter int unsigned LevelW = $clog2(Depth + 1),
     parameter int unsigned DropW  = $clog2(Ports + 1)
 ) (
@@ -40,6 +41,7 @@ module hf_reg_log
   logic               empty;
   logic               pop;
   level_t             room;
+  level_t             room_plain;
   logic   [Ports-1:0] accept;
   slot_t  [Ports-1:0] slot;
   slot_t              accepted;
@@ -59,6 +61,10 @@ module hf_reg_log
   // is read while a record arrives takes that record instead of dropping it.
   assign room  = level_t'(Depth) - level_q + level_t'(pop);
 
+  // The last places are kept for uncorrectable, unrepaired and deferred
+  // records, so a flood of corrected reads cannot crowd them out.
+  assign room_plain = (room > level_t'(Reserve)) ? room - level_t'(Reserve) : '0;
+
   // Records take places in port order, and a record with no place left is
   // dropped, so port 0 wins the last place.
   always_comb begin
@@ -69,7 +75,7 @@ module hf_reg_log
     for (int port = 0; port < Ports; port++) begin
       slot[port] = accepted;
       if (push_i[port]) begin
-        if (level_t'(accepted) < room) begin
+        if (level_t'(accepted) < (log_urgent(rec_i[port].kind) ? room : room_plain)) begin
           accept[port] = 1'b1;
           accepted     = accepted + 1'b1;
         end else begin
@@ -128,8 +134,15 @@ module hf_reg_log
   `HF_ASSERT(LogFullPointersMeet, (level_q == level_t'(Depth)) |-> (wr_ptr_q == rd_ptr_q))
   `HF_ASSERT(LogNoOverflow, level_t'(accepted) <= room)
   `HF_ASSERT(LogNoUnderflow, empty |=> (rd_ptr_q == $past(rd_ptr_q)))
-  `HF_ASSERT(LogDropOnlyWhenFull, (dropped != '0) |-> (level_d == level_t'(Depth)))
-  `HF_ASSERT(LogPortOrder, (dropped != '0) |-> (accepted == slot_t'(room)))
+  `HF_ASSERT(LogDropOnlyWhenFull,
+             (dropped != '0) |-> (level_d >= level_t'(Depth - Reserve)))
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port_sva
+    `HF_ASSERT(LogPlainOutsideReserve,
+               accept[port] && !log_urgent(rec_i[port].kind) |->
+               (level_q - level_t'(pop) + level_t'(slot[port])) < level_t'(Depth - Reserve))
+  end
+
   `HF_ASSERT(LogEveryRecordCounted, int'(accepted) + int'(dropped) == $countones(push_i))
   `HF_ASSERT(LogHeadStable, (!empty && !pop) |=> $stable(head_o))
   `HF_ASSERT(LogEmptyHeadZero, empty |-> (head_o == '0))
@@ -140,5 +153,6 @@ module hf_reg_log
   `HF_COVER(LogTwoPushes, accepted == slot_t'(2))
   `HF_COVER(LogPushPopFull, (level_q == level_t'(Depth)) && pop && (push_i != '0))
   `HF_COVER(LogSplitDrop, (accepted != '0) && (dropped != '0))
+  `HF_COVER(LogReserveUsed, level_q > level_t'(Depth - Reserve))
 
 endmodule : hf_reg_log

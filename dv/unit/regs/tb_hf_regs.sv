@@ -375,7 +375,8 @@ module tb_hf_regs;
     drops = 0;
     for (int port = 0; port < LogPorts; port++) begin
       if (log_valid[port]) begin
-        if (model_log.size() < LogDepth) model_log.push_back(log_rec[port]);
+        if (model_log.size() < (log_urgent(log_rec[port].kind) ? LogDepth : LogDepth - LogReserve))
+          model_log.push_back(log_rec[port]);
         else drops++;
       end
     end
@@ -438,6 +439,25 @@ module tb_hf_regs;
   function automatic log_rec_t random_record();
     return log_rec_t'(rng.next());
   endfunction
+
+  // Records of the kinds that may take the kept places, and of every other
+  function automatic log_rec_t urgent_record();
+    log_kind_e kinds[4] = '{LogHostUe, LogScrubUe, LogUnrepaired, LogDeferred};
+    log_rec_t  record;
+    record      = random_record();
+    record.kind = kinds[rng.below(4)];
+    return record;
+  endfunction
+
+  function automatic log_rec_t plain_record();
+    log_kind_e kinds[6] = '{LogHostCe, LogScrubCe, LogScrubRecur, LogMarch, LogBoot, LogRepaired};
+    log_rec_t  record;
+    record      = random_record();
+    record.kind = kinds[rng.below(6)];
+    return record;
+  endfunction
+
+  bit push_urgent;  // push() draws urgent kinds only
 
   function automatic void random_events(int unsigned percent);
     host_ce     = rng.chance(percent) ? NumBanks'(rng.next()) : '0;
@@ -508,7 +528,7 @@ module tb_hf_regs;
     @(negedge clk_i);
     events_idle();
     for (int port = 0; port < LogPorts; port++) begin
-      records[port]   = random_record();
+      records[port]   = push_urgent ? urgent_record() : random_record();
       log_valid[port] = ports[port];
       log_rec[port]   = records[port];
     end
@@ -576,6 +596,9 @@ module tb_hf_regs;
     log_rec_t records[LogPorts];
     log_rec_t first;
 
+    // urgent kinds, so that the log fills to its last place
+    push_urgent = 1'b1;
+
     // empty log
     expect_register(RegLogData1, 32'h0, "ERRLOG_DATA1 of the empty log");
     expect_register(RegLogStatus, 32'h0, "ERRLOG_STATUS after a read of the empty log");
@@ -617,7 +640,7 @@ module tb_hf_regs;
       @(negedge clk_i);
       penable    = 1'b1;
       log_valid  = 2'b01;
-      log_rec[0] = random_record();
+      log_rec[0] = urgent_record();
       records[0] = log_rec[0];
       @(negedge clk_i);
       psel    = 1'b0;
@@ -645,6 +668,42 @@ module tb_hf_regs;
     apb_write(RegLogData1, 32'hFFFF_FFFF);
     expect_register(RegLogDrop, 32'h0, "ERRLOG_DROP_COUNT after a write");
     expect_register(RegLogStatus, 32'd1, "ERRLOG_STATUS after a write of DATA1");
+
+    // the last places are kept for urgent kinds
+    pop_record(word0, word1);
+    push_urgent = 1'b0;
+    for (int count = 0; count < LogDepth - LogReserve; count++) begin
+      @(negedge clk_i);
+      log_valid  = 2'b01;
+      log_rec[0] = plain_record();
+      @(negedge clk_i);
+      events_idle();
+    end
+    expect_register(RegLogStatus, LogDepth - LogReserve, "ERRLOG_STATUS with the kept places free");
+    @(negedge clk_i);
+    log_valid  = 2'b11;
+    log_rec[0] = plain_record();
+    log_rec[1] = urgent_record();
+    records[1] = log_rec[1];
+    @(negedge clk_i);
+    events_idle();
+    idle(2);
+    expect_register(RegLogStatus, LogDepth - LogReserve + 1,
+                    "ERRLOG_STATUS after a plain and an urgent record at the kept places");
+    expect_register(RegLogDrop, 32'd1, "ERRLOG_DROP_COUNT after a plain record at the kept places");
+    while (model_log.size() < LogDepth) begin
+      @(negedge clk_i);
+      log_valid  = 2'b01;
+      log_rec[0] = urgent_record();
+      @(negedge clk_i);
+      events_idle();
+    end
+    expect_register(RegLogStatus, LogDepth, "ERRLOG_STATUS filled by urgent records");
+    for (int count = 0; count < LogDepth - LogReserve; count++) pop_record(word0, word1);
+    pop_record(word0, word1);
+    expect_that(word0 == record_word0(records[1]) && word1 == record_word1(records[1]),
+                "urgent record at the kept places is not where it entered");
+    while (model_log.size() != 0) pop_record(word0, word1);
   endtask
 
   // Every source, lanes of the clear, set against clear, enable and irq_o
