@@ -62,6 +62,8 @@ module hf_diag_dispatch
   entry_vec_t eligible;
   entry_vec_t candidate;
   entry_vec_t multi_candidate;
+  entry_vec_t choice;
+  entry_vec_t choice_q;
   entry_vec_t pick;
   logic       single_allowed;
 
@@ -83,9 +85,28 @@ module hf_diag_dispatch
 
   assign eligible = forced_i | multi_i | {DiagEntries{single_allowed}};
   assign candidate = pending_i & eligible & bank_free & ~hold_i & ~(single_hold_i ? ~multi_i : '0);
-  assign multi_candidate = candidate & multi_i;
-  assign pick = oldest_of((|multi_candidate) ? multi_candidate : candidate, older_than_i);
 
+  // The oldest candidate is chosen in one cycle and dispatched in the next,
+  // which keeps the age compare and the command multiplexer in separate
+  // cycles. A choice that is no longer a candidate then is dropped, and the
+  // entry being tried is left out of the next choice.
+  assign multi_candidate = candidate & multi_i & ~choice_q;
+  assign choice = oldest_of(
+      (|multi_candidate) ? multi_candidate : (candidate & ~choice_q), older_than_i
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_q <= '0;
+    end else begin
+      choice_q <= choice;
+    end
+  end
+
+  assign pick = choice_q & candidate;
+
+  // Bank and row are selected by the registered choice, which equals the
+  // pick whenever there is one, so that the candidate check only gates them
   bank_t    pick_bank;
   rep_req_t pick_req;
 
@@ -93,8 +114,8 @@ module hf_diag_dispatch
     pick_bank = '0;
     pick_req  = '0;
     for (int i = 0; i < DiagEntries; i++) begin
-      pick_bank    = pick_bank | (entry_bank_i[i] & {BankW{pick[i]}});
-      pick_req.row = pick_req.row | (entry_row_i[i] & {RowW{pick[i]}});
+      pick_bank    = pick_bank | (entry_bank_i[i] & {BankW{choice_q[i]}});
+      pick_req.row = pick_req.row | (entry_row_i[i] & {RowW{choice_q[i]}});
     end
     pick_req.multi  = |(pick & multi_i);
     pick_req.rehome = |(pick & spare_i & ~forced_i);
@@ -143,20 +164,32 @@ module hf_diag_dispatch
   // Diagnostic requests
   // ==========================================================================
 
+  // Chosen a cycle ahead of the request, as for repairs. A picked entry
+  // leaves the wanted set at once, so no entry is requested twice.
   entry_vec_t diag_candidate;
+  entry_vec_t diag_choice_q;
   entry_vec_t diag_pick;
   logic       diag_valid_q;
   diag_req_t  diag_req_q;
   diag_req_t  diag_pick_req;
 
-  assign diag_candidate = diag_valid_q ? '0 : (diag_want_i & ~hold_i);
-  assign diag_pick      = oldest_of(diag_candidate, older_than_i);
+  assign diag_candidate = diag_want_i & ~hold_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diag_choice_q <= '0;
+    end else begin
+      diag_choice_q <= oldest_of(diag_candidate, older_than_i);
+    end
+  end
+
+  assign diag_pick = diag_valid_q ? '0 : (diag_choice_q & diag_candidate);
 
   always_comb begin
     diag_pick_req = '0;
     for (int i = 0; i < DiagEntries; i++) begin
-      diag_pick_req.bank = diag_pick_req.bank | (entry_bank_i[i] & {BankW{diag_pick[i]}});
-      diag_pick_req.row  = diag_pick_req.row | (entry_row_i[i] & {RowW{diag_pick[i]}});
+      diag_pick_req.bank = diag_pick_req.bank | (entry_bank_i[i] & {BankW{diag_choice_q[i]}});
+      diag_pick_req.row  = diag_pick_req.row | (entry_row_i[i] & {RowW{diag_choice_q[i]}});
     end
   end
 
@@ -185,10 +218,11 @@ module hf_diag_dispatch
   // ==========================================================================
 
   `HF_ASSERT(PickOneHot_A, $onehot0(pick))
+  `HF_ASSERT(ChoiceOneHot_A, $onehot0(choice))
   `HF_ASSERT(PickBankFree_A, |pick |-> !busy_q[pick_bank])
   `HF_ASSERT(CommandWhileBusy_A, (rep_valid_q & ~busy_q) == '0)
   `HF_ASSERT(DoneWhileBusy_A, done_valid_i |-> busy_q[done_bank_i] && !rep_valid_q[done_bank_i])
-  `HF_ASSERT(MultiFirst_A, |(candidate & multi_i) |-> |(pick & multi_i))
+  `HF_ASSERT(MultiFirst_A, |(candidate & multi_i & ~choice_q) |-> |(choice & multi_i))
   `HF_ASSERT(DiagPickOneHot_A, $onehot0(diag_pick))
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_rep_held
