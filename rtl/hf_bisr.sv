@@ -107,6 +107,9 @@ module hf_bisr
   logic                     unrepaired;
   bank_t                    unrepaired_bank;
   row_t                     unrepaired_row;
+  logic                     deferred;
+  logic      [LogPorts-1:0] log_valid;
+  log_rec_t  [LogPorts-1:0] log_rec;
 
   // ==========================================================================
   // Maintenance, repair and test
@@ -154,6 +157,10 @@ module hf_bisr
   logic                        alloc_valid;
   alloc_req_t                  alloc;
   logic                        alloc_ready;
+
+  logic                        scrub_event_valid;
+  scrub_event_t                scrub_event;
+  logic                        scrub_event_ready;
 
   // Remap read-out
   bank_t                          remap_bank;
@@ -365,6 +372,9 @@ module hf_bisr
     .alloc_valid_i       (alloc_valid),
     .alloc_i             (alloc),
     .alloc_ready_o       (alloc_ready),
+    .scrub_event_valid_i (scrub_event_valid),
+    .scrub_event_i       (scrub_event),
+    .scrub_event_ready_o (scrub_event_ready),
     .rep_valid_o         (rep_valid),
     .rep_o               (rep),
     .rep_ready_i         (rep_ready),
@@ -378,12 +388,20 @@ module hf_bisr
     .repair_done_o       (repair_done),
     .unrepaired_o        (unrepaired),
     .unrepaired_bank_o   (unrepaired_bank),
-    .unrepaired_row_o    (unrepaired_row)
+    .unrepaired_row_o    (unrepaired_row),
+    .deferred_o          (deferred),
+    .log_valid_o         (log_valid),
+    .log_o               (log_rec)
   );
 
-  // The unrepaired word's address goes to the error log, which joins later
-  logic unused_unrepaired;
-  assign unused_unrepaired = ^{unrepaired_bank, unrepaired_row};
+  // No scrub unit yet, so no scrub findings
+  assign scrub_event_valid = 1'b0;
+  assign scrub_event       = '0;
+
+  // The error log, the deferred count and the scrub join later
+  logic unused_diag;
+  assign unused_diag = ^{unrepaired_bank, unrepaired_row, deferred, log_valid, log_rec,
+                         scrub_event_ready};
 
   // ==========================================================================
   // Registers

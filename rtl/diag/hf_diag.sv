@@ -40,6 +40,11 @@ module hf_diag
     input  alloc_req_t alloc_i,
     output logic       alloc_ready_o,
 
+    // Scrub findings
+    input  logic         scrub_event_valid_i,
+    input  scrub_event_t scrub_event_i,
+    output logic         scrub_event_ready_o,
+
     // Repair commands and completions
     output logic      [NumBanks-1:0] rep_valid_o,
     output rep_req_t  [NumBanks-1:0] rep_o,
@@ -60,7 +65,12 @@ module hf_diag
     output logic  repair_done_o,
     output logic  unrepaired_o,
     output bank_t unrepaired_bank_o,
-    output row_t  unrepaired_row_o
+    output row_t  unrepaired_row_o,
+    output logic  deferred_o,
+
+    // Error-log records, port 0 ahead of port 1
+    output logic     [LogPorts-1:0] log_valid_o,
+    output log_rec_t [LogPorts-1:0] log_o
 );
 
   // ==========================================================================
@@ -69,6 +79,7 @@ module hf_diag
 
   logic        event_valid;
   diag_event_t event_data;
+  log_rec_t    event_log;
   logic        room;
   logic        march_room;
 
@@ -87,10 +98,14 @@ module hf_diag
       .alloc_valid_i      (alloc_valid_i),
       .alloc_i            (alloc_i),
       .alloc_ready_o      (alloc_ready_o),
+      .scrub_event_valid_i(scrub_event_valid_i),
+      .scrub_event_i      (scrub_event_i),
+      .scrub_event_ready_o(scrub_event_ready_o),
       .room_i             (room),
       .march_room_i       (march_room),
       .event_valid_o      (event_valid),
-      .event_o            (event_data)
+      .event_o            (event_data),
+      .event_log_o        (event_log)
   );
 
   // ==========================================================================
@@ -114,6 +129,7 @@ module hf_diag
   bank_t                        done_bank;
   logic                         repaired;
   logic                         unrepaired;
+  logic                         deferred;
   bank_t                        unrepaired_bank;
   row_t                         unrepaired_row;
   logic                         home_multi;
@@ -147,6 +163,7 @@ module hf_diag
       .done_bank_o      (done_bank),
       .repaired_o       (repaired),
       .unrepaired_o     (unrepaired),
+      .deferred_o       (deferred),
       .unrepaired_bank_o(unrepaired_bank),
       .unrepaired_row_o (unrepaired_row),
       .home_multi_o     (home_multi),
@@ -236,6 +253,71 @@ module hf_diag
   assign unrepaired_o       = unrepaired;
   assign unrepaired_bank_o  = unrepaired_bank;
   assign unrepaired_row_o   = unrepaired_row;
+  assign deferred_o         = deferred;
+
+  // ==========================================================================
+  // Error log
+  // ==========================================================================
+
+  // The record of each event follows it through the lookup and update
+  // stages, so that it leaves on port 0 in the cycle in which its outcome
+  // (repaired, unrepaired or deferred) leaves on port 1. Records therefore
+  // leave in intake order, and one event has at most one outcome.
+  logic     update_log_valid_q;
+  log_rec_t update_log_q;
+  logic     result_log_valid_q;
+  log_rec_t result_log_q;
+  log_rec_t event_record;
+  logic     outcome;
+  log_rec_t outcome_record;
+
+  // Reports carry their lowest failing bit, found here off the intake path
+  always_comb begin
+    event_record = event_log;
+    if (event_log.kind == LogMarch || event_log.kind == LogBoot) begin
+      event_record.bitpos = (|event_data.mask) ? lowest_bit(event_data.mask) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_log_valid_q <= 1'b0;
+      result_log_valid_q <= 1'b0;
+    end else begin
+      update_log_valid_q <= event_valid;
+      result_log_valid_q <= update_log_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (event_valid) begin
+      update_log_q <= event_record;
+    end
+    if (update_log_valid_q) begin
+      result_log_q <= update_log_q;
+    end
+  end
+
+  assign outcome = repaired || unrepaired || deferred;
+
+  always_comb begin
+    outcome_record      = '0;
+    outcome_record.bank = result_log_q.bank;
+    outcome_record.row  = result_log_q.row;
+    if (repaired) begin
+      outcome_record.kind  = LogRepaired;
+      outcome_record.entry = result_log_q.entry;
+    end else if (unrepaired) begin
+      outcome_record.kind = LogUnrepaired;
+    end else begin
+      outcome_record.kind = LogDeferred;
+    end
+  end
+
+  assign log_valid_o[0] = result_log_valid_q && (result_log_q.kind != LogNone);
+  assign log_o[0]       = result_log_q;
+  assign log_valid_o[1] = outcome;
+  assign log_o[1]       = outcome_record;
 
   // ==========================================================================
   // Assertions
@@ -244,6 +326,12 @@ module hf_diag
   `HF_ASSERT(FaultPairOrdered_A, |fault_set_valid_o |-> fault_set_o.bit_p < fault_set_o.bit_q)
   `HF_ASSERT_KNOWN(FaultSetKnown_A, fault_set_valid_o)
   `HF_ASSERT_KNOWN(HomeMultiKnown_A, home_multi_valid_o)
-  `HF_ASSERT_KNOWN(ResultKnown_A, {repair_done_o, unrepaired_o})
+  `HF_ASSERT_KNOWN(ResultKnown_A, {repair_done_o, unrepaired_o, deferred_o})
+  `HF_ASSERT_KNOWN(LogValidKnown_A, log_valid_o)
+  // One outcome an event, in the cycle after its update stage
+  `HF_ASSERT(OneOutcome_A, $onehot0({repaired, unrepaired, deferred}))
+  `HF_ASSERT(OutcomeOfEvent_A, outcome |-> result_log_valid_q)
+  `HF_ASSERT(OutcomeWord_A,
+             outcome |-> result_log_q.bank == unrepaired_bank && result_log_q.row == unrepaired_row)
 
 endmodule : hf_diag

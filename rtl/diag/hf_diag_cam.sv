@@ -46,6 +46,7 @@ module hf_diag_cam
     // Results, registered pulses
     output logic      repaired_o,
     output logic      unrepaired_o,
+    output logic      deferred_o,
     output bank_t     unrepaired_bank_o,
     output row_t      unrepaired_row_o,
     output logic      home_multi_o,
@@ -67,36 +68,33 @@ module hf_diag_cam
   // Events that make an entry when their key is not in the CAM
   function automatic logic creates_entry(event_kind_e kind, code_t mask);
     unique case (kind)
-      EvUncorr, EvAlloc:                     return 1'b1;
+      EvUncorr, EvRecur, EvAlloc:            return 1'b1;
       EvElement, EvDiag, EvDiagLast, EvBoot: return |mask;
       default:                               return 1'b0;
     endcase
-  endfunction
-
-  // Events that are logged as unrepaired when they find no room
-  function automatic logic multi_event(event_kind_e kind, logic multi);
-    return (kind == EvUncorr) || (kind != EvDone && multi);
   endfunction
 
   // ==========================================================================
   // Entries and age
   // ==========================================================================
 
-  entry_ctl_t  [DiagEntries-1:0] ctl_q;
-  entry_data_t [DiagEntries-1:0] data_q;
-  logic        [   NumPairs-1:0] age_q;  // entry i older than entry j, for i < j
-  entry_vec_t  [DiagEntries-1:0] older_than;
+  entry_ctl_t   [DiagEntries-1:0] ctl_q;
+  entry_data_t  [DiagEntries-1:0] data_q;
+  logic         [   NumPairs-1:0] age_q;  // entry i older than entry j, for i < j
+  entry_vec_t   [DiagEntries-1:0] older_than;
 
-  entry_vec_t                    valid_vec;
-  entry_vec_t                    idle_vec;
-  entry_vec_t                    pending_vec;
-  entry_vec_t                    multi_vec;
-  entry_vec_t                    forced_vec;
-  entry_vec_t                    busy_vec;
-  entry_vec_t                    held_vec;
-  entry_vec_t                    unrepaired_vec;
-  entry_vec_t                    diag_want_vec;
-  entry_vec_t                    diag_wait_vec;
+  entry_vec_t                     valid_vec;
+  entry_vec_t                     idle_vec;
+  entry_vec_t                     pending_vec;
+  entry_vec_t                     multi_vec;
+  entry_vec_t                     forced_vec;
+  entry_vec_t                     busy_vec;
+  entry_vec_t                     held_vec;
+  entry_vec_t                     unrepaired_vec;
+  entry_vec_t                     diag_want_vec;
+  entry_vec_t                     diag_wait_vec;
+  entry_vec_t                     record_vec;
+  entry_count_t                   record_count_q;
 
   for (genvar i = 0; i < DiagEntries; i++) begin : g_view
     assign valid_vec[i]      = ctl_q[i].valid;
@@ -114,6 +112,7 @@ module hf_diag_cam
     assign spare_o[i]        = data_q[i].phys[PhysRowW-1];
     assign diag_want_vec[i]  = ctl_q[i].valid && (ctl_q[i].state == StDiagWant);
     assign diag_wait_vec[i]  = ctl_q[i].valid && (ctl_q[i].state == StDiagWait);
+    assign record_vec[i]     = idle_vec[i] && unrepaired_vec[i];
     assign diag_want_o[i]    = diag_want_vec[i];
     assign entry_bank_o[i]   = data_q[i].bank;
     assign entry_row_o[i]    = data_q[i].row;
@@ -174,12 +173,18 @@ module hf_diag_cam
   assign lookup_any = |lookup_hit;
 
   // Replacement order: free, oldest idle, oldest pending or held single,
-  // then oldest unrepaired record. Unrepaired records go last because each
-  // one keeps a word that is reported again from being counted again.
+  // then oldest unrepaired record. Each unrepaired record keeps its word
+  // from being counted again, so records are replaced only while at least
+  // RecordsKept of them are held, not counting one under update.
+  logic records_many;
+
   assign free_vec = ~valid_vec & ~update_slot_q;
   assign idle_free = idle_vec & ~unrepaired_vec & ~update_slot_q;
   assign single_pending = (pending_vec | held_vec) & ~multi_vec & ~forced_vec & ~update_slot_q;
   assign unrepaired_free = idle_vec & unrepaired_vec & ~update_slot_q;
+  assign records_many = (record_count_q > entry_count_t'(RecordsKept))
+                     || ((record_count_q == entry_count_t'(RecordsKept))
+                         && !(|(update_slot_q & record_vec)));
 
   always_comb begin
     if (|free_vec) begin
@@ -188,8 +193,10 @@ module hf_diag_cam
       victim = oldest_of(idle_free, older_than);
     end else if (|single_pending) begin
       victim = oldest_of(single_pending, older_than);
-    end else begin
+    end else if (records_many) begin
       victim = oldest_of(unrepaired_free, older_than);
+    end else begin
+      victim = '0;
     end
   end
 
@@ -220,16 +227,14 @@ module hf_diag_cam
     end
   end
 
-  // The March and software stall rather than lose a word: their requests
+  // The March and software stall rather than defer a word: their requests
   // are taken only while enough replaceable entries remain for them and for
   // the events already on the way. Unrepaired records count as replaceable
   // only once many of them pile up, so that a few are never displaced and
   // counted twice, and many can never stall the March for good.
   localparam int unsigned EventsInFlight = 4;
-  localparam int unsigned RecordsKept = 16;
 
   entry_vec_t open_vec;
-  entry_vec_t record_vec;
   entry_vec_t march_wait_vec;
   logic       enough_room;
   logic       room_q;
@@ -237,17 +242,14 @@ module hf_diag_cam
 
   assign open_vec = (~valid_vec | idle_vec | ((pending_vec | held_vec) & ~multi_vec & ~forced_vec))
                   & ~record_vec;
-  assign record_vec = idle_vec & unrepaired_vec;
   assign enough_room = (count_members(
       open_vec
-  ) > entry_count_t'(EventsInFlight)) || (count_members(
-      record_vec
-  ) >= entry_count_t'(RecordsKept));
+  ) > entry_count_t'(EventsInFlight)) || (record_count_q >= entry_count_t'(RecordsKept));
 
   // A running diagnostic pair, or a held multi-fault word, waits for an
   // element report that may sit behind a stalled one on the same port, so
   // the March stall is lifted while either exists. A report may then find no
-  // room and is logged unrepaired.
+  // room and is deferred.
   assign march_wait_vec = diag_wait_vec | (held_vec & multi_vec);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,6 +307,7 @@ module hf_diag_cam
   entry_data_t next_data;
   logic        repaired;
   logic        unrepaired;
+  logic        deferred;
   logic        home_multi;
   logic        fault_set;
   diag_class_e report_cls;
@@ -342,6 +345,7 @@ module hf_diag_cam
     next_data     = old_data;
     repaired      = 1'b0;
     unrepaired    = 1'b0;
+    deferred      = 1'b0;
     home_multi    = 1'b0;
     fault_set     = 1'b0;
 
@@ -353,12 +357,13 @@ module hf_diag_cam
         next_ctl.valid      = 1'b1;
         next_ctl.forced     = 1'b0;
         next_ctl.sent_multi = 1'b0;
+        next_ctl.counted    = 1'b0;
         next_data.bank      = update_event_q.bank;
         next_data.row       = update_event_q.row;
         next_data.phys      = update_event_q.phys;
         next_data.mask      = update_event_q.mask;
         unique case (update_event_q.kind)
-          EvUncorr: begin
+          EvUncorr, EvRecur: begin
             next_ctl.cls   = DiagUncorr;
             next_ctl.state = StDiagWant;
           end
@@ -373,7 +378,7 @@ module hf_diag_cam
           end
         endcase
       end else begin
-        unrepaired = multi_event(update_event_q.kind, update_event_q.multi);
+        deferred = 1'b1;
       end
       fault_set = merged_two && !update_event_q.pair_set;
 
@@ -397,6 +402,22 @@ module hf_diag_cam
         // The word reads correctable again: a held repair can go
         EvReadable: begin
           if (old_ctl.state == StHeld && update_event_q.readable) begin
+            update_write   = 1'b1;
+            next_ctl.state = StPending;
+          end
+        end
+
+        // Recurring scrub error: an idle word is diagnosed again, a held
+        // repair can go because the word read correctable, and anything
+        // under way already covers it
+        EvRecur: begin
+          if (old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired) begin
+            update_write   = 1'b1;
+            next_ctl.state = StDiagWant;
+            next_ctl.cls   = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
+            next_data.phys = update_event_q.phys;
+            next_data.mask = base_mask;
+          end else if (old_ctl.state == StHeld) begin
             update_write   = 1'b1;
             next_ctl.state = StPending;
           end
@@ -452,9 +473,10 @@ module hf_diag_cam
             end
             RepUnrepaired: begin
               if (old_ctl.sent_multi) begin
-                next_ctl.cls   = DiagUnrepaired;
-                next_ctl.state = StIdle;
-                unrepaired     = 1'b1;
+                next_ctl.cls     = DiagUnrepaired;
+                next_ctl.state   = StIdle;
+                next_ctl.counted = 1'b1;
+                unrepaired       = !old_ctl.counted;
               end else if (old_ctl.cls == DiagHardMulti) begin
                 next_ctl.state = StPending;
               end else begin
@@ -527,6 +549,23 @@ module hf_diag_cam
     end
   end
 
+  // Unrepaired records held, kept beside the entries so that the
+  // replacement choice needs no adder tree
+  logic old_record;
+  logic new_record;
+
+  assign old_record = old_ctl.valid && (old_ctl.state == StIdle) && (old_ctl.cls == DiagUnrepaired);
+  assign new_record = next_ctl.valid && (next_ctl.state == StIdle)
+                   && (next_ctl.cls == DiagUnrepaired);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_count_q <= '0;
+    end else if (update_write && (old_record != new_record)) begin
+      record_count_q <= new_record ? record_count_q + 1'b1 : record_count_q - 1'b1;
+    end
+  end
+
   // A new entry becomes the youngest
   for (genvar i = 0; i < DiagEntries; i++) begin : g_age_row
     for (genvar j = i + 1; j < DiagEntries; j++) begin : g_age_col
@@ -548,6 +587,7 @@ module hf_diag_cam
 
   logic      repaired_q;
   logic      unrepaired_q;
+  logic      deferred_q;
   logic      home_multi_q;
   logic      fault_set_q;
   bank_t     result_bank_q;
@@ -559,11 +599,13 @@ module hf_diag_cam
     if (!rst_ni) begin
       repaired_q   <= 1'b0;
       unrepaired_q <= 1'b0;
+      deferred_q   <= 1'b0;
       home_multi_q <= 1'b0;
       fault_set_q  <= 1'b0;
     end else begin
       repaired_q   <= update_valid_q && repaired;
       unrepaired_q <= update_valid_q && unrepaired;
+      deferred_q   <= update_valid_q && deferred;
       home_multi_q <= update_valid_q && home_multi;
       fault_set_q  <= update_valid_q && fault_set;
     end
@@ -580,6 +622,7 @@ module hf_diag_cam
 
   assign repaired_o        = repaired_q;
   assign unrepaired_o      = unrepaired_q;
+  assign deferred_o        = deferred_q;
   assign unrepaired_bank_o = result_bank_q;
   assign unrepaired_row_o  = result_row_q;
   assign home_multi_o      = home_multi_q;
@@ -626,10 +669,13 @@ module hf_diag_cam
   `HF_ASSERT(DiagPickOneHot_A, $onehot0(diag_pick_i))
   `HF_ASSERT(DispatchPending_A, (dispatch_i & ~pending_vec) == '0)
   `HF_ASSERT(DispatchNotHeld_A, ((dispatch_i | diag_pick_i) & (claim | update_slot_q)) == '0)
-  // Every uncorrectable read lands in an entry or is reported unrepaired
+  // Every finding lands in an entry or is deferred, never counted unrepaired
+  `HF_ASSERT(FindingKept_A, update_valid_q && creates |-> update_hit_q || allocate || deferred)
+  `HF_ASSERT(UnrepairedOnlyDone_A, update_valid_q && unrepaired |-> update_event_q.kind == EvDone)
+  `HF_ASSERT(RecordCount_A, record_count_q == count_members(record_vec))
   `HF_ASSERT(
-      UncorrKept_A,
-      update_valid_q && update_event_q.kind == EvUncorr |-> update_hit_q || allocate || unrepaired)
+      RecordReplacedMany_A,
+      allocate && |(update_slot_q & record_vec) |-> record_count_q >= entry_count_t'(RecordsKept))
   `HF_ASSERT(
       DoneFindsBusy_A,
       update_valid_q && update_event_q.kind == EvDone |-> update_hit_q && old_ctl.state == StBusy)
@@ -641,7 +687,8 @@ module hf_diag_cam
   `HF_COVER(ForwardHit_C, event_valid_i && allocate && forward_match)
   `HF_COVER(ReplaceIdle_C, allocate && |(update_slot_q & idle_vec))
   `HF_COVER(ReplacePending_C, allocate && |(update_slot_q & pending_vec))
-  `HF_COVER(NoRoom_C, unrepaired && update_event_q.kind != EvDone)
+  `HF_COVER(Deferred_C, update_valid_q && deferred)
+  `HF_COVER(RecordReplaced_C, allocate && |(update_slot_q & record_vec))
 
 `ifdef HF_FORMAL
   KeyOnce_F :

@@ -13,11 +13,22 @@ package hf_diag_pkg;
 
   localparam int unsigned DiagEntries = 32;
 
-  // Intake requesters: bank FIFOs, hf_tmarch, remap completions, software
+  // Intake requesters: bank FIFOs, hf_tmarch, remap completions, software,
+  // hf_scrub
   localparam int unsigned SrcMarch = NumBanks;
   localparam int unsigned SrcDoneBase = NumBanks + 1;
   localparam int unsigned SrcAlloc = 2 * NumBanks + 1;
-  localparam int unsigned NumSources = 2 * NumBanks + 2;
+  localparam int unsigned SrcScrub = 2 * NumBanks + 2;
+  localparam int unsigned NumSources = 2 * NumBanks + 3;
+
+  // Intake wait bound: a source that has waited OverdueAfter cycles goes
+  // ahead of uncorrectable events, so no source waits WaitBound cycles
+  localparam int unsigned OverdueAfter = 8;
+  localparam int unsigned WaitBound = 40;
+  localparam int unsigned WaitW = $clog2(WaitBound + 1);
+
+  // Unrepaired entries are replaced only while this many are held
+  localparam int unsigned RecordsKept = 16;
 
   typedef logic [DiagEntries-1:0] entry_vec_t;
 
@@ -25,15 +36,17 @@ package hf_diag_pkg;
   // Intake event
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    EvReadable = 3'd0,  // host read corrected, or element report without bits
-    EvUncorr   = 3'd1,  // host or RMW read uncorrectable
-    EvElement  = 3'd2,  // transparent element with a failing bit
-    EvDiag     = 3'd3,  // first diagnostic element of a pair
-    EvDiagLast = 3'd4,  // second diagnostic element of a pair
-    EvBoot     = 3'd5,  // failing boot read of a home row
-    EvDone     = 3'd6,  // remap completion
-    EvAlloc    = 3'd7   // software allocation
+  typedef enum logic [3:0] {
+    EvReadable = 4'd0,  // host read corrected, or element report without bits
+    EvUncorr   = 4'd1,  // host, RMW or scrub read uncorrectable
+    EvElement  = 4'd2,  // transparent element with a failing bit
+    EvDiag     = 4'd3,  // first diagnostic element of a pair
+    EvDiagLast = 4'd4,  // second diagnostic element of a pair
+    EvBoot     = 4'd5,  // failing boot read of a home row
+    EvDone     = 4'd6,  // remap completion
+    EvAlloc    = 4'd7,  // software allocation
+    EvRecur    = 4'd8,  // scrub verify read corrected again
+    EvLogOnly  = 4'd9   // scrub write-back verified, logged only
   } event_kind_e;
 
   typedef struct packed {
@@ -55,7 +68,7 @@ package hf_diag_pkg;
   typedef enum logic [1:0] {
     DiagHardSingle = 2'd0,
     DiagHardMulti  = 2'd1,
-    DiagUncorr     = 2'd2,  // read uncorrectable, fewer than two bits proven
+    DiagUncorr     = 2'd2,  // read uncorrectable or error recurring, pair owed
     DiagUnrepaired = 2'd3   // multi-fault word the remap could not take
   } diag_class_e;
 
@@ -75,6 +88,7 @@ package hf_diag_pkg;
     diag_state_e state;
     logic        forced;      // software allocation, dispatched whatever the policy
     logic        sent_multi;  // class of the request that is out
+    logic        counted;     // already counted unrepaired
   } entry_ctl_t;
 
   // Data part, written on allocation
