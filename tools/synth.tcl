@@ -163,12 +163,69 @@ set groups [list \
   [list mem2out $macro_clocks    $data_outputs]]
 
 set macro_count 0
+set macro_counts {}
 foreach macro $macros {
   set count [llength [get_cells -quiet -hierarchical -filter "ref_name == $macro"]]
   lappend macro_counts $macro $count
   incr macro_count $count
 }
 set cell_count [llength [get_cells -quiet -hierarchical]]
+
+# Unit of a register or macro by its flat name: the instance of the top
+# that the name begins with and, within the first instance of a generated
+# group (such as the first bank), the instance below it.
+proc unit_of {name} {
+  set levels [split $name .]
+  set last [expr {[llength $levels] - 1}]
+  for {set top 0} {$top < $last} {incr top} {
+    if {[string match u_* [lindex $levels $top]]} { break }
+  }
+  if {$top >= $last} { return [list (top) {}] }
+  set unit [join [lrange $levels 0 $top] .]
+  if {[string first {[0]} $unit] < 0} { return [list $unit {}] }
+  for {set part [expr {$top + 1}]} {$part < $last} {incr part} {
+    if {[string match u_* [lindex $levels $part]]} {
+      return [list $unit [lindex $levels $part]]
+    }
+  }
+  return [list $unit (own)]
+}
+
+# Cells by unit. The netlist is flat and gates have made-up names, so a
+# register or macro counts by its name and a gate toward the first unit, in
+# name order, whose registers or macro inputs it feeds. Gates that feed
+# only ports, and the registers of the top itself, count as (top).
+set owner_of [dict create]
+foreach cell [concat [all_registers -cells] \
+                [get_cells -quiet -hierarchical -filter "is_macro == 1"]] {
+  set name [get_full_name $cell]
+  dict set owner_of $name [unit_of $name]
+}
+set sink_pins [dict create]
+foreach pin [concat [all_registers -data_pins] [pins_of_macros $macros input]] {
+  set name [get_full_name $pin]
+  set owner [string range $name 0 [expr {[string last / $name] - 1}]]
+  dict lappend sink_pins [unit_of $owner] $pin
+}
+foreach key [lsort -dictionary [dict keys $sink_pins]] {
+  foreach cell [get_fanin -to [dict get $sink_pins $key] -only_cells] {
+    set name [get_full_name $cell]
+    if {![dict exists $owner_of $name]} {
+      dict set owner_of $name $key
+    }
+  }
+}
+set unit_cells [dict create]
+set part_cells [dict create]
+foreach cell [get_cells -quiet -hierarchical] {
+  set name [get_full_name $cell]
+  set key [expr {[dict exists $owner_of $name] ? [dict get $owner_of $name] : {(top) {}}}]
+  lassign $key unit part
+  dict incr unit_cells $unit
+  if {$part ne ""} {
+    dict incr part_cells [list $unit $part]
+  }
+}
 
 puts "=== results"
 report_results
@@ -196,6 +253,16 @@ puts $summary [format "%-12s %d" cells $cell_count]
 puts $summary [format "%-12s %d" macros $macro_count]
 foreach {macro count} $macro_counts {
   puts $summary [format "  %-24s %d" $macro $count]
+}
+puts $summary "\ncells by unit"
+foreach unit [lsort -dictionary [dict keys $unit_cells]] {
+  puts $summary [format "  %-24s %8d" $unit [dict get $unit_cells $unit]]
+  foreach key [lsort -dictionary [dict keys $part_cells]] {
+    lassign $key owner part
+    if {$owner eq $unit} {
+      puts $summary [format "    %-22s %8d" $part [dict get $part_cells $key]]
+    }
+  }
 }
 close $summary
 

@@ -4,7 +4,8 @@
 
 # Two figures a group: the estimate of the layout from report_estimate, and
 # the ideal timing of report_checks (unbuffered nets, ideal clock). Both are
-# printed worst first, so the first path of a group is its worst.
+# printed worst first, so the first path of a group is its worst, and its
+# start and end close the summary.
 
 function kind_of(start, end) {
   return (start ~ /\// ? "reg" : "in") "2" (end ~ /\// ? "reg" : "out")
@@ -28,6 +29,9 @@ section == "estimate" && /^Path from .* slack / {
   remember(name)
   if (!(name in estimate)) {
     estimate[name] = $NF
+    path_from[name] = $3
+    path_to[name] = $5
+    sub(/:$/, "", path_to[name])
   }
   next
 }
@@ -60,5 +64,12 @@ END {
   printf "%-12s %s\n", "failing", (failing == "" ? "none" : substr(failing, 2))
   if (out_of_reach) {
     printf "%-12s %s\n", "note", "clock out of reach, the whole clock was relaxed"
+  }
+  printf "\nworst path of each group by the estimate\n"
+  for (i = 1; i <= groups; i++) {
+    name = order[i]
+    if (name in path_from) {
+      printf "%-10s %s\n%-10s %s\n", name, path_from[name], "", path_to[name]
+    }
   }
 }
