@@ -572,33 +572,114 @@ watch, the conditional write and the ``MntScrub`` port with its close input.
 9.1 Intake
 ==========
 
-hf_diag takes one event per cycle. Uncorrectable bank events go first, round
-robin among the banks. Everything else is round robin over the eight bank
+hf_diag takes one event per cycle from 19 sources: the eight bank event
 queues, hf_tmarch (element reports and boot events), the eight remap
-completions and the software allocation from hf_regs. Every source except
-the bank queues waits while it is not taken, so the intake itself drops
-nothing. Under a sustained stream of uncorrectable reads on several banks
-the other sources wait for as long as it lasts.
+completions, the software allocation from hf_regs and hf_scrub. Every source
+except the bank queues holds its offer until it is taken, so the intake
+itself drops nothing.
+
+Each source has a wait counter that counts the cycles in which it requests
+without a grant. It saturates at 8 and clears on a grant or when the offer
+goes away. The levels below are served in order, and the first level with a
+member wins. Each level has a round-robin arbiter with its own pointer.
+
+=====  ====================================================================
+Level  Members
+=====  ====================================================================
+1      overdue sources, whose counter stands at 8, the March first
+2      uncorrectable events: bank heads with an uncorrectable status and
+       scrub reads found uncorrectable
+3      every request
+=====  ====================================================================
+
+The March is taken as soon as it is overdue, so it waits 8 cycles at most,
+which keeps the reports of a diagnostic pair within the repair budget of
+section 12. Any other source becomes overdue after 8 cycles. The overdue
+round robin then serves at most the 17 other sources before it, and the
+March, which needs 8 cycles of waiting between two overdue grants, at most 3
+times in that window. No source therefore waits more than 28 cycles, within
+the 40 of the interface specification (section 8.2). The overdue flags come
+from registered counters compared with a constant, so the bound adds one
+gate level ahead of the intake register. ``WaitBounded_A`` checks the bound
+with a counter of its own for every source.
+
+The March and the software allocation request only while the room flags of
+the CAM allow (section 9.2). Their counters hold while they are held back,
+which is the reading of the bound that the interface specification gives.
+
+The selected event is normalized into one record with a bank, logical and
+physical row, mask of failing bits and a kind, as the table below gives.
+
+==============  ==========================================================
+Kind            Source
+==============  ==========================================================
+``EvReadable``  corrected host or partial-write read, or a diagnostic
+                element without failing bits
+``EvUncorr``    uncorrectable host, partial-write or scrub read
+``EvElement``   transparent element with a failing bit
+``EvDiag``      first element of a diagnostic pair
+``EvDiagLast``  second element of a diagnostic pair
+``EvBoot``      failing boot read of a home row
+``EvDone``      remap completion
+``EvAlloc``     software allocation
+``EvRecur``     scrub verify read corrected again
+``EvLogOnly``   scrub write-back with a clean verify read
+==============  ==========================================================
 
 9.2 Diagnosis CAM
 =================
 
-The 32-entry CAM is keyed by bank and row. An entry holds the physical row,
-the mask of distinct failing bits proven on it (so the count is exact), a
-class (hard single, hard multi, uncorrectable, unrepaired) and a state (idle,
-diagnostic pair wanted, pair running, repair pending, repair dispatched, held
-until readable). Reports of the two elements of a word merge into one mask.
-When a merge reaches a second bit and the element has not listed the pair,
-hf_diag sets the bank's fault table with the two lowest bits.
+The 32-entry CAM is keyed by bank and row and works in two stages. The
+lookup stage compares the registered event with every entry and, for an event
+that needs a new entry, chooses the entry to take. The update stage reads the
+chosen entry, merges the event into it and writes it back. A slot that the
+update stage allocates or frees answers the next lookup with its new
+contents, so back-to-back events on one word never make two entries.
 
-An uncorrectable read of a word without a fault-table entry puts the entry in
-the pair-wanted state (design rule S-1, integrated as the diagnostic pair).
+An entry holds the physical row, the mask of distinct failing bits proven on
+it (so the count is exact), a class (hard single, hard multi, pair owed,
+unrepaired) and a state (idle, diagnostic pair wanted, pair running, repair
+pending, repair dispatched, held until readable). Reports of the two elements
+of a word merge into one mask. When a merge reaches a second bit and the
+element has not listed the pair, hf_diag sets the bank's fault table with the
+two lowest bits.
+
+An uncorrectable read of a word without a fault-table entry, from the host or
+the scrub, puts the entry in the pair-wanted state (design rule S-1,
+integrated as the diagnostic pair). A recurring scrub error does the same for
+a new or idle entry, and releases a repair held until the word is readable.
 The class then comes from the bits the pair proves: two or more make a
 multi-fault repair with the pair already listed, one a single-fault repair
 once the word is readable, and none no repair. For a mapped word the pair
 runs on the spare, and proven bits make a re-home. A completion that reports
 a word not copied sends the entry to the held state until a clean or
 corrected read or a host write of the word arrives.
+
+Findings (element and boot reports with a failing bit, uncorrectable reads,
+recurring errors) and software allocations need an entry when their word has
+none. The lookup stage takes, in this order, a free entry, the oldest idle
+entry that does not hold an unrepaired word, the oldest pending or held
+single-fault entry that is not a software allocation, and, while 16 or more
+unrepaired entries are held besides the one under update, the oldest of
+those. A register beside the entries counts the unrepaired entries, so this
+choice needs no adder tree. An event that finds none of these is deferred,
+and the update stage raises ``deferred`` for it.
+
+A multi-fault repair that the remap reports unrepaired turns its entry into an
+unrepaired entry, idle, and raises ``unrepaired`` once. The entry keeps a
+flag that it was counted, so a software allocation of the word that fails
+again does not count it a second time. Later findings of the word merge into
+the entry and change nothing else.
+
+The March and the software allocation wait rather than be deferred. The CAM
+registers two room flags for the intake. ``room`` is set while more than 4
+entries are free, idle or pending single-fault repairs that are not software
+allocations, unrepaired entries left out, or while 16 or more unrepaired
+entries are held. The margin covers the events already between the
+arbiter and the update stage. ``march_room`` is also set while a diagnostic
+pair runs or a multi-fault repair is held, because the report that either
+needs can sit behind the stalled one. A March report can then find no room,
+and it is deferred.
 
 9.3 Policy and dispatch
 =======================
@@ -613,11 +694,34 @@ a time, multi-fault entries first, and frees the entry on completion. A
 completion for a word whose home row meanwhile proved multi-fault marks the
 remap entry not cancellable.
 
-When a new finding needs an entry and the CAM is full, hf_diag replaces a
-free entry, then the oldest idle one, then the oldest pending single-fault
-one that is not a software allocation. A multi-fault finding that still finds
-no room is reported unrepaired. Software allocations are held back while
-fewer than 5 entries are free or idle, so they never displace a finding.
+Dispatch takes two cycles. In the first, the candidates (pending, allowed by
+the policy, bank free, not under update and not open to replacement by the
+event in lookup) give the oldest one, multi-fault first, and it is
+registered. In the second, the registered choice is dispatched if it is
+still a candidate, and its row and class are multiplexed into the bank's
+command register. A choice that lost its place in between is dropped, and
+the entry being dispatched is left out of the choice made in the same cycle.
+This keeps the age compare and the command multiplexer, which together made
+the longest path of the design, in separate cycles, at the cost of one cycle
+against the 256-cycle repair bound. Diagnostic pair requests are chosen a cycle ahead in
+the same way.
+
+9.4 Error-log records
+=====================
+
+The intake builds an error-log record beside every event, with the kind,
+bank, row, spare flag, bit and syndrome of the interface specification
+(section 9.5). The lowest failing bit of a March or boot report is found
+after the intake register, from the event mask, to keep the priority tree
+out of the arbiter. The record then follows its event through the lookup and
+update stages. In the cycle after the update stage, port 0 carries the record
+of the event, and port 1 the record of its outcome (``REPAIRED`` with the
+remap entry, ``UNREPAIRED`` or ``DEFERRED``). One event has at most one
+outcome, so the two ports never need to wait, and records leave in intake
+order with port 0 ahead of port 1 in a cycle. Completions and software
+allocations have no record of their own and only an outcome. The counter
+pulses ``repair_done``, ``unrepaired`` and ``deferred`` leave in the same
+cycle as the records.
 
 ------------------------------------------
 10 Registers, error log and interrupt
@@ -701,7 +805,7 @@ partial write to another word, can wait up to 8 cycles behind the priority-1
 steps of an element (protocol models, decision 8), which adds to the B
 latency of that write but to no bound of the interface.
 
-The repair bound is met with a wide margin. The table below adds up the
+The repair bound is met. The table below adds up the
 worst case of a two-fault word found by a host read, with no fault-table
 entry, the remap CAM full and saturating host traffic, from the bounds of
 the sections above.
@@ -709,15 +813,18 @@ the sections above.
 +--------------------------------------------------------+----------+
 | Step                                                   | Cycles   |
 +========================================================+==========+
-| event queue and intake, uncorrectable first            | 14       |
+| event queue and intake, two grants of the bank within  | 58       |
+| 29 cycles each                                         |          |
 +--------------------------------------------------------+----------+
-| diagnosis update and pair request                      | 4        |
+| diagnosis update and pair request                      | 5        |
 +--------------------------------------------------------+----------+
 | wait for the open sequence in the bank                 | 12       |
 +--------------------------------------------------------+----------+
 | diagnostic pair, two elements and their reports        | 28       |
 +--------------------------------------------------------+----------+
-| fault-table set and dispatch                           | 6        |
+| intake wait of the two reports, 8 cycles each          | 16       |
++--------------------------------------------------------+----------+
+| fault-table set and dispatch                           | 7        |
 +--------------------------------------------------------+----------+
 | spare test of the victim home row                      | 12       |
 +--------------------------------------------------------+----------+
@@ -730,7 +837,7 @@ the sections above.
 | delay of 6 sequence starts by held host beats,         | 72       |
 | write-backs or aged maintenance, 12 each               |          |
 +--------------------------------------------------------+----------+
-| total                                                  | 184      |
+| total                                                  | 246      |
 +--------------------------------------------------------+----------+
 
 ----------------------------------------
@@ -789,4 +896,16 @@ the section that now holds it.
 | dropped (DR-7)                 | only a third uncorrectable     |                        |
 |                                | event in a full queue is lost  |                        |
 |                                | (4.9)                          |                        |
++--------------------------------+--------------------------------+------------------------+
+| Uncorrectable events always    | sources waiting 8 cycles go    | completions and the    |
+| first at the intake (9.1)      | first, 40-cycle bound (9.1)    | March starved by a     |
+|                                |                                | flood of uncorrectable |
+|                                |                                | reads                  |
++--------------------------------+--------------------------------+------------------------+
+| Multi-fault finding without a  | deferred and counted apart,    | unrepaired means no    |
+| diagnosis entry counted        | unrepaired only on the remap's | spare can take the     |
+| unrepaired (9.3)               | report (9.2)                   | word                   |
++--------------------------------+--------------------------------+------------------------+
+| Dispatch in the cycle of the   | choice registered, dispatch    | synthesis, longest     |
+| choice (9.3)                   | one cycle later (9.3)          | path                   |
 +--------------------------------+--------------------------------+------------------------+

@@ -82,10 +82,11 @@ the architecture document.
 |        |         | dispatch hold, a flood of       | are dispatched at once. The     |                                  |
 |        |         | demand-scrub reports). No       | March stalls instead of         |                                  |
 |        |         | unrepaired record follows.      | dropping. A multi-fault finding |                                  |
-|        |         |                                 | with no room is counted         |                                  |
-|        |         |                                 | unrepaired. Saves use a change  |                                  |
-|        |         |                                 | counter instead of holding      |                                  |
-|        |         |                                 | dispatch (7.4, 9.3, 10).        |                                  |
+|        |         |                                 | with no room is deferred, not   |                                  |
+|        |         |                                 | counted unrepaired (9.2). Saves |                                  |
+|        |         |                                 | use a change counter instead of |                                  |
+|        |         |                                 | holding dispatch (7.4, 9.3,     |                                  |
+|        |         |                                 | 10).                            |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | DR-7   | medium  | An uncorrectable event is       | An uncorrectable event          | ``ue_in_ce_flood``.              |
 |        |         | dropped from the event FIFO of  | displaces a queued correctable  |                                  |

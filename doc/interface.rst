@@ -683,6 +683,20 @@ how each finding is handled.
 | word                           | re-homed only when the pair proves hard bits in the      |
 |                                | spare. Otherwise nothing moves.                          |
 +--------------------------------+----------------------------------------------------------+
+| Uncorrectable scrub read or    | Handled as an uncorrectable host read of the word, on    |
+| verify read                    | its home row or, for a mapped word, on its spare.        |
++--------------------------------+----------------------------------------------------------+
+| Scrub verify read corrected    | A diagnostic pair runs on the row that was read, unless  |
+| again (recurring error)        | a pair or a repair of the word is already under way.     |
+|                                | With two or more proven bits the word is repaired as     |
+|                                | multi-fault. With one it is a single-fault word, which   |
+|                                | is repaired under SPARE_WHILE_LAST because it reads      |
+|                                | correctable. With none nothing is done. A repair of the  |
+|                                | word held until it reads correctable goes ahead.         |
++--------------------------------+----------------------------------------------------------+
+| Scrub write-back with a clean  | Logged only.                                             |
+| verify read                    |                                                          |
++--------------------------------+----------------------------------------------------------+
 | Failing home row in the boot   | Multi-fault rows are repaired at once, single-fault rows |
 | March                          | when the boot March has finished.                        |
 +--------------------------------+----------------------------------------------------------+
@@ -698,23 +712,47 @@ cancellable flag. Each bank runs one repair at a time, and multi-fault words
 go before single-fault ones.
 
 When a finding needs a diagnosis entry and all 32 are taken, the oldest entry
-that needs no further action is replaced, then the oldest single-fault entry
-still waiting for its repair. A finding that still has no room is deferred.
-It adds one to ``DEFERRED_COUNT``, writes a ``DEFERRED`` record to the error
-log and sets ``IRQ_STATUS.DEFERRED``, but it is not counted as unrepaired,
-because a spare may still take the word once it is found again (by the next
-March pass, scrub slot or read). Host read events reach diagnosis through a
-2-entry queue per bank, in which an uncorrectable read displaces a corrected
-one. Only a third uncorrectable read that finds two waiting is lost, and the
-word is diagnosed on its next uncorrectable read. A corrected event that
-finds the queue full is lost. Each lost event adds one to
-``EVENT_DROP_COUNT``.
+that needs no further action and does not hold an unrepaired word is
+replaced, then the oldest single-fault entry still waiting for its repair
+(software allocations excepted). While diagnosis holds 16 or more unrepaired
+words, not counting one whose entry changes in that cycle, the oldest of them
+is replaced next. A finding that still has no room is deferred. It adds one
+to ``DEFERRED_COUNT``, writes a ``DEFERRED`` record to the error log and sets
+``IRQ_STATUS.DEFERRED``, but it is not counted as unrepaired, because a spare
+may still take the word once it is found again (by the next March pass,
+scrub slot or read). Findings are element reports with a failing bit, boot
+reports, uncorrectable reads and recurring scrub errors.
+
+The entry of an unrepaired word is kept, and later findings of the word merge
+into it without counting it again, a software allocation of the word
+included. A word is counted twice in ``UNREPAIRED_COUNT`` only when its entry
+was replaced under the rule above, the word is found again, and its repair is
+again reported unrepaired.
+
+Host read events reach diagnosis through a 2-entry queue per bank, in which
+an uncorrectable read displaces a corrected one. Only a third uncorrectable
+read that finds two waiting is lost, and the word is diagnosed on its next
+uncorrectable read. A corrected event that finds the queue full is lost. Each
+lost event adds one to ``EVENT_DROP_COUNT``.
 
 Diagnosis takes one event a cycle from its sources: the eight bank event
 queues, the March (element reports and boot reads), the scrub, the eight
-remap completions and ``REMAP_ALLOC``. Uncorrectable events go first, but
-every source with an event waiting is taken within 40 cycles, whatever the
-other sources offer.
+remap completions and ``REMAP_ALLOC``. A source that has waited 8 cycles
+goes ahead of all others, and the March goes first among such sources.
+Otherwise uncorrectable events (host, partial-write and scrub reads) go
+first. Among the other sources of one level, each is taken in turn. Every
+source with an event waiting is taken before it has waited 40
+cycles, whatever the other sources offer, and the intake drops no event. The
+March and ``REMAP_ALLOC`` are held back while diagnosis lacks room for them,
+and for these two sources the 40 cycles count only the cycles in which they
+are not held back. ``REMAP_ALLOC`` is held back unless, in the cycle before,
+at least 5 entries were free, idle without an unrepaired word, or waiting
+single-fault repairs that are not software allocations, or diagnosis held 16
+or more unrepaired words. The March is held back under the same rule, except
+when in the cycle before a diagnostic pair was running or a multi-fault
+repair was waiting until its word reads correctable, because either waits
+for a report that may be queued behind the held one. A March report taken
+that way can find no room and is then deferred.
 
 8.3 Transparent March
 =====================

@@ -158,6 +158,44 @@ top level only.
 |                | and bit, and read data held until the next read.                 |
 +----------------+------------------------------------------------------------------+
 
+hf_diag has no testbench of its own. Its concurrent assertions run in every
+top-level test, and the table below lists those that check the rules of the
+interface specification, section 8.2, and the error-log rules of section
+9.5.
+
++--------------------------+------------------------------------------------------------+
+| Assertion                | Rule                                                       |
++==========================+============================================================+
+| ``WaitBounded_A``        | every intake source, while it may be taken, waits fewer    |
+|                          | than 40 cycles, counted apart from the design's counters   |
++--------------------------+------------------------------------------------------------+
+| ``UncorrFirst_A``,       | uncorrectable events go first unless a source is overdue,  |
+| ``MarchOverdueFirst_A``  | and the March first among overdue sources                  |
++--------------------------+------------------------------------------------------------+
+| ``MarchHeld_A``,         | every source but the bank queues holds its offer until it  |
+| ``ScrubHeld_A``,         | is taken                                                   |
+| ``DoneHeld_A``,          |                                                            |
+| ``AllocHeld_A``          |                                                            |
++--------------------------+------------------------------------------------------------+
+| ``FindingKept_A``        | a finding merges, takes an entry or is deferred            |
++--------------------------+------------------------------------------------------------+
+| ``UnrepairedOnlyDone_A`` | only a remap completion counts a word unrepaired           |
++--------------------------+------------------------------------------------------------+
+| ``RecordReplacedMany_A`` | an unrepaired entry is replaced only while 16 or more are  |
+|                          | held                                                       |
++--------------------------+------------------------------------------------------------+
+| ``KeyOnce_A``,           | one entry a word, one repair a bank                        |
+| ``OneRepairPerBank_A``   |                                                            |
++--------------------------+------------------------------------------------------------+
+| ``OneOutcome_A``,        | one outcome record an event, in the cycle of the event's   |
+| ``OutcomeOfEvent_A``,    | own record and for the same word                           |
+| ``OutcomeWord_A``        |                                                            |
++--------------------------+------------------------------------------------------------+
+
+The covers ``OverdueGrant_C``, ``Deferred_C`` and ``RecordReplaced_C`` mark
+an overdue source taken during uncorrectable events, a deferred finding and
+a replaced unrepaired entry.
+
 ---------------------
 6 Top-level tests
 ---------------------
@@ -328,6 +366,7 @@ source to the top-level build.
 +-----------------------------------+----------------------------------------+-------------+
 | ``boot_march_cam_overflow``       | more two-fault home rows at boot than  | 8.1         |
 |                                   | spares, the rest counted unrepaired    |             |
+|                                   | once each                              |             |
 +-----------------------------------+----------------------------------------+-------------+
 | ``march_transition_restore``,     | the restore cases of section 6.2 on    | DR-2, S-4   |
 | ``march_correctable_restore``     | chosen words                           |             |
@@ -629,7 +668,11 @@ The limits below hold for this release.
   so the March coverage target has not been measured.
 * The reliability campaign under both policies is not written.
 * Patrol and demand scrub are not built, so the scrub race, the scrub
-  verify read and the throughput with scrub running are not covered.
+  verify read and the throughput with scrub running are not covered. The
+  scrub input of hf_diag is held idle at the top level.
+* The error-log FIFO and the deferred count are not built, so no test reads
+  an error-log record or ``DEFERRED_COUNT``. The records are checked only by
+  the assertions of section 5.
 * ``make formal`` does not exist yet. The remap CAM invariants are checked
   by concurrent assertions in every simulation only.
 * The counters cannot reach saturation in simulation. Their saturating

@@ -41,7 +41,8 @@ tests.
 | Remap CAM: RC2F and RC1F allocation, spare test, migration, cancellation with home-row test, re-home, tested-ahead entries, per-pass free-spare test | built, tested |
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release | built, tested |
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
-| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement | built, tested |
+| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement, intake wait bound of 40 cycles, deferral of findings without room | built, tested |
+| Diagnosis: scrub findings, error-log records on two ports, deferred count | built, checked by assertions (no scrub unit or log FIFO to reach them yet) |
 | APB4 registers: controls, status, error and repair counters, remap read-out, allocation requests for restore, `init_hold_i` strap | built, tested |
 | Patrol and demand scrub, error-log FIFO, interrupt sources | not built (the scrub port of each bank exists unused, `irq_o` stays low) |
 
@@ -103,8 +104,11 @@ tools/README.rst.
 ## Known issues
 
 - Patrol and demand scrub, the error-log FIFO and the interrupt sources are
-  not built. An unrepaired multi-fault word is counted in UNREPAIRED_COUNT
-  but is neither logged nor signalled on `irq_o`.
+  not built. hf_diag takes scrub findings and writes error-log records and
+  deferral pulses, but the top level holds its scrub input idle and leaves
+  the records and pulses unconnected, so an unrepaired multi-fault word is
+  counted in UNREPAIRED_COUNT but is neither logged nor signalled on
+  `irq_o`.
 - The worst register-to-register path, from the diagnosis CAM to its dispatch
   register, misses 2,353 ps by 160 ps before buffering. The estimate after
   buffering meets by 4 ps, which leaves no margin for layout.
@@ -127,12 +131,9 @@ tools/README.rst.
   so sustained traffic to one word can delay its March element or repair
   beyond the 256-cycle bound. The tests drive saturating traffic to the
   bank, not to the word under repair.
-- Diagnosis limits: while the host reads uncorrectable words at more than one
-  a cycle across the banks, every other intake source waits. A March report
-  that finds the diagnosis CAM full while a diagnostic element pair runs is
-  counted as unrepaired and found again on the next pass. Once 16 or more
-  unrepaired records are held they can be displaced, so a word reported
-  again after that can be counted twice in UNREPAIRED_COUNT.
+- An unrepaired word can be counted twice in UNREPAIRED_COUNT when its
+  diagnosis entry was replaced, which happens only while 16 or more
+  unrepaired words are held (interface specification, section 8.2).
 - Idempotent coupling faults in free spares that force the victim to 1 are
   not sensitized by the four patterns of the spare test (8 of 905 in the
   campaign).
