@@ -550,19 +550,27 @@ module hf_diag_cam
   end
 
   // Unrepaired records held, kept beside the entries so that the
-  // replacement choice needs no adder tree
+  // replacement choice needs no adder tree. The two ways in and out are
+  // decoded from the event rather than from next_ctl, which keeps the
+  // counter off the merge logic; RecordCount_A checks the two against
+  // each other.
   logic old_record;
-  logic new_record;
+  logic record_in;
+  logic record_out;
 
   assign old_record = old_ctl.valid && (old_ctl.state == StIdle) && (old_ctl.cls == DiagUnrepaired);
-  assign new_record = next_ctl.valid && (next_ctl.state == StIdle)
-                   && (next_ctl.cls == DiagUnrepaired);
+  assign record_in = update_valid_q && update_hit_q && (update_event_q.kind == EvDone)
+                  && (update_event_q.outcome == RepUnrepaired) && old_ctl.sent_multi;
+  assign record_out = old_record && (allocate || (update_valid_q && update_hit_q
+                                                  && (update_event_q.kind == EvAlloc)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_count_q <= '0;
-    end else if (update_write && (old_record != new_record)) begin
-      record_count_q <= new_record ? record_count_q + 1'b1 : record_count_q - 1'b1;
+    end else if (record_in) begin
+      record_count_q <= record_count_q + 1'b1;
+    end else if (record_out) begin
+      record_count_q <= record_count_q - 1'b1;
     end
   end
 
@@ -673,6 +681,7 @@ module hf_diag_cam
   `HF_ASSERT(FindingKept_A, update_valid_q && creates |-> update_hit_q || allocate || deferred)
   `HF_ASSERT(UnrepairedOnlyDone_A, update_valid_q && unrepaired |-> update_event_q.kind == EvDone)
   `HF_ASSERT(RecordCount_A, record_count_q == count_members(record_vec))
+  `HF_ASSERT(RecordStep_A, !(record_in && record_out))
   `HF_ASSERT(
       RecordReplacedMany_A,
       allocate && |(update_slot_q & record_vec) |-> record_count_q >= entry_count_t'(RecordsKept))
