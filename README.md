@@ -58,10 +58,23 @@ from the top-level tests of `make test` on seed 1 unless stated.
 | One transparent pass, stuck-at faults detected | 99% | 100% (1,698 faults) | `make test` (`march_cov_stuck`) |
 | One transparent pass, transition faults detected | 99% | 100% (1,728 faults) | `make test` (`march_cov_transition`) |
 | One transparent pass, intra-word coupling faults detected | 90% | 99.6% to 99.9% by seed (inversion and state 100%, idempotent 98.7% to 99.7%) | `make test` (`march_cov_coupling`) |
-| Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 48 found by a read, 66 under saturating partial writes, 106 with the CAM full, 108 worst case seen | `make test` (`repair_latency*`, `cancel_*`) |
+| Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 50 found by a read, 84 under saturating partial writes, 126 with the CAM full, 126 worst case seen | `make test` (`repair_latency*`, `cancel_*`) |
 | Host held on a locked word | at most 12 cycles | 11 | `make test` (`march_host_hold`, `lock_hold_back_to_back`) |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +4 ps estimated after buffering, -160 ps before buffering | `make synth` |
-| Cells and macros | 56 macros | 239,835 cells, 56 macros | `make synth` |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +3.6 ps estimated after buffering, -250 ps before buffering | `make synth` |
+| Cells and macros | 56 macros | 240,724 cells, 56 macros | `make synth` |
+
+The table below gives the cells of each unit from the same synthesis run. A
+gate counts toward the unit whose registers or macros it feeds.
+
+| Unit | Cells |
+|---|---|
+| hf_axi_port | 14,153 |
+| hf_bank, each of 8 | 23,531 to 24,419 |
+| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, glue | 10,402, 9,904, 2,208, 574, 650, 681 |
+| hf_tmarch | 10,823 |
+| hf_diag | 24,076 |
+| hf_regs | 1,015 |
+| top-level glue and port logic | 747 |
 
 Scrub is not built, so the throughput figures were measured with the
 transparent March alone. Each coverage test covers the words of the first
@@ -109,10 +122,15 @@ tools/README.rst.
   the records and pulses unconnected, so an unrepaired multi-fault word is
   counted in UNREPAIRED_COUNT but is neither logged nor signalled on
   `irq_o`.
-- The worst register-to-register path, from the diagnosis CAM to its dispatch
-  register, misses 2,353 ps by 160 ps before buffering. The estimate after
-  buffering meets by 4 ps, which leaves no margin for layout.
-- The full design (239,835 cells) has not been placed and routed, and no
+- Before buffering, the worst register-to-register path runs from the boot
+  March request register to the tested flags of a bank's remap CAM and
+  misses 2,353 ps by 250 ps. After buffering the synthesis estimate meets by
+  3.6 ps, on the update stage of the diagnosis CAM, which leaves no margin
+  for layout. The unrepaired-record counter on that path was shortened
+  after the last full synthesis. A synthesis of hf_diag alone then meets by
+  3.4 ps after buffering, on the entry write of the same stage, and the
+  full design has not been synthesized again.
+- The full design (240,724 cells) has not been placed and routed, and no
   equivalence check or gate-level test of its netlist has been run.
 - Mutants m34 (hf_tmarch report arbiter), m40 (hf_remap allocation start)
   and m46 (reversed round robin of the bank arbiter, which only the bank
