@@ -583,23 +583,23 @@ simulator. The March tests of section 6.3 were not run.
 +------------------------------------------------------+------------+
 | ``repair_latency_march_cycles``                      | 23         |
 +------------------------------------------------------+------------+
-| ``repair_latency_read_cycles``                       | 48         |
+| ``repair_latency_read_cycles``                       | 50         |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_free_cycles``            | 71         |
+| ``repair_latency_contention_free_cycles``            | 84         |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_cam_full_cycles``        | 123        |
+| ``repair_latency_contention_cam_full_cycles``        | 126        |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_spare_faulty_cycles``    | 71         |
+| ``repair_latency_contention_spare_faulty_cycles``    | 66         |
 +------------------------------------------------------+------------+
-| ``repair_latency_cancel_skip_cycles``                | 100        |
+| ``repair_latency_cancel_skip_cycles``                | 105        |
 +------------------------------------------------------+------------+
-| ``repair_latency_cancel_spare_ue_cycles``            | 105        |
+| ``repair_latency_cancel_spare_ue_cycles``            | 110        |
 +------------------------------------------------------+------------+
-| ``repair_latency_cancel_burst_cycles``               | 85         |
+| ``repair_latency_cancel_burst_cycles``               | 89         |
 +------------------------------------------------------+------------+
-| ``repair_latency_ce_flood_cycles``                   | 64         |
+| ``repair_latency_ce_flood_cycles``                   | 66         |
 +------------------------------------------------------+------------+
-| ``rehome_latency_cycles``                            | 48         |
+| ``rehome_latency_cycles``                            | 50         |
 +------------------------------------------------------+------------+
 | ``host_hold_march_cycles``                           | 10         |
 +------------------------------------------------------+------------+
