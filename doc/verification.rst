@@ -176,6 +176,44 @@ top level only.
 |                | ``INIT_DONE``.                                                   |
 +----------------+------------------------------------------------------------------+
 
+hf_diag has no testbench of its own. Its concurrent assertions run in every
+top-level test, and the table below lists those that check the rules of the
+interface specification, section 8.2, and the error-log rules of section
+9.5.
+
++--------------------------+------------------------------------------------------------+
+| Assertion                | Rule                                                       |
++==========================+============================================================+
+| ``WaitBounded_A``        | every intake source, while it may be taken, waits fewer    |
+|                          | than 40 cycles, counted apart from the design's counters   |
++--------------------------+------------------------------------------------------------+
+| ``UncorrFirst_A``,       | uncorrectable events go first unless a source is overdue,  |
+| ``MarchOverdueFirst_A``  | and the March first among overdue sources                  |
++--------------------------+------------------------------------------------------------+
+| ``MarchHeld_A``,         | every source but the bank queues holds its offer until it  |
+| ``ScrubHeld_A``,         | is taken                                                   |
+| ``DoneHeld_A``,          |                                                            |
+| ``AllocHeld_A``          |                                                            |
++--------------------------+------------------------------------------------------------+
+| ``FindingKept_A``        | a finding merges, takes an entry or is deferred            |
++--------------------------+------------------------------------------------------------+
+| ``UnrepairedOnlyDone_A`` | only a remap completion counts a word unrepaired           |
++--------------------------+------------------------------------------------------------+
+| ``RecordReplacedMany_A`` | an unrepaired entry is replaced only while 16 or more are  |
+|                          | held                                                       |
++--------------------------+------------------------------------------------------------+
+| ``KeyOnce_A``,           | one entry a word, one repair a bank                        |
+| ``OneRepairPerBank_A``   |                                                            |
++--------------------------+------------------------------------------------------------+
+| ``OneOutcome_A``,        | one outcome record an event, in the cycle of the event's   |
+| ``OutcomeOfEvent_A``,    | own record and for the same word                           |
+| ``OutcomeWord_A``        |                                                            |
++--------------------------+------------------------------------------------------------+
+
+The covers ``OverdueGrant_C``, ``Deferred_C`` and ``RecordReplaced_C`` mark
+an overdue source taken during uncorrectable events, a deferred finding and
+a replaced unrepaired entry.
+
 ---------------------
 6 Top-level tests
 ---------------------
@@ -346,6 +384,7 @@ source to the top-level build.
 +-----------------------------------+----------------------------------------+-------------+
 | ``boot_march_cam_overflow``       | more two-fault home rows at boot than  | 8.1         |
 |                                   | spares, the rest counted unrepaired    |             |
+|                                   | once each                              |             |
 +-----------------------------------+----------------------------------------+-------------+
 | ``march_transition_restore``,     | the restore cases of section 6.2 on    | DR-2, S-4   |
 | ``march_correctable_restore``     | chosen words                           |             |
@@ -679,23 +718,23 @@ tests of section 6.4 that are known failures give no figure yet.
 +------------------------------------------------------+------------+
 | ``repair_latency_march_cycles``                      | 23         |
 +------------------------------------------------------+------------+
-| ``repair_latency_read_cycles``                       | 48         |
+| ``repair_latency_read_cycles``                       | 50         |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_free_cycles``            | 71         |
+| ``repair_latency_contention_free_cycles``            | 84         |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_cam_full_cycles``        | 123        |
+| ``repair_latency_contention_cam_full_cycles``        | 126        |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_spare_faulty_cycles``    | 71         |
+| ``repair_latency_contention_spare_faulty_cycles``    | 66         |
 +------------------------------------------------------+------------+
-| ``repair_latency_cancel_skip_cycles``                | 100        |
+| ``repair_latency_cancel_skip_cycles``                | 105        |
 +------------------------------------------------------+------------+
-| ``repair_latency_cancel_spare_ue_cycles``            | 105        |
+| ``repair_latency_cancel_spare_ue_cycles``            | 110        |
 +------------------------------------------------------+------------+
-| ``repair_latency_cancel_burst_cycles``               | 85         |
+| ``repair_latency_cancel_burst_cycles``               | 89         |
 +------------------------------------------------------+------------+
-| ``repair_latency_ce_flood_cycles``                   | 64         |
+| ``repair_latency_ce_flood_cycles``                   | 66         |
 +------------------------------------------------------+------------+
-| ``rehome_latency_cycles``                            | 48         |
+| ``rehome_latency_cycles``                            | 50         |
 +------------------------------------------------------+------------+
 | ``host_hold_march_cycles``                           | 10         |
 +------------------------------------------------------+------------+
