@@ -197,6 +197,7 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
       if (trace) std::printf("%8lld B  id %x resp %u\n", static_cast<long long>(cycle), b_id, b_resp);
       std::string reason = model_.on_b(txn, b_resp, cycle);
       if (!reason.empty()) fail(cycle, reason);
+      txn->bresp = b_resp;
       if (b_resp != RespOkay) ++b_errors;
       if (b_resp != RespOkay && RefModel::supported(*txn)) model_.cover.hit("rmw_error");
       ++b_count;
@@ -250,6 +251,7 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
       ++r_beats;
       txn->beat_cycles.push_back(cycle);
       txn->beat_data.push_back(r_data);
+      txn->beat_resp.push_back(r_resp);
       ++txn->beats_done;
       if (final_beat) {
         txn->resp_cycle = cycle;

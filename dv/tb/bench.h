@@ -44,11 +44,26 @@ constexpr uint32_t kRepairCount    = HF_BISR_REPAIR_COUNT;
 constexpr uint32_t kUnrepairCount  = HF_BISR_UNREPAIRED_COUNT;
 constexpr uint32_t kMarchFailCount = HF_BISR_MARCH_FAIL_COUNT;
 constexpr uint32_t kDiagLast       = HF_BISR_DIAG_LAST;
+constexpr uint32_t kScrubCtrl      = HF_BISR_SCRUB_CTRL;
+constexpr uint32_t kScrubStatus    = HF_BISR_SCRUB_STATUS;
+constexpr uint32_t kScrubCeCount   = HF_BISR_SCRUB_CE_COUNT;
+constexpr uint32_t kScrubUeCount   = HF_BISR_SCRUB_UE_COUNT;
+constexpr uint32_t kDemandDrop     = HF_BISR_DEMAND_DROP_COUNT;
+constexpr uint32_t kEventDrop      = HF_BISR_EVENT_DROP_COUNT;
+constexpr uint32_t kDeferredCount  = HF_BISR_DEFERRED_COUNT;
+constexpr uint32_t kIrqStatus      = HF_BISR_IRQ_STATUS;
+constexpr uint32_t kIrqEnable      = HF_BISR_IRQ_ENABLE;
+constexpr uint32_t kErrlogStatus   = HF_BISR_ERRLOG_STATUS;
+constexpr uint32_t kErrlogDrop     = HF_BISR_ERRLOG_DROP_COUNT;
+constexpr uint32_t kErrlogData0    = HF_BISR_ERRLOG_DATA0;
+constexpr uint32_t kErrlogData1    = HF_BISR_ERRLOG_DATA1;
 
 constexpr uint32_t kIdValue         = HF_BISR_ID_VALUE;
 constexpr uint32_t kVersionValue    = HF_BISR_VERSION_VALUE;
 constexpr uint32_t kMarchCtrlReset  = 0x00010001;
 constexpr uint32_t kRepairCtrlReset = HF_BISR_POLICY_SPARE_WHILE_LAST;
+constexpr uint32_t kScrubCtrlReset  = HF_BISR_SCRUB_CTRL_RESET;
+constexpr uint32_t kIrqEnableReset  = HF_BISR_IRQ_ENABLE_RESET;
 }  // namespace reg
 
 // ============================================================================
@@ -97,6 +112,7 @@ class Bench {
   void              apb_write(uint32_t address, uint32_t data, uint32_t strb = 0xF);
   void              set_detect_only(bool on);
   void              set_march(bool on, uint32_t interval = 256);
+  void              set_scrub(bool patrol, bool demand, uint32_t interval = 1024);
 
   // AXI transactions
   TxnPtr make_read(uint32_t address, uint32_t len = 0, uint32_t size = 3,
@@ -134,6 +150,11 @@ class Bench {
 
   // called every cycle after the outputs settle, before the clock edge
   std::function<void(Bench&)> monitor;
+
+  // IRQ_ENABLE as last written, and the cycles irq_o was high
+  uint32_t irq_enable      = reg::kIrqEnableReset;
+  int64_t  irq_settle      = 0;
+  uint64_t irq_high_cycles = 0;
 
  private:
   int64_t budget_ = 1000000;

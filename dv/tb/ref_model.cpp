@@ -107,9 +107,34 @@ void RefModel::reset_memory() {
     base_[index].data  = 0;
     base_[index].flips = 0;
     base_[index].alternatives.clear();
+    base_[index].scrubbed.clear();
     base_[index].raw = cells_.faults().write_effect(bank, row, cells_.peek(bank, row), zero);
   }
   clear_counts();
+}
+
+// The write-back of a scrub slot that read the cells correctable at one bit.
+bool RefModel::scrub_write(uint32_t word, const Code72& raw, Code72& written) const {
+  Decoded read = hsiao::decode(raw);
+  if (read.klass != EccClass::Corrected) return false;
+  written = cells_.faults().write_effect(bank_of(word), row_of(word), raw, hsiao::encode(read.data));
+  return true;
+}
+
+// The cells as last written or flipped first, then what scrub write-backs
+// may have made of them.
+std::vector<Code72> RefModel::cell_states(uint32_t word, const WordState& state) const {
+  std::vector<Code72> states = {state.raw};
+  auto add = [&states](const Code72& value) {
+    if (std::find(states.begin(), states.end(), value) == states.end()) states.push_back(value);
+  };
+  for (const Code72& value : state.scrubbed) add(value);
+  if (!scrub_on_) return states;
+  for (size_t index = 0; index < states.size() && index < 16; ++index) {
+    Code72 written;
+    if (scrub_write(word, states[index], written)) add(written);
+  }
+  return states;
 }
 
 // Faulty cells that may serve the word: its home row, and the worst spare
@@ -157,6 +182,7 @@ RefModel::Applied RefModel::apply(const WordState& before, const WriteEvent& eve
     result.state.data  = event.data;
     result.state.flips = 0;
     result.state.alternatives.clear();
+    result.state.scrubbed.clear();
     result.state.raw = faults.write_effect(bank, row, before.raw, hsiao::encode(event.data));
     return result;
   }
@@ -185,21 +211,47 @@ RefModel::Applied RefModel::apply(const WordState& before, const WriteEvent& eve
     return result;
   }
 
-  // Only a corrected word makes the two modes differ, and the model keeps
-  // one state per word, so tests keep such words out of a mode change.
-  if (event.txn->detect_either && read.klass == EccClass::Corrected) {
-    throw std::runtime_error("model: partial write to a corrected word across a mode change");
+  // Each cell state the scrub may have left gives one outcome. When some
+  // pass and some fail, the B response decides as above.
+  bool    passes = false;
+  bool    fails  = false;
+  uint8_t classes = 0;
+  Code72  passing;
+  for (const Code72& raw : cell_states(event.word, before)) {
+    Decoded state = hsiao::decode(raw);
+    // Only a corrected word makes the two modes differ, and the model keeps
+    // one state per word, so tests keep such words out of a mode change.
+    if (event.txn->detect_either && state.klass == EccClass::Corrected) {
+      throw std::runtime_error("model: partial write to a corrected word across a mode change");
+    }
+    classes |= state.klass == EccClass::Clean       ? ClassClean
+               : state.klass == EccClass::Corrected ? ClassCorrected
+                                                    : ClassUncorrectable;
+    if (state.klass == EccClass::Uncorrectable || (detect && state.syndrome != 0)) {
+      fails = true;
+    } else if (!passes) {
+      passes  = true;
+      passing = raw;
+      read    = state;
+    }
   }
-  result.classes = read.klass == EccClass::Clean       ? ClassClean
-                   : read.klass == EccClass::Corrected ? ClassCorrected
-                                                       : ClassUncorrectable;
-  if (read.klass == EccClass::Uncorrectable || (detect && read.syndrome != 0)) {
+  result.classes = classes;
+  result.klass   = read.klass;
+  if (!passes) {
     result.error = true;
     return result;
   }
   uint64_t merged = merge(read.data, event.data, event.strb);
   result.state = merged_state(event.word, before, event);
-  result.state.raw = faults.write_effect(bank, row, before.raw, hsiao::encode(merged));
+  result.state.raw = faults.write_effect(bank, row, passing, hsiao::encode(merged));
+  if (fails) {
+    result.risky       = true;
+    result.state.flips = before.flips;
+    for (uint64_t value : before.alternatives) {
+      if (!result.state.holds(value)) result.state.alternatives.push_back(value);
+    }
+    if (!result.state.holds(before.data)) result.state.alternatives.push_back(before.data);
+  }
   return result;
 }
 
@@ -283,14 +335,24 @@ void RefModel::note_cells_changed(int bank, int row) {
   uint32_t index = uint32_t(row) * kBanks + uint32_t(bank);
   if (pending_.count(index)) throw std::runtime_error("model: fault injected under a pending write");
   base_[index].raw = cells_.faults().settle(bank, row, base_[index].raw);
+  for (Code72& value : base_[index].scrubbed) value = cells_.faults().settle(bank, row, value);
 }
 
 void RefModel::note_flip(int bank, int row, int bit) {
   uint32_t index = uint32_t(row) * kBanks + uint32_t(bank);
   if (pending_.count(index)) throw std::runtime_error("model: bit flipped under a pending write");
-  base_[index].raw.flip_bit(bit);
-  base_[index].raw = cells_.faults().settle(bank, row, base_[index].raw);
-  ++base_[index].flips;
+  WordState&          state  = base_[index];
+  std::vector<Code72> states = cell_states(index, state);
+  for (Code72& value : states) {
+    value.flip_bit(bit);
+    value = cells_.faults().settle(bank, row, value);
+  }
+  state.raw = states.front();
+  state.scrubbed.clear();
+  for (size_t other = 1; other < states.size(); ++other) {
+    if (states[other] != state.raw) state.scrubbed.push_back(states[other]);
+  }
+  ++state.flips;
 }
 
 // Soft errors in a spare that serves the word.
@@ -306,6 +368,7 @@ void RefModel::note_poke(int bank, int row, const Code72& value) {
   base_[index].raw  = cells_.faults().settle(bank, row, value);
   base_[index].data = hsiao::decode(value).data;
   base_[index].alternatives.clear();
+  base_[index].scrubbed.clear();
   Code72 clean = hsiao::encode(base_[index].data);
   base_[index].flips = uint8_t(__builtin_popcountll(value.data ^ clean.data) +
                                __builtin_popcount(uint32_t(value.check ^ clean.check)));
@@ -430,45 +493,49 @@ std::string RefModel::on_r_beat(const TxnPtr& txn, int beat, uint64_t data, uint
   bool        was_loose  = false;
   bool        uncorrectable = false;
   for (size_t count = lowest; count <= highest; ++count) {
-    WordState state = state_before(word, count);
-    Code72    clean = hsiao::encode(state.data);
-    int bad_bits = __builtin_popcountll(state.raw.data ^ clean.data) +
-                   __builtin_popcount(uint32_t(state.raw.check ^ clean.check));
-    int allow = allowance(word, state);
-    for (int mode = 0; mode < (txn->detect_either ? 2 : 1); ++mode) {
-      bool    detect   = mode == 0 ? txn->detect_only : !txn->detect_only;
-      Outcome expected = outcome(state, detect);
-      if (expected.klass == EccClass::Uncorrectable) uncorrectable = true;
+    WordState written = state_before(word, count);
+    for (const Code72& raw : cell_states(word, written)) {
+      WordState state = written;
+      state.raw       = raw;
+      Code72    clean = hsiao::encode(state.data);
+      int bad_bits = __builtin_popcountll(state.raw.data ^ clean.data) +
+                     __builtin_popcount(uint32_t(state.raw.check ^ clean.check));
+      int allow = allowance(word, state);
+      for (int mode = 0; mode < (txn->detect_either ? 2 : 1); ++mode) {
+        bool    detect   = mode == 0 ? txn->detect_only : !txn->detect_only;
+        Outcome expected = outcome(state, detect);
+        if (expected.klass == EccClass::Uncorrectable) uncorrectable = true;
 
-      // the last written value with OKAY, or a flagged error where the
-      // faulty cells allow one
-      if (loose(word, state, expected.klass)) {
-        if (resp == RespOkay && state.holds(data)) {
-          classes |= uint8_t(detect ? ClassClean : (ClassClean | ClassCorrected));
-          was_loose = true;
+        // the last written value with OKAY, or a flagged error where the
+        // faulty cells allow one
+        if (loose(word, state, expected.klass)) {
+          if (resp == RespOkay && state.holds(data)) {
+            classes |= uint8_t(detect ? ClassClean : (ClassClean | ClassCorrected));
+            was_loose = true;
+          }
+          if (resp == RespSlvErr && data == 0 && (allow >= 2 || detect)) {
+            classes |= uint8_t(allow >= 2 ? ClassUncorrectable : 0);
+            classes |= uint8_t(detect ? ClassCorrected : 0);
+            was_loose = true;
+          }
+          candidates += " " + hex64(state.data) + "/repair-loop(" + std::to_string(allow) + " cells)";
+          continue;
         }
-        if (resp == RespSlvErr && data == 0 && (allow >= 2 || detect)) {
-          classes |= uint8_t(allow >= 2 ? ClassUncorrectable : 0);
-          classes |= uint8_t(detect ? ClassCorrected : 0);
-          was_loose = true;
-        }
-        candidates += " " + hex64(state.data) + "/repair-loop(" + std::to_string(allow) + " cells)";
-        continue;
-      }
 
-      // the code detects every double error, so the model must never expect
-      // wrong data with OKAY unless three or more bits are bad
-      if (expected.resp == RespOkay && expected.data != state.data && bad_bits < 3) {
-        return "model expects silently wrong data with " + std::to_string(bad_bits) +
-               " bad bits";
+        // the code detects every double error, so the model must never expect
+        // wrong data with OKAY unless three or more bits are bad
+        if (expected.resp == RespOkay && expected.data != state.data && bad_bits < 3) {
+          return "model expects silently wrong data with " + std::to_string(bad_bits) +
+                 " bad bits";
+        }
+        if (expected.resp == resp && expected.data == data) {
+          classes |= expected.klass == EccClass::Clean       ? ClassClean
+                     : expected.klass == EccClass::Corrected ? ClassCorrected
+                                                             : ClassUncorrectable;
+        }
+        candidates += " " + std::to_string(expected.resp) + ":" + hex64(expected.data) + "/" +
+                      class_name(expected.klass);
       }
-      if (expected.resp == resp && expected.data == data) {
-        classes |= expected.klass == EccClass::Clean       ? ClassClean
-                   : expected.klass == EccClass::Corrected ? ClassCorrected
-                                                           : ClassUncorrectable;
-      }
-      candidates += " " + std::to_string(expected.resp) + ":" + hex64(expected.data) + "/" +
-                    class_name(expected.klass);
     }
   }
 

@@ -46,11 +46,13 @@ struct AxiTxn {
   int64_t              addr_cycle        = -1;
   int64_t              first_valid_cycle = -1;
   int64_t              resp_cycle        = -1;
+  uint32_t             bresp             = 0;
   int                  beats_done        = 0;
   bool                 detect_only       = false;
   bool                 detect_either     = false;  // in flight across a mode change
   std::vector<int64_t> beat_cycles;                // R handshake of every beat
   std::vector<uint64_t> beat_data;                 // RDATA of every beat
+  std::vector<uint32_t> beat_resp;                 // RRESP of every beat
 
   std::vector<std::shared_ptr<WriteEvent>> events;
 
@@ -70,6 +72,9 @@ struct WordState {
 
   // other contents a partial write of unknown outcome may have left
   std::vector<uint64_t> alternatives;
+
+  // other cells a scrub write-back may have left, with the same data
+  std::vector<Code72> scrubbed;
 
   bool holds(uint64_t value) const;
 };
@@ -121,6 +126,14 @@ class RefModel {
   // memory after the initialization sweep
   void reset_memory();
   void set_detect_only(bool on) { detect_only_ = on; }
+
+  // While the scrub runs, a word read correctable at one bit may have been
+  // written back corrected at any instant, so every read and partial write
+  // is checked against each cell state the word may hold.
+  void                set_scrub(bool on) { scrub_on_ = on; }
+  bool                scrub_on() const { return scrub_on_; }
+  std::vector<Code72> cell_states(uint32_t word, const WordState& state) const;
+  bool                pending(uint32_t word) const { return pending_.count(word) != 0; }
 
   // transaction events, each returns an empty string or a failure reason
   void        on_addr(const TxnPtr& txn, int64_t cycle);
@@ -189,6 +202,7 @@ class RefModel {
   void      count(uint8_t classes);
   WordState state_before(uint32_t word, size_t position);
   Outcome   outcome(const WordState& state, bool detect_only) const;
+  bool      scrub_write(uint32_t word, const Code72& raw, Code72& written) const;
 
   const SramCells&                                                    cells_;
   std::vector<WordState>                                              base_;
@@ -196,6 +210,7 @@ class RefModel {
   std::deque<std::shared_ptr<WriteEvent>>                             events_;
   bool                                                                detect_only_ = false;
   bool                                                                strict_      = false;
+  bool                                                                scrub_on_    = true;
   std::vector<uint8_t>                                                touched_;
 };
 

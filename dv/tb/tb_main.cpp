@@ -12,6 +12,7 @@
 #include "bench.h"
 #include "tests.h"
 #include "tests_march.h"
+#include "tests_scrub.h"
 
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -83,7 +84,11 @@ void Bench::tick() {
     axi.sample(*top, cycle);
     apb_port.sample(*top, cycle);
     if (top->irq_o) {
-      throw std::runtime_error("cycle " + std::to_string(cycle) + ": irq_o high with no source");
+      ++irq_high_cycles;
+      if (irq_enable == 0 && cycle > irq_settle) {
+        throw std::runtime_error("cycle " + std::to_string(cycle) +
+                                 ": irq_o high with every source disabled");
+      }
     }
   }
   if (monitor) monitor(*this);
@@ -172,6 +177,8 @@ void Bench::release_reset(bool init_hold) {
   model.reset_memory();
   model.set_detect_only(false);
   model.set_strict(false);
+  model.set_scrub(true);
+  irq_enable = reg::kIrqEnableReset;
 }
 
 void Bench::power_up(bool init_hold) {
@@ -193,9 +200,18 @@ int64_t Bench::wait_init_done(int64_t limit) {
 // Registers
 // ============================================================================
 
+// irq_o follows IRQ_ENABLE one cycle after the access phase.
 ApbMaster::Result Bench::apb(bool write, uint32_t address, uint32_t data, uint32_t strb) {
   apb_port.start(write, address, data, strb);
   while (apb_port.busy()) tick();
+  if (write && address == reg::kIrqEnable && !apb_port.last.slverr) {
+    for (int lane = 0; lane < 4; ++lane) {
+      if (!((strb >> lane) & 1)) continue;
+      uint32_t mask = 0xFFu << (8 * lane);
+      irq_enable    = (irq_enable & ~mask) | (data & mask & HF_BISR_IRQ_ALL);
+    }
+    irq_settle = cycle + 2;
+  }
   return apb_port.last;
 }
 
@@ -232,6 +248,15 @@ void Bench::set_detect_only(bool on) {
 void Bench::set_march(bool on, uint32_t interval) {
   apb_write(reg::kMarchCtrl, (interval << HF_BISR_MARCH_CTRL_INTERVAL_SHIFT) | (on ? 1u : 0u));
   model.set_strict(!on);
+}
+
+// A word with a soft error may be written back by the scrub at any time
+// while either scrub source is on.
+void Bench::set_scrub(bool patrol, bool demand, uint32_t interval) {
+  apb_write(reg::kScrubCtrl, (interval << HF_BISR_SCRUB_CTRL_INTERVAL_SHIFT) |
+                                 (patrol ? HF_BISR_SCRUB_CTRL_PATROL_EN_MASK : 0u) |
+                                 (demand ? HF_BISR_SCRUB_CTRL_DEMAND_EN_MASK : 0u));
+  if (patrol || demand) model.set_scrub(true);
 }
 
 // ============================================================================
@@ -482,7 +507,7 @@ int main(int argc, char** argv) {
       selected->body(*bench);
     } else {
       int status = 1;
-      known = march_test(name, *bench, status);
+      known = march_test(name, *bench, status) || scrub_test(name, *bench, status);
       if (known && status != 0) reason = "test ended with status " + std::to_string(status);
     }
   } catch (const std::exception& error) {

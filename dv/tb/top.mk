@@ -32,3 +32,4 @@ TOP_TESTS      := reset_init:1 reset_init:2 reset_mid_init:1 init_hold:1 reset_m
 TOP_KNOWN_FAIL :=
 
 -include dv/tb/march.mk
+-include dv/tb/scrub.mk
