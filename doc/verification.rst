@@ -52,9 +52,19 @@ a read. The model also checks the AR and AW order of responses, the
 outstanding limits, the B response of every burst and the read latency of
 uncontended reads.
 
+While either scrub source is on, a word that reads correctable at one bit
+may be written back corrected at any instant. The model therefore keeps, for
+each word, every cell state that a write-back may have left since the word
+was last written, and a read or a partial write is accepted when its
+response matches one of them. A soft flip is applied to each of these
+states, so a word with two flips may read uncorrectable or, when the scrub
+cleaned the first flip in between, corrected. The data returned with OKAY is
+always the last written value.
+
 Tests that need a quiet bank or exact error counts clear
 ``MARCH_CTRL.ENABLE`` first, because the transparent March is on after
-reset.
+reset. Tests of the scrub also set ``SCRUB_CTRL`` before the sweep ends, so
+that no slot runs that the test did not ask for.
 
 -----------
 3 Testbench
@@ -339,23 +349,122 @@ source to the top-level build.
 |                                   | its reset interval and at 16           |             |
 +-----------------------------------+----------------------------------------+-------------+
 
-6.4 Planned tests
+6.4 Scrub, error log, interrupt and mode tests
+==============================================
+
+The tests below are listed in ``dv/tb/scrub.mk``, which adds them and their
+source to the top-level build. Each test finds the slots it checks in the
+SRAM access log. With the March off and no host traffic every home-row read
+is a patrol read, and a demand slot is the read, write-back and verify read
+of its row that follow a corrected host read.
+
++-------------------------------+--------------------------------------------------+------------+
+| Test                          | Checks                                           | Spec       |
++===============================+==================================================+============+
+| ``scrub_flip_during_rmw``     | a second bit flips right after a demand slot's   | 7, 8.6     |
+|                               | read while a partial write to the word is        |            |
+|                               | offered at every offset around the slot. An OKAY |            |
+|                               | write leaves the merged data, a failed one       |            |
+|                               | leaves both flips in the cells, so the           |            |
+|                               | write-back lost. ``HOST_UE_COUNT`` equals the    |            |
+|                               | SLVERR responses.                                |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_rmw_race``            | random reads, full and partial writes on 12      | 7, 8.6     |
+|                               | words next to the patrol at interval 16, soft    |            |
+|                               | flips between accesses, every read checked by    |            |
+|                               | the model, contents read back                    |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_patrol_order``        | one whole pass at interval 16 in word order from | 8.6, 9.3   |
+|                               | word 0, 16 cycles apart, ``PASS_COUNT`` at the   |            |
+|                               | wrap, intervals 5 and 40, byte lanes of          |            |
+|                               | ``SCRUB_CTRL``                                   |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_demand_queue``        | a duplicate not queued, a burst of eight         | 7, 8.6     |
+|                               | corrected reads dropping into                    |            |
+|                               | ``DEMAND_DROP_COUNT``, a demand slot ahead of    |            |
+|                               | the patrol, which skips no word                  |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_writeback``           | a single flip written back by a demand slot and  | 8.6, 9.5   |
+|                               | by the patrol, clean cells, ``SCRUB_CE_COUNT``,  |            |
+|                               | ``HOST_CE`` and ``SCRUB_CE`` records             |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_recur``               | a stuck bit found again by the verify read,      | 8.2, 8.6   |
+|                               | ``SCRUB_RECUR``, diagnostic pair and             |            |
+|                               | single-fault repair, the word then read from its |            |
+|                               | spare                                            |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_ue``                  | two flips found by the patrol,                   | 8.6, 9.6   |
+|                               | ``SCRUB_UE_COUNT``, the record and the           |            |
+|                               | interrupt, cells unchanged                       |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_known_pair``          | a listed pair read by the patrol is not written  | 8.6        |
+|                               | back, a ``HOST_CE`` record with BIT zero         |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_mapped_word``         | a flip in the spare of a mapped word written     | 8.6        |
+|                               | back there, the home row untouched, SPARE set in |            |
+|                               | the records                                      |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_locked_word``         | flipped words read by the host as the March at   | 7, 8.6     |
+|                               | interval 16 reaches them, no slot finds a test   |            |
+|                               | pattern                                          |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``log_ue_in_ce_flood``        | an uncorrectable read in a flood of corrected    | DR-7       |
+|                               | reads logged as ``HOST_UE`` and repaired, every  |            |
+|                               | host event a record, a log drop or an event drop |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``log_boot_stuck_column``     | boot records of a stuck column fill the log and  | DR-6, 9.5  |
+|                               | count their drops, the two-fault word of another |            |
+|                               | bank is repaired and ``irq_o`` stays low         |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``log_cam_full_unrepaired``   | multi-fault words with the CAM full and no       | 8.1, 9.6   |
+|                               | victim, one ``UNREPAIRED`` record and count      |            |
+|                               | each, ``irq_o`` raised after reset, the fifth    |            |
+|                               | word raising ``FAULT_FULL``                      |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``irq_sources``,              | every source of the interrupt set, seen on       | 9.6, 7     |
+| ``irq_deferred``              | ``irq_o`` only when enabled, cleared by a write  |            |
+|                               | on its byte lane, ``LOG_PENDING`` as a level, a  |            |
+|                               | clear at every offset around an event            |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``errlog_overflow``           | 42 records of known order, the first 32 kept     | 9.5        |
+|                               | with their fields, DATA0 left in place, DATA1    |            |
+|                               | popping, the empty log reading zero              |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``save_restore``              | table saved between equal ``REMAP_CHANGES``,     | 8.5, 3.4   |
+|                               | reset with the sweep held, restored through      |            |
+|                               | ``REMAP_ALLOC``, the words read from their       |            |
+|                               | spares while the home rows stay faulty           |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``reset_mid_scrub``           | reset under traffic with the patrol, the demand  | 3          |
+|                               | queue and the March running, registers at reset  |            |
+|                               | value in the first cycle                         |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``mode_policy_switch``        | UE_ONLY and SPARE_WHILE_LAST switched in         | 7, 8.2     |
+|                               | mid-traffic with a finding under way, earlier    |            |
+|                               | repairs kept                                     |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``mode_detect_only_switch``   | detect-only switched with corrected reads in     | 6.5, 7     |
+|                               | flight and the scrub cleaning them               |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``mode_scrub_off``            | no patrol slot after ``PATROL_EN`` is cleared,   | 7          |
+|                               | queued words served after ``DEMAND_EN`` is       |            |
+|                               | cleared and no word queued afterwards            |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``mode_march_change``,        | element and patrol pace after an interval        | 7, 8.3     |
+| ``mode_scrub_interval``       | change, no element after ``ENABLE`` is cleared   |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_throughput``          | beats per cycle with the patrol and the March at | 5.3        |
+|                               | their reset settings                             |            |
++-------------------------------+--------------------------------------------------+------------+
+
+6.5 Planned tests
 =================
 
-The tests below are not written yet.
+The test below is not written yet.
 
 +--------------------------------+------------------------------------------+--------------+
 | Test                           | Case                                     | Finding      |
 +================================+==========================================+==============+
-| ``cancel_not_cancellable``     | victim whose entry lost its cancellable  | DR-5         |
-|                                | flag                                     |              |
-+--------------------------------+------------------------------------------+--------------+
-| ``scrub_flip_during_rmw``      | soft flip between a scrub read and its   | scrub        |
-|                                | write-back during a partial write        |              |
-+--------------------------------+------------------------------------------+--------------+
-| ``scrub_writeback_loses``      | host write accepted between a scrub read | scrub        |
-|                                | and its write-back                       |              |
-+--------------------------------+------------------------------------------+--------------+
 | ``reliability_campaign``       | Poisson hard and soft arrivals under     | section 10   |
 |                                | both policies, failures printed          |              |
 +--------------------------------+------------------------------------------+--------------+
@@ -486,6 +595,23 @@ with ``+cover``. Each one must be hit at least once in ``make coverage``.
 +--------------------------------+--------------------------------------------------+
 | ``remap_alloc_refused``        | a ``REMAP_ALLOC`` write refused while busy       |
 +--------------------------------+--------------------------------------------------+
+| ``scrub_writeback_dropped``    | a partial write accepted between a slot's read   |
+|                                | and its write-back, the write-back dropped       |
++--------------------------------+--------------------------------------------------+
+| ``demand_duplicate``,          | a word already queued, a full demand queue and a |
+| ``demand_drop``,               | demand slot ahead of the patrol                  |
+| ``demand_ahead_of_patrol``     |                                                  |
++--------------------------------+--------------------------------------------------+
+| ``irq_*``                      | each interrupt source raised and cleared         |
++--------------------------------+--------------------------------------------------+
+| ``irq_clear_race``             | an ``IRQ_STATUS`` clear swept over the cycle of  |
+|                                | its event                                        |
++--------------------------------+--------------------------------------------------+
+| ``restore_alloc``              | a saved entry restored through ``REMAP_ALLOC``   |
++--------------------------------+--------------------------------------------------+
+| ``policy_switch_repaired``     | a single-fault finding repaired across a switch  |
+|                                | to SPARE_WHILE_LAST                              |
++--------------------------------+--------------------------------------------------+
 
 The repair loop has no cover points of its own yet. Its cases (victim
 skipped, re-home, unrepaired word, copy not made) are each reached by a
@@ -504,9 +630,10 @@ measures it.
 | read latency exactly 5 cycles    | ``latency`` in ``make test``     | measured, March off    |
 | without contention               |                                  |                        |
 +----------------------------------+----------------------------------+------------------------+
-| 0.9 beats per cycle or more      | ``throughput_*`` and             | measured, March at its |
-|                                  | ``march_throughput`` in ``make   | reset setting, no      |
-|                                  | test``                           | scrub                  |
+| 0.9 beats per cycle or more      | ``throughput_*``,                | measured, March at its |
+|                                  | ``march_throughput`` and         | reset setting, scrub   |
+|                                  | ``scrub_throughput`` in ``make   | at its reset setting   |
+|                                  | test``                           | in the last test       |
 +----------------------------------+----------------------------------+------------------------+
 | host held 12 cycles at most on a | ``march_host_write_locked``,     | measured               |
 | locked word                      | ``lock_hold_back_to_back``,      |                        |
@@ -628,8 +755,13 @@ The limits below hold for this release.
 * The tests of ``dv/tb/march.mk`` are not yet part of the top-level build,
   so the March coverage target has not been measured.
 * The reliability campaign under both policies is not written.
-* Patrol and demand scrub are not built, so the scrub race, the scrub
-  verify read and the throughput with scrub running are not covered.
+* The set of an ``IRQ_STATUS`` bit in the cycle of its clear is checked by
+  sweeping the clear over the event of one read. The testbench cannot see
+  the cycle of the event inside the block, so the check is that the results
+  change from set to clear exactly once, no later than three cycles after
+  the R handshake.
+* ``DEFERRED`` records are compared with ``DEFERRED_COUNT`` only when the
+  log dropped nothing, because forty findings in forty cycles overflow it.
 * ``make formal`` does not exist yet. The remap CAM invariants are checked
   by concurrent assertions in every simulation only.
 * The counters cannot reach saturation in simulation. Their saturating

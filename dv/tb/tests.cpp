@@ -26,11 +26,15 @@ void init(Bench& bench) {
   bench.wait_init_done(8000);
 }
 
-// The transparent March is on after reset. Tests that need a quiet bank,
-// or exact error counts, turn it off first.
+// The transparent March and the scrub are on after reset. Tests that need a
+// quiet bank, or exact error counts, turn both off first. A build without
+// the scrub answers the SCRUB_CTRL write with PSLVERR, and runs no scrub
+// either.
 void init_quiet(Bench& bench) {
   init(bench);
   bench.set_march(false);
+  bench.apb(true, reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
 }
 
 void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
