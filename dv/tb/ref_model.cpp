@@ -341,16 +341,28 @@ void RefModel::note_cells_changed(int bank, int row) {
 void RefModel::note_flip(int bank, int row, int bit) {
   uint32_t index = uint32_t(row) * kBanks + uint32_t(bank);
   if (pending_.count(index)) throw std::runtime_error("model: bit flipped under a pending write");
+  // A slot that read the word before the flip may write it back after it,
+  // which removes the flip again.
   WordState&          state  = base_[index];
-  std::vector<Code72> states = cell_states(index, state);
+  std::vector<Code72> before = cell_states(index, state);
+  std::vector<Code72> states = before;
   for (Code72& value : states) {
     value.flip_bit(bit);
     value = cells_.faults().settle(bank, row, value);
   }
+  if (scrub_on_) {
+    for (const Code72& value : before) {
+      Code72 written;
+      if (scrub_write(index, value, written)) states.push_back(written);
+    }
+  }
   state.raw = states.front();
   state.scrubbed.clear();
   for (size_t other = 1; other < states.size(); ++other) {
-    if (states[other] != state.raw) state.scrubbed.push_back(states[other]);
+    if (states[other] != state.raw &&
+        std::find(state.scrubbed.begin(), state.scrubbed.end(), states[other]) == state.scrubbed.end()) {
+      state.scrubbed.push_back(states[other]);
+    }
   }
   ++state.flips;
 }
