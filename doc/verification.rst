@@ -760,6 +760,10 @@ The limits below hold for this release.
   the cycle of the event inside the block, so the check is that the results
   change from set to clear exactly once, no later than three cycles after
   the R handshake.
+* The tests of ``dv/tb/scrub.mk`` have run only against a build without the
+  scrub, the error log and the interrupt. There ``save_restore`` and
+  ``mode_march_change`` pass, and the others stop at the first access to a
+  register that the build does not map.
 * ``DEFERRED`` records are compared with ``DEFERRED_COUNT`` only when the
   log dropped nothing, because forty findings in forty cycles overflow it.
 * ``make formal`` does not exist yet. The remap CAM invariants are checked

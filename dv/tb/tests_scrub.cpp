@@ -501,13 +501,17 @@ void test_flip_during_rmw(Bench& bench) {
       uint64_t merged = merge(data, xdata, strb);
       bool slot_read_before_accept = reads.size() >= 2 && reads[1].cycle < accept &&
                                      reads[1].cycle < flipped_at;
+      // The partial write makes one clean write, and every other one is a
+      // scrub write-back, the demand slot of the last read included.
       int clean_writes = 0;
+      int early_backs  = 0;
       for (const auto& access : log.writes(word, from)) {
-        if (access.cycle >= log.accesses[last].cycle) break;
-        if (access.value == hsiao::encode(data) || access.value == hsiao::encode(merged)) ++clean_writes;
+        if (access.value != hsiao::encode(data) && access.value != hsiao::encode(merged)) continue;
+        ++clean_writes;
+        if (access.cycle < log.accesses[last].cycle && access.value == hsiao::encode(data)) ++early_backs;
       }
       int write_backs = clean_writes - (write->bresp == RespOkay ? 1 : 0);
-      if (slot_read_before_accept && write_backs == 0) {
+      if (slot_read_before_accept && early_backs == 0) {
         ++raced;
         bench.model.cover.hit("scrub_writeback_dropped");
       }
