@@ -112,6 +112,7 @@ class Bench {
   void              apb_write(uint32_t address, uint32_t data, uint32_t strb = 0xF);
   void              set_detect_only(bool on);
   void              set_march(bool on, uint32_t interval = 256);
+  void              set_scrub(bool patrol, bool demand, uint32_t interval = 1024);
 
   // AXI transactions
   TxnPtr make_read(uint32_t address, uint32_t len = 0, uint32_t size = 3,
@@ -150,11 +151,14 @@ class Bench {
   // called every cycle after the outputs settle, before the clock edge
   std::function<void(Bench&)> monitor;
 
+  // IRQ_ENABLE as last written on the port, and the cycles irq_o was high
+  uint32_t irq_enable      = reg::kIrqEnableReset;
+  uint64_t irq_high_cycles = 0;
+
  private:
   void follow_irq_enable();
 
   int64_t  budget_            = 1000000;
-  uint32_t irq_enable_        = reg::kIrqEnableReset;
   uint32_t irq_enable_before_ = reg::kIrqEnableReset;
 };
 

@@ -33,3 +33,4 @@ TOP_KNOWN_FAIL :=
 
 -include dv/tb/march.mk
 -include dv/tb/repair.mk
+-include dv/tb/scrub.mk
