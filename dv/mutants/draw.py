@@ -33,6 +33,7 @@ UNITS = {
     "sram_wrap": ["rtl/sram/*.sv"],
     "remap": ["rtl/remap/*.sv"],
     "diag": ["rtl/diag/*.sv"],
+    "scrub": ["rtl/scrub/*.sv"],
 }
 
 # Units without a testbench of their own are caught at the top level.
@@ -45,6 +46,7 @@ BENCH_OF_UNIT = {
     "sram_wrap": "sram",
     "remap": "top",
     "diag": "top",
+    "scrub": "scrub",
 }
 
 # The test aimed at a unit or file, where the bench's random test is not
