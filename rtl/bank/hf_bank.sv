@@ -215,8 +215,6 @@ module hf_bank
   phys_row_t                   fault_clr_row;
   logic                        pipe_event_valid;
   bank_event_t                 pipe_event;
-  logic        [          1:0] event_reads;
-  logic                        event_room;
   logic                        s_tap_valid;
   mnt_src_e                    s_tap_src;
   code_t                       s_tap_raw;
@@ -261,8 +259,6 @@ module hf_bank
       .fault_full_o     (fault_full_o),
       .event_valid_o    (pipe_event_valid),
       .event_o          (pipe_event),
-      .event_reads_o    (event_reads),
-      .event_room_i     (event_room),
       .lock_valid_o     (lock_valid_o),
       .lock_row_o       (lock_row_o),
       .seq_open_o       (seq_open_o),
@@ -361,8 +357,6 @@ module hf_bank
       .rst_ni      (rst_ni),
       .push_i      (pipe_event_valid),
       .push_event_i(pipe_event),
-      .reads_next_i(event_reads),
-      .room_o      (event_room),
       .valid_o     (event_valid_o),
       .event_o     (event_o),
       .ready_i     (event_ready_i),

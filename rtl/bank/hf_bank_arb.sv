@@ -32,7 +32,6 @@ module hf_bank_arb
 
     // In-flight write table
     input logic wif_full_i,
-    input logic event_room_i,
     input logic wb_pending_i,
 
     // Grants
@@ -89,10 +88,11 @@ module hf_bank_arb
   assign rd_lock_hit = lock_valid_q && !close_now && (host_rd_row_i == lock_row_q);
   assign wr_lock_hit = lock_valid_q && (host_wr_row_i == lock_row_q);
 
-  // Reads that can raise an event also need room in the event queue
-  assign rd_ok = host_rd_valid_i && !rd_lock_hit && !host_rd_wif_hit_i && event_room_i;
+  // Host reads never wait for event room, because a full event queue drops
+  // or displaces an event instead of refusing it
+  assign rd_ok = host_rd_valid_i && !rd_lock_hit && !host_rd_wif_hit_i;
   assign wr_ok = host_wr_valid_i && !wr_lock_hit && !host_wr_wif_hit_i &&
-                 !(host_wr_partial_i && (wif_full_i || !event_room_i));
+                 !(host_wr_partial_i && wif_full_i);
 
   // ==========================================================================
   // Maintenance eligibility
@@ -106,6 +106,7 @@ module hf_bank_arb
   logic [NumMntSrc-1:0] wr_same_row;
   logic [NumMntSrc-1:0] host_same_row;
   logic [NumMntSrc-1:0] takes_lock;
+  logic [NumMntSrc-1:0] waits_host;
   logic [NumMntSrc-1:0] last_req;
   logic [NumMntSrc-1:0] seq_busy;
   logic [NumMntSrc-1:0] repair_start;
@@ -123,6 +124,7 @@ module hf_bank_arb
       lock_same_row[i] = (mnt_row[i] == lock_row_q);
       lock_hit[i] = lock_valid_q && lock_same_row[i] && !owner[i];
       takes_lock[i] = mnt_req_i[i].first && mnt_req_i[i].lock && logical[i];
+      waits_host[i] = takes_lock[i] && !mnt_req_i[i].repair;
       last_req[i] = mnt_req_i[i].last;
       seq_busy[i] = mnt_req_i[i].first && seq_open_q && !owner[i];
       repair_start[i] = mnt_req_i[i].first && mnt_req_i[i].repair;
@@ -133,14 +135,15 @@ module hf_bank_arb
       open_held[i] = mnt_req_i[i].first && !mnt_req_i[i].last && (rd_waiter_q || wr_waiter_q);
 
       // Host beats to the row go before a new lock on it, until the lock
-      // request has waited on them for LockAgeLimit cycles
+      // request has waited on them for LockAgeLimit cycles. Requests on the
+      // repair path take the lock at once.
       rd_same_row[i] = host_rd_valid_i && (host_rd_row_i == mnt_row[i]);
       wr_same_row[i] = host_wr_valid_i && (host_wr_row_i == mnt_row[i]);
       host_same_row[i] = rd_same_row[i] || wr_same_row[i];
 
       mnt_ok[i] = mnt_valid_i[i] && !seq_busy[i] && !open_held[i] &&
                   !(logical[i] && (lock_hit[i] || mnt_wif_hit_i[i])) &&
-                  !(takes_lock[i] && host_same_row[i] && !lock_aged[i]);
+                  !(waits_host[i] && host_same_row[i] && !lock_aged[i]);
     end
   end
 
@@ -319,7 +322,7 @@ module hf_bank_arb
       if (mnt_valid_i[i] && !grant_mnt_o[i]) begin
         wait_age_d[i] = aged[i] ? wait_age_q[i] : wait_age_q[i] + 1'b1;
       end
-      if (mnt_valid_i[i] && !grant_mnt_o[i] && takes_lock[i]) begin
+      if (mnt_valid_i[i] && !grant_mnt_o[i] && waits_host[i]) begin
         lock_wait_d[i] = (host_same_row[i] && !lock_aged[i]) ? lock_wait_q[i] + 1'b1 :
                                                                lock_wait_q[i];
       end
@@ -385,7 +388,7 @@ module hf_bank_arb
       blocked_next[i] = (mnt_req_i[i].first && seq_open_next && !owner_next[i]) ||
                         (logical[i] && mnt_wif_next_hit_i[i]) ||
                         (logical[i] && lock_next_hit[i] && !owner_next[i]) ||
-                        (takes_lock[i] && host_same_next[i] && !lock_aged_next[i]);
+                        (waits_host[i] && host_same_next[i] && !lock_aged_next[i]);
     end
   end
 
@@ -450,7 +453,9 @@ module hf_bank_arb
   `HF_ASSERT(LockHostRd_A, grant_host_rd_o |-> !rd_lock_hit)
   `HF_ASSERT(LockHostWr_A, grant_host_wr_o |-> !wr_lock_hit)
   `HF_ASSERT(LockMnt_A, (grant_mnt_o & logical & lock_hit) == '0)
-  `HF_ASSERT(LockHostFirst_A, lock_take_o |-> !host_same_row[grant_idx] || lock_aged[grant_idx])
+  `HF_ASSERT(
+      LockHostFirst_A,
+      lock_take_o |-> !waits_host[grant_idx] || !host_same_row[grant_idx] || lock_aged[grant_idx])
   `HF_ASSERT(NoOpenWhileHeld_A,
              grant_any_mnt && grant_first && !grant_last |-> !(rd_waiter_q || wr_waiter_q))
   `HF_ASSERT(TakeDecode_A, ((grant_mnt_o & keeps_lock) != '0) == (lock_valid_d && !lock_valid_q))
@@ -459,10 +464,9 @@ module hf_bank_arb
   `HF_ASSERT(OneSequence_A, grant_any_mnt && grant_first |-> !seq_open_q || owner_step)
   `HF_ASSERT_KNOWN(GrantKnown_A, {grant_host_rd_o, grant_host_wr_o, grant_wb_o, grant_mnt_o})
 
-  // Cycles a held beat has waited, leaving out those with no event room.
-  // The owner's last access is by slot 10 or its close at slot 11, and no
-  // other sequence opens, so the held read passes by slot 11 and the held
-  // write by slot 12.
+  // Cycles a held beat has waited. The owner's last access is by slot 10 or
+  // its close at slot 11, and no other sequence opens, so the held read
+  // passes by slot 11 and the held write by slot 12.
   localparam int unsigned HeldW = $clog2(HoldLimit + 2);
 
   logic [HeldW-1:0] rd_held_q, wr_held_q;
@@ -471,7 +475,7 @@ module hf_bank_arb
     if (!waiting) begin
       return '0;
     end
-    return (event_room_i && (held != '1)) ? held + 1'b1 : held;
+    return (held != '1) ? held + 1'b1 : held;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -511,7 +515,8 @@ module hf_bank_arb
   `HF_COVER(HostAlternate_C, rd_ok && wr_ok && host_go)
   `HF_COVER(StaleClaim_C, host_go && !grant_host_rd_o && !grant_host_wr_o && (rd_ok || wr_ok))
   `HF_COVER(HostWaitsLock_C, host_rd_valid_i && rd_lock_hit)
-  `HF_COVER(LockAgedTake_C, lock_take_o && host_same_row[grant_idx])
+  `HF_COVER(LockAgedTake_C, lock_take_o && waits_host[grant_idx] && host_same_row[grant_idx])
+  `HF_COVER(RepairTakeOverHost_C, lock_take_o && !waits_host[grant_idx] && host_same_row[grant_idx])
   `HF_COVER(HeldAtClose_C, waiter_grant && close_now)
   `HF_COVER(TwoHeld_C, rd_waiter_q && wr_waiter_q)
 

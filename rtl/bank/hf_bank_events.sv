@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hf_bank_events.sv : bank event queue, uncorrectable first, with credit
+// hf_bank_events.sv : bank event queue, uncorrectable first
 // ----------------------------------------------------------------------------
 
 `include "hf_assert.svh"
@@ -7,7 +7,7 @@
 module hf_bank_events
   import hf_pkg::*;
 #(
-    parameter int unsigned Depth = 4
+    parameter int unsigned Depth = EventDepth
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -19,17 +19,12 @@ module hf_bank_events
     input logic        push_i,
     input bank_event_t push_event_i,
 
-    // Host and RMW reads that will be in A, S or C next cycle
-    input  logic [1:0] reads_next_i,
-    // A host read or partial write may pass L
-    output logic       room_o,
-
     // To diagnosis
     output logic        valid_o,
     output bank_event_t event_o,
     input  logic        ready_i,
 
-    // A correctable event was lost to a full queue
+    // An event was lost to a full queue
     output logic drop_o
 );
 
@@ -46,7 +41,6 @@ module hf_bank_events
   logic [Depth-1:0] valid_d, valid_q;
   bank_event_t [Depth-1:0] entry_d, entry_q;
   logic drop_d, drop_q;
-  logic room_d, room_q;
 
   logic                    pop;
   logic        [Depth-1:0] rest_valid;
@@ -108,32 +102,13 @@ module hf_bank_events
     end
   end
 
-  // ==========================================================================
-  // Credit
-  // ==========================================================================
-
-  // Every read in flight must find an entry that holds no uncorrectable
-  // event, so a new read passes L only while one more such entry is left.
-  count_t next_uncorr;
-
-  always_comb begin
-    next_uncorr = '0;
-    for (int k = 0; k < Depth; k++) begin
-      next_uncorr += count_t'(valid_d[k] && (entry_d[k].status == EccUncorr));
-    end
-  end
-
-  assign room_d = (count_t'(Depth) - next_uncorr) > count_t'(reads_next_i);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       drop_q  <= 1'b0;
-      room_q  <= 1'b1;
     end else begin
       valid_q <= valid_d;
       drop_q  <= drop_d;
-      room_q  <= room_d;
     end
   end
 
@@ -142,14 +117,14 @@ module hf_bank_events
   end
 
   assign drop_o = drop_q;
-  assign room_o = room_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  logic order_broken;
-  logic gap;
+  logic   order_broken;
+  logic   gap;
+  count_t next_uncorr;
 
   always_comb begin
     order_broken = 1'b0;
@@ -159,16 +134,24 @@ module hf_bank_events
                       (entry_q[k-1].status != EccUncorr);
       gap |= valid_q[k] && !valid_q[k-1];
     end
+    next_uncorr = '0;
+    for (int k = 0; k < Depth; k++) begin
+      next_uncorr += count_t'(valid_d[k] && (entry_d[k].status == EccUncorr));
+    end
   end
 
   `HF_ASSERT(Contiguous_A, !gap)
   `HF_ASSERT(UncorrFirst_A, !order_broken)
   `HF_ASSERT(ValidHeld_A, valid_o && !ready_i |=> valid_o)
-  `HF_ASSERT(NoUncorrLost_A, !(push_i && push_uncorr && (rest_uncorr == count_t'(Depth))))
+  // An uncorrectable event is lost only to a queue full of uncorrectable ones
+  `HF_ASSERT(
+      UncorrKept_A,
+      push_i && push_uncorr && (rest_uncorr < count_t'(Depth)) |-> next_uncorr == rest_uncorr + 1'b1)
+  `HF_ASSERT(DropOnFull_A, drop_d |-> push_i && (rest_count == count_t'(Depth)))
   `HF_ASSERT_KNOWN(ValidKnown_A, valid_q)
 
   `HF_COVER(Displace_C, push_i && push_uncorr && (rest_count == count_t'(Depth)))
   `HF_COVER(DropCorr_C, drop_o)
-  `HF_COVER(NoRoom_C, !room_o)
+  `HF_COVER(DropUncorr_C, push_i && push_uncorr && (rest_uncorr == count_t'(Depth)))
 
 endmodule : hf_bank_events

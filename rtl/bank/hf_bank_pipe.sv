@@ -60,11 +60,9 @@ module hf_bank_pipe
     input  phys_row_t    fault_clr_row_i,
     output logic         fault_full_o,
 
-    // Error events, and the room the event queue has left
-    output logic              event_valid_o,
-    output bank_event_t       event_o,
-    output logic        [1:0] event_reads_o,
-    input  logic              event_room_i = 1'b1,
+    // Error events
+    output logic        event_valid_o,
+    output bank_event_t event_o,
 
     // Sequence and lock status
     output logic lock_valid_o,
@@ -155,7 +153,6 @@ module hf_bank_pipe
       .mnt_wif_next_hit_i(next_hit),
       .mnt_close_i       (mnt_close_i),
       .wif_full_i        (wif_full),
-      .event_room_i      (event_room_i),
       .wb_pending_i      (wb_pending),
       .grant_host_rd_o   (grant_host_rd),
       .grant_host_wr_o   (grant_host_wr),
@@ -556,16 +553,6 @@ module hf_bank_pipe
   assign rmw_rsp_valid_o = c_host_rmw;
   assign mnt_rsp_valid_o = c_mnt;
   assign event_valid_o = (c_host_read || c_host_rmw) && (c_status != EccClean);
-
-  // Host and RMW reads in A, S or C next cycle
-  logic l_host_read;
-  logic a_host_read;
-  logic s_host_read;
-
-  assign l_host_read = grant_host_rd || grant_rmw;
-  assign a_host_read = a_slot_q.valid && (a_slot_q.kind != AccMnt);
-  assign s_host_read = s_slot_q.valid && (s_slot_q.kind != AccMnt);
-  assign event_reads_o = 2'(l_host_read) + 2'(a_host_read) + 2'(s_host_read);
 
   assign merge_valid = c_host_rmw;
   assign merge_drop = c_flagged;

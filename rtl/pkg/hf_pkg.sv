@@ -58,6 +58,7 @@ package hf_pkg;
 
   localparam int unsigned WifDepth     = 4;   // in-flight write table
   localparam int unsigned FaultDepth   = 4;   // known-pair fault table
+  localparam int unsigned EventDepth   = 2;   // host read events towards diagnosis
   localparam int unsigned MaxSeqLen    = 12;  // longest locked sequence
   localparam int unsigned AgeLimit     = 8;   // maintenance wait before priority 3
   localparam int unsigned AgeW         = $clog2(AgeLimit + 1);

@@ -235,14 +235,18 @@ module hf_march_elem
   end
 
   always_comb begin
-    mnt_req_o       = '0;
-    mnt_req_o.write = write_q;
-    mnt_req_o.phys  = 1'b0;
-    mnt_req_o.row   = phys_row_t'(cmd_q.row);
-    mnt_req_o.wdata = write_data;
-    mnt_req_o.first = first_q;
-    mnt_req_o.last  = 1'b0;
-    mnt_req_o.lock  = 1'b1;
+    mnt_req_o        = '0;
+    mnt_req_o.write  = write_q;
+    mnt_req_o.phys   = 1'b0;
+    mnt_req_o.row    = phys_row_t'(cmd_q.row);
+    mnt_req_o.wdata  = write_data;
+    mnt_req_o.first  = first_q;
+    mnt_req_o.last   = 1'b0;
+    mnt_req_o.lock   = 1'b1;
+
+    // A diagnostic element lies on the repair path, so it starts at priority 3
+    // and takes its lock without waiting for host beats
+    mnt_req_o.repair = cmd_q.diag;
   end
 
   assign mnt_valid_o = offer_q;

@@ -10,11 +10,12 @@ module tb_hf_bank_pipe;
   localparam int unsigned CycleBudget = 200_000;
   localparam int unsigned StallLimit = 400;
 
-  // Longest wait of a lock request on one hot row, leaving out cycles
-  // without event room: host beats to the row for LockAgeLimit cycles, the
-  // sequences of the two other sources that lock it with their two held
-  // beats, a partial write to the row in flight and the table's write-backs
-  localparam int unsigned LockRequestBound = LockAgeLimit + 2 * (MaxSeqLen + 2) + 4 + WifDepth;
+  // Longest wait of a lock request on one hot row: the sequences of the two
+  // other sources that lock it with their two held beats, a partial write to
+  // the row in flight and the table's write-backs. A request off the repair
+  // path also waits on host beats to the row for LockAgeLimit cycles.
+  localparam int unsigned RepairLockBound = 2 * (MaxSeqLen + 2) + 4 + WifDepth;
+  localparam int unsigned LockRequestBound = LockAgeLimit + RepairLockBound;
 
   // Requesters as the checker numbers them
   localparam int SrcRead = 0;
@@ -60,7 +61,6 @@ module tb_hf_bank_pipe;
   logic                         fault_full;
   logic                         event_valid;
   bank_event_t                  event_out;
-  logic                         event_room;
   logic                         lock_valid;
   row_t                         lock_row;
   logic                         seq_open;
@@ -109,7 +109,6 @@ module tb_hf_bank_pipe;
       .fault_full_o     (fault_full),
       .event_valid_o    (event_valid),
       .event_o          (event_out),
-      .event_room_i     (event_room),
       .lock_valid_o     (lock_valid),
       .lock_row_o       (lock_row),
       .seq_open_o       (seq_open),
@@ -140,7 +139,6 @@ module tb_hf_bank_pipe;
   int          hot_pct;
   int          flip_pct;  // soft flip per cycle, per mille
   int          detect_toggle_pct;
-  int          room_drop_pct;  // cycles without event room
   int          element_pct;  // March jobs shaped as an element
   int          repair_pct;  // remap jobs that open a repair
   int          remap_count;
@@ -290,7 +288,6 @@ module tb_hf_bank_pipe;
   bit          mnt_waited                                                               [NumMntSrc];
   int          lock_wait                                                                [NumMntSrc];
   longint      lock_req_since                                                           [NumMntSrc];
-  int          lock_req_no_room                                                         [NumMntSrc];
   bit          rd_held_over;  // read beat refused last cycle
   bit          wr_held_over;
 
@@ -315,11 +312,13 @@ module tb_hf_bank_pipe;
   int          host_lock_wait_max;
   int          count_aged;
   int          count_aged_lock;  // locks taken while a host beat to the row was offered
+  int          count_repair_lock;  // the same, by a request on the repair path
   int          count_two_held;
   int          count_close_pass;  // held beats that passed in the close cycle
   int          count_stale_claim;
   int          count_low_over_host;  // priority 5 behind a blocked claim
   int          lock_req_wait_max;
+  int          repair_lock_wait_max;
   bit          quiet;  // sources hold off for a fault table change
 
   function automatic void error(string message);
@@ -345,6 +344,8 @@ module tb_hf_bank_pipe;
       $display("METRIC host_lock_wait_max %0d", host_lock_wait_max);
       $display("METRIC lock_request_wait_max %0d", lock_req_wait_max);
       $display("METRIC aged_lock_takes %0d", count_aged_lock);
+      $display("METRIC repair_lock_takes_over_host %0d", count_repair_lock);
+      $display("METRIC repair_lock_wait_max %0d", repair_lock_wait_max);
       $display("METRIC two_held %0d", count_two_held);
       $display("METRIC held_pass_at_close %0d", count_close_pass);
       $display("METRIC stale_claims %0d", count_stale_claim);
@@ -414,6 +415,11 @@ module tb_hf_bank_pipe;
     return mnt_req[src-SrcMnt].first && mnt_req[src-SrcMnt].lock && !mnt_req[src-SrcMnt].phys;
   endfunction
 
+  // A lock request off the repair path lets host beats to its row go first
+  function automatic bit waits_for_host(int src);
+    return takes_lock(src) && !mnt_req[src-SrcMnt].repair;
+  endfunction
+
   // A host beat to the row of src is offered. With held_only set, only a
   // beat that was refused in the last cycle counts.
   function automatic bit host_on_row(int src, bit held_only);
@@ -433,13 +439,13 @@ module tb_hf_bank_pipe;
       if (req.first && seq_valid && seq_owner != src) return 1'b0;
       if (req.first && !req.last && (rd_waiter || wr_waiter)) return 1'b0;
       if (req.phys) return 1'b1;
-      if (takes_lock(src) && lock_wait[src-SrcMnt] < LockAgeLimit && host_on_row(src, held_only))
+      if (waits_for_host(src) && lock_wait[src-SrcMnt] < LockAgeLimit
+          && host_on_row(src, held_only))
         return 1'b0;
       if (lock_held && lock_owner != src && held_row == row) return 1'b0;
     end else begin
       // A host read may use the word in the cycle of the owner's close
       if (lock_held && held_row == row && !(src == SrcRead && owner_closes())) return 1'b0;
-      if (!event_room && (src == SrcRead || host_wr_strb != '1)) return 1'b0;
     end
     if (wif_hit(row, now)) return 1'b0;
     if (src == SrcWrite && host_wr_strb != '1 && wif_used(now) >= WifDepth) return 1'b0;
@@ -1125,7 +1131,7 @@ module tb_hf_bank_pipe;
   function automatic void trace_cycle(longint now, int grant, bit elig[SrcBack+1]);
     string line;
     line = $sformatf(
-        "TRACE %0d grant=%s seq=%0d/%0d lock=%0d/%0d close=%b held=%0d%0d room=%0d watch=%0d/%0d dut_lock=%0d/%0d dut_seq=%0d wif:",
+        "TRACE %0d grant=%s seq=%0d/%0d lock=%0d/%0d close=%b held=%0d%0d watch=%0d/%0d dut_lock=%0d/%0d dut_seq=%0d wif:",
         now,
         source_name(
             grant
@@ -1137,7 +1143,6 @@ module tb_hf_bank_pipe;
         mnt_close,
         rd_waiter,
         wr_waiter,
-        event_room,
         watch_armed,
         watch_row,
         lock_valid,
@@ -1175,8 +1180,7 @@ module tb_hf_bank_pipe;
     $display("%s", line);
   endfunction
 
-  // A held beat passes within HoldLimit counted cycles of the first cycle it
-  // waited. Cycles without event room are not counted.
+  // A held beat passes within HoldLimit cycles of the first cycle it waited
   function automatic void note_held(int held, string port);
     if (held > host_lock_wait_max) host_lock_wait_max = held;
     if (held > HoldLimit)
@@ -1209,7 +1213,7 @@ module tb_hf_bank_pipe;
       if ((lock_held && held_row == int'(host_rd_row) && !closes)
           || (new_lock && new_row == int'(host_rd_row)))
         rd_waiter = 1'b1;
-      if (rd_waiter && event_room) rd_held++;
+      if (rd_waiter) rd_held++;
     end
 
     if (!host_wr_valid) begin
@@ -1222,7 +1226,7 @@ module tb_hf_bank_pipe;
     end else begin
       if ((lock_held && held_row == int'(host_wr_row)) || (new_lock && new_row == int'(host_wr_row)))
         wr_waiter = 1'b1;
-      if (wr_waiter && event_room) wr_held++;
+      if (wr_waiter) wr_held++;
     end
 
     if (rd_waiter && wr_waiter) count_two_held++;
@@ -1236,20 +1240,23 @@ module tb_hf_bank_pipe;
         lock_req_since[s] = -1;
         continue;
       end
-      if (lock_req_since[s] < 0) begin
-        lock_req_since[s]   = now;
-        lock_req_no_room[s] = 0;
-      end
+      if (lock_req_since[s] < 0) lock_req_since[s] = now;
       if (grant == SrcMnt + s) begin
-        if (host_on_row(grant, 1'b0)) count_aged_lock++;
-        if (now - lock_req_since[s] - lock_req_no_room[s] > lock_req_wait_max)
-          lock_req_wait_max = int'(now - lock_req_since[s] - lock_req_no_room[s]);
+        if (!waits_for_host(grant)) begin
+          if (host_on_row(grant, 1'b0)) count_repair_lock++;
+          if (now - lock_req_since[s] > repair_lock_wait_max)
+            repair_lock_wait_max = int'(now - lock_req_since[s]);
+        end else if (host_on_row(grant, 1'b0)) begin
+          count_aged_lock++;
+        end
+        if (now - lock_req_since[s] > lock_req_wait_max)
+          lock_req_wait_max = int'(now - lock_req_since[s]);
         lock_wait[s] = 0;
         lock_req_since[s] = -1;
         continue;
       end
-      if (!event_room) lock_req_no_room[s]++;
-      if (host_on_row(SrcMnt + s, 1'b0) && lock_wait[s] < LockAgeLimit) lock_wait[s]++;
+      if (waits_for_host(SrcMnt + s) && host_on_row(SrcMnt + s, 1'b0) && lock_wait[s] < LockAgeLimit)
+        lock_wait[s]++;
     end
   endfunction
 
@@ -1331,13 +1338,16 @@ module tb_hf_bank_pipe;
     end
 
     // Element: first read under the lock, accesses at slots 2 to 9, close at
-    // slot 11 after an idle slot
+    // slot 11 after an idle slot, some of them diagnostic
     if (s == int'(MntMarch) && rng.chance(element_pct)) begin
+      bit diagnostic;
+      diagnostic = rng.chance(30);
       for (int k = 0; k < 9; k++) begin
         step = plain_step(k % 2 == 1, row);
         step.first = k == 0;
         step.last = 1'b0;
         step.lock = 1'b1;
+        step.repair = diagnostic;
         if (k > 0) step.gap = k == 1 ? 1 : 0;
         mnt_script[s].push_back(step);
       end
@@ -1479,9 +1489,8 @@ module tb_hf_bank_pipe;
       end
     end
 
-    // Detect-only, event room and soft flips
+    // Detect-only and soft flips
     if (rng.chance(detect_toggle_pct)) detect_only <= !detect_only;
-    event_room <= room_drop_pct == 0 || !rng.chance(room_drop_pct);
     if (rng.below(1000) < flip_pct) begin
       int row;
       row = phys_of(draw_row());
@@ -1594,7 +1603,6 @@ module tb_hf_bank_pipe;
     hot_pct = 60;
     flip_pct = 20;
     detect_toggle_pct = 0;
-    room_drop_pct = 0;
     element_pct = 30;
     repair_pct = 30;
     remap_count = 12;
@@ -1708,6 +1716,8 @@ module tb_hf_bank_pipe;
     count_stale_claim = 0;
     count_low_over_host = 0;
     lock_req_wait_max = 0;
+    repair_lock_wait_max = 0;
+    count_repair_lock = 0;
     foreach (count_grant[i]) count_grant[i] = 0;
     set_defaults();
     reset_model();
@@ -1719,7 +1729,6 @@ module tb_hf_bank_pipe;
     host_wr_valid = 1'b0;
     mnt_valid = '0;
     mnt_close = '0;
-    event_room = 1'b1;
     fault_set_valid = 1'b0;
     fault_clr_valid = 1'b0;
     #1 rst_ni = 1'b0;
@@ -1785,7 +1794,7 @@ module tb_hf_bank_pipe;
       end
       "lock_stream": begin
         // Reads and writes to one row back to back while elements and repair
-        // moves need its lock, with some cycles without event room
+        // moves need its lock
         for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
         mnt_pct[MntMarch] = 40;
         mnt_pct[MntRemap] = 25;
@@ -1799,17 +1808,24 @@ module tb_hf_bank_pipe;
         host_wr_pct = 100;
         host_gap_max = 0;
         partial_pct = 50;
-        room_drop_pct = seed % 2 == 0 ? 5 : 0;
         flip_pct = 0;
         jobs_left = 200;
         host_left = 6000;
         run_traffic();
         if (count_aged_lock == 0) error("no lock was taken while a host beat to its row waited");
+        if (count_repair_lock == 0)
+          error("no repair-path lock was taken while a host beat to its row waited");
         if (count_two_held == 0) error("a read and a write were never held together");
         if (count_close_pass == 0) error("no held beat passed in a close cycle");
         if (lock_req_wait_max > LockRequestBound)
           error($sformatf(
                 "a lock request waited %0d cycles, bound %0d", lock_req_wait_max, LockRequestBound
+                ));
+        if (repair_lock_wait_max > RepairLockBound)
+          error($sformatf(
+                "a repair-path lock request waited %0d cycles, bound %0d",
+                repair_lock_wait_max,
+                RepairLockBound
                 ));
       end
       "scrub": begin
@@ -1932,7 +1948,6 @@ module tb_hf_bank_pipe;
       mnt_waited[s] = 1'b0;
       lock_wait[s] = 0;
       lock_req_since[s] = -1;
-      lock_req_no_room[s] = 0;
     end
     rd_held_over = 1'b0;
     wr_held_over = 1'b0;
