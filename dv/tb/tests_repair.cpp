@@ -28,7 +28,8 @@ constexpr int64_t kSequenceMax   = 12;   // one open sequence of another source
 constexpr int64_t kMarchInterval = 16;
 
 // An event waits at most one intake bound at the head of its 2-entry queue,
-// so a full queue only holds events that entered within two bounds.
+// so a full queue only holds events that entered within two bounds. Held
+// beats in such cycles are only covered, since the hold counts every cycle.
 constexpr int64_t kQueueWindow = 2 * kIntakeBound;
 
 // Report seen in MARCH_FAIL_COUNT after the fifth read of its element: the
@@ -189,6 +190,15 @@ struct Sequence {
   std::vector<int64_t> read_cycles;
 
   bool element() const { return reads >= 5 && writes >= 4; }
+
+  // Last cycle the word is locked. A sequence that ends with a write frees
+  // the lock with it. An element closes two slots after its last read, and a
+  // repair that writes nothing closes once its read has reached stage C.
+  int64_t lock_end() const {
+    bool ends_with_write = read_cycles.empty() || read_cycles.back() != last;
+    if (ends_with_write) return last;
+    return last + (element() ? 2 : 4);
+  }
 };
 
 // ============================================================================
@@ -378,9 +388,8 @@ struct HostBeat {
 
 struct HoldReport {
   int64_t     worst     = 0;  // counted as section 7 counts
-  int64_t     worst_raw = 0;  // with the cycles of a possibly full event queue
   int         held      = 0;  // beats that waited on a lock
-  int         excluded  = 0;  // beats with cycles of a possibly full queue
+  int         near_full = 0;  // beats with cycles of a possibly full event queue
   int         unmatched = 0;  // beats whose array access was not found
   std::string worst_text;
   std::vector<Sequence> sequences;
@@ -390,9 +399,8 @@ struct HoldReport {
   void add(const HoldReport& other) {
     if (other.worst > worst) worst_text = other.worst_text;
     worst     = std::max(worst, other.worst);
-    worst_raw = std::max(worst_raw, other.worst_raw);
     held += other.held;
-    excluded += other.excluded;
+    near_full += other.near_full;
     unmatched += other.unmatched;
   }
 };
@@ -557,21 +565,19 @@ class WordTraffic {
     auto measure = [&](const HostBeat& beat, const char* kind) {
       if (beat.accepted < 0) return;
       for (const auto& sequence : report.sequences) {
-        int64_t lock_end = sequence.last + 2;
-        if (sequence.start > beat.accepted - 1 || lock_end < beat.offered) continue;
+        if (sequence.start > beat.accepted - 1 || sequence.lock_end() < beat.offered) continue;
         int64_t first_wait = std::max(beat.offered, sequence.start);
         if (beat.offered <= sequence.start) bench_.model.cover.hit("lock_over_offered_beat");
         int64_t hold       = beat.accepted - first_wait;
-        int64_t excluded   = 0;
-        for (int64_t cycle = first_wait; cycle < beat.accepted; ++cycle) excluded += possibly_full(cycle) ? 1 : 0;
+        bool    near_full  = false;
+        for (int64_t cycle = first_wait; cycle < beat.accepted; ++cycle) near_full = near_full || possibly_full(cycle);
         ++report.held;
-        if (excluded > 0) {
-          ++report.excluded;
+        if (near_full) {
+          ++report.near_full;
           bench_.model.cover.hit("hold_event_queue_full");
         }
-        report.worst_raw = std::max(report.worst_raw, hold);
-        if (hold - excluded > report.worst) {
-          report.worst      = hold - excluded;
+        if (hold > report.worst) {
+          report.worst      = hold;
           report.worst_text = std::string(kind) + " offered at " + std::to_string(beat.offered) +
                               ", sequence from " + std::to_string(sequence.start) + " to " +
                               std::to_string(sequence.last) + ", passed at " + std::to_string(beat.accepted);
@@ -613,9 +619,9 @@ class WordTraffic {
 void check_hold(const HoldReport& report, const std::string& where) {
   expect(report.unmatched == 0, where + ": " + std::to_string(report.unmatched) +
                                     " host beats not found in the array log, the hold cannot be measured");
-  if (report.excluded > 0) {
+  if (report.near_full > 0) {
     std::printf("NOTE %s: %d held beats overlap cycles in which the event queue may have been full\n",
-                where.c_str(), report.excluded);
+                where.c_str(), report.near_full);
   }
   expect(report.worst <= kHoldBound, where + ": host held " + std::to_string(report.worst) +
                                          " cycles on a locked word (" + report.worst_text + ")");
@@ -769,7 +775,6 @@ void test_repair_word_traffic(Bench& bench) {
   }
   metric("repair_word_traffic_latency_cycles", double(worst_latency));
   metric("repair_word_traffic_hold_cycles", double(holds.worst));
-  metric("repair_word_traffic_hold_raw_cycles", double(holds.worst_raw));
   metric("repair_word_traffic_held_beats", double(holds.held));
 }
 
@@ -893,7 +898,6 @@ void test_march_word_traffic(Bench& bench) {
     }
   }
   metric("march_word_traffic_hold_cycles", double(holds.worst));
-  metric("march_word_traffic_hold_raw_cycles", double(holds.worst_raw));
   metric("march_word_traffic_held_beats", double(holds.held));
   metric("march_word_traffic_element_gap_cycles", double(worst_gap));
 }
