@@ -188,8 +188,9 @@ first.
 +------------+--------------------------------------------------------------------+
 | 2          | read-modify-write write-back                                       |
 +------------+--------------------------------------------------------------------+
-| 3          | the first request of a repair sequence (``first`` and ``repair``   |
-|            | set), or any maintenance request that has waited 8 cycles or more  |
+| 3          | the first request of a sequence on the repair path (``first`` and  |
+|            | ``repair`` set), or any maintenance request that has waited 8      |
+|            | cycles or more                                                     |
 +------------+--------------------------------------------------------------------+
 | 4          | host read and host write beats, alternating when both want the     |
 |            | bank                                                               |
@@ -201,16 +202,17 @@ first.
 Two rules of the plan were replaced here. The plan gave priority 3 to the
 start of any remap sequence. The background spare tests then ranked above
 the host and, started for all free spares at a pass start, held reads for
-over 100 cycles, so only repair sequences (migration, cancellation with its
+over 100 cycles, so only the sequences on the repair path now set
+``repair``. These are the repair sequences (migration, cancellation with its
 home-row test, re-home, and the test of an untested target inside a repair)
-now set ``repair``, and background tests run at priority 5 and age like any
-other maintenance. The plan also let a host beat that waited on a lock go at
-priority 4 once the lock was released. Aged maintenance and a remap start
-could then overtake it, or a waiting partial write could pass first and hold
-a waiting read behind its in-flight entry, and the host was held for more
-than 12 cycles (protocol models, cases 7 and 8). A held beat now ranks right
-below the sequence step, the read first, and no sequence opens in the bank
-until both have passed.
+and the two elements of a diagnostic pair. Background tests and transparent
+pass elements run at priority 5 and age like any other maintenance. The plan
+also let a host beat that waited on a lock go at priority 4 once the lock
+was released. Aged maintenance and a remap start could then overtake it, or
+a waiting partial write could pass first and hold a waiting read behind its
+in-flight entry, and the host was held for more than 12 cycles (protocol
+models, cases 7 and 8). A held beat now ranks right below the sequence step,
+the read first, and no sequence opens in the bank until both have passed.
 
 The host accept is decided from registered state and the host row's own
 compares, so it never waits on the maintenance compares. To allow this, a
@@ -290,14 +292,20 @@ access to that row from another source waits in L. The lock is released with
 the end of its sequence (section 4.3), and a host read may already use the
 row in the cycle of the owner's close.
 
-A request that would take the lock waits while a host beat to its row is
-offered, so that beats already queued for the word go first. Every cycle in
-which it waits with such a beat offered is counted, and after
+A transparent pass element waits to take the lock while a host beat to its
+row is offered, so that beats already queued for the word go first. Every
+cycle in which it waits with such a beat offered is counted, and after
 ``LockAgeLimit`` (16) counted cycles host beats no longer hold it back. It
 then takes the lock at the rank of section 4.2, although a beat is offered.
 The count belongs to the request and restarts only when the request passes
-L, so a stream of beats to one word delays an element or a repair by 16
-cycles at most each time it needs the lock.
+L, so a stream of beats to one word delays an element by 16 cycles at most.
+
+A request with ``repair`` set (a diagnostic element or a repair sequence)
+takes the lock without waiting for host beats to its row, because it lies on
+the 256-cycle repair path. A repair of a word found by a host read needs
+four locked starts (the two diagnostic elements, a cancellation copy-back
+and the migration), and a wait of 16 cycles on each would take the budget of
+section 12 past the bound. Beats offered at the take are held as below.
 
 A host beat is held from the first cycle a lock refuses it, or from the
 cycle in which a lock is taken on its row while it is offered, until it
@@ -318,10 +326,10 @@ A beat held from slot 0 therefore passes within 12 cycles, and a beat that
 arrives later passes sooner. A held partial write finds an in-flight entry
 free in time, because no host beat passes L while a write-back is pending,
 so the free slots of the sequence go to the write-backs of earlier partial
-writes before any new one takes an entry. Cycles in which the event queue
-has no room (section 4.9) keep host reads and partial writes out of L in any
-case and are not counted. ``LockWaitRead_A`` and ``LockWaitWrite_A`` check
-the 12 cycles (``HoldLimit``) on every held beat.
+writes before any new one takes an entry. Host reads and partial writes
+never wait for room in the event queue (section 4.9), so every cycle of the
+wait counts. ``LockWaitRead_A`` and ``LockWaitWrite_A`` check the 12 cycles
+(``HoldLimit``) on every held beat.
 
 A host read may use the word in the close cycle because the close comes
 from a flop, the owner makes no access after it, and the fault-table entry
@@ -397,7 +405,8 @@ other two inside the bank. The table below gives the fields of a request.
 +------------+------------------------------------------------------------------+
 | cond       | write only while the scrub watch is still armed                  |
 +------------+------------------------------------------------------------------+
-| repair     | the first request opens a repair sequence, priority 3            |
+| repair     | the sequence lies on the repair path: its first request has      |
+|            | priority 3 and takes the lock without waiting for host beats     |
 +------------+------------------------------------------------------------------+
 
 Every maintenance access answers once, in C, on the response bus with its
@@ -412,12 +421,18 @@ cycle before C, which the element engine needs for its base.
 Each host read or read-modify-write read whose status is not clean raises an
 event in C with the logical and physical row, status, syndrome and bit
 position. The bank counts it at once for ``HOST_CE_COUNT`` or
-``HOST_UE_COUNT`` and puts it in a 2-entry event queue towards hf_diag.
-Uncorrectable events sit ahead of correctable ones. When the queue is full,
-an uncorrectable event replaces the youngest correctable one, and a
-correctable event is dropped. A third uncorrectable event is also dropped,
-which takes repeated reads of failing words and loses nothing, because the
-queued event of the same kind already starts the diagnosis.
+``HOST_UE_COUNT`` and puts it in a 2-entry event queue (``EventDepth``)
+towards hf_diag. Uncorrectable events sit ahead of correctable ones. When
+the queue is full, an uncorrectable event replaces the youngest correctable
+one, and a correctable event is dropped. A third uncorrectable event is also
+dropped, which takes repeated reads of failing words and loses nothing,
+because the queued event of the same kind already starts the diagnosis.
+Every lost event pulses ``event_drop_o``.
+
+The queue never refuses an event, so host reads and partial writes enter L
+whatever it holds. A wait for queue room would let a stream of
+uncorrectable reads to the bank keep a held beat, and with it every
+sequence of the bank, waiting without bound (design review, R-3).
 
 
 ------
@@ -579,14 +594,16 @@ had been correctable (case 6, design rule S-4).
 ==================
 
 hf_tmarch starts one element every ``MARCH_CTRL.INTERVAL`` cycles (16 at the
-least) while ``ENABLE`` is set and ``INIT_DONE`` has risen. Word w is row
-w div 8 of bank w mod 8, computed with shifts, and each word gets element 0
+least) while ``ENABLE`` is set and ``INIT_DONE`` has risen. Word w is row w
+div 8 of bank w mod 8, computed with shifts, and each word gets element 0
 and then element 1. Diagnostic pairs from hf_diag wait in a one-entry queue
 and go ahead of the pass, both elements back to back on one word, whatever
-``ENABLE`` says. Each pass start pulses ``pass_start`` to every hf_remap,
-and the end of a pass advances ``PASS_COUNT``. Element reports go to hf_diag
-in order, and each taken report drives ``MARCH_FAIL_COUNT`` and
-``DIAG_LAST``.
+``ENABLE`` says. A pair enters the offer register only when it is empty, so
+it can wait for two pass elements of its bank, one in the engine and one in
+the register. Diagnostic elements set ``repair`` on their requests (section
+4.5). Each pass start pulses ``pass_start`` to every hf_remap, and the end
+of a pass advances ``PASS_COUNT``. Element reports go to hf_diag in order,
+and each taken report drives ``MARCH_FAIL_COUNT`` and ``DIAG_LAST``.
 
 A transparent pass covers every logical word (home rows in service and
 mapped spares) and, through the remap retests, every free spare. Retired
@@ -991,8 +1008,8 @@ The table below gives each target and how the design meets it.
 +----------------------------------+----------------------------------------------------+
 | Two-fault word served from a     | fault table, spares tested ahead, repair sequences |
 | spare within 256 cycles, no      | at priority 1 once started and at priority 3 to    |
-| write lost                       | start, multi-fault work first, host beats to the   |
-|                                  | word hold a lock back 16 cycles at most            |
+| write lost                       | start, multi-fault work first, sequences on the    |
+|                                  | repair path locking without waiting for host beats |
 +----------------------------------+----------------------------------------------------+
 | Host held on a locked word 12    | one sequence per bank of 12 cycles at most, held   |
 | cycles at most                   | host beats right below the sequence, a held read   |
@@ -1010,10 +1027,12 @@ latency of that write but to no bound of the interface.
 
 The table below adds up the worst case of a two-fault word found by a host
 read, with no fault-table entry, the remap CAM full and saturating host
-traffic, from the bounds of the sections above. Four of the six sequences
-take the lock of the word (the two elements, the copy-back and the
-migration), and a stream of host beats to that word can hold each of them
-back for 16 cycles.
+traffic, from the bounds of the sections above. The repair runs six
+sequences, and four of them take the lock of the word (the two diagnostic
+elements, the copy-back and the migration), all without waiting for host
+beats (section 4.5). Only transparent pass elements wait for host beats to
+their word, and two of them can stand ahead of the diagnostic pair in the
+bank's element engine and offer register (section 7.2).
 
 +--------------------------------------------------------+----------+
 | Step                                                   | Cycles   |
@@ -1022,7 +1041,8 @@ back for 16 cycles.
 +--------------------------------------------------------+----------+
 | diagnosis update and pair request                      | 4        |
 +--------------------------------------------------------+----------+
-| wait for the open sequence in the bank                 | 12       |
+| two pass elements ahead of the pair, each with a lock  | 60       |
+| count of 16, 12 cycles and its report                  |          |
 +--------------------------------------------------------+----------+
 | diagnostic pair, two elements and their reports        | 28       |
 +--------------------------------------------------------+----------+
@@ -1036,18 +1056,22 @@ back for 16 cycles.
 +--------------------------------------------------------+----------+
 | migration into the spare                               | 12       |
 +--------------------------------------------------------+----------+
-| delay of 6 sequence starts by held host beats,         | 72       |
-| write-backs or aged maintenance, 12 each               |          |
+| delay of 8 sequence starts (the two pass elements and  | 96       |
+| the six of the repair) by a sequence of another        |          |
+| source, held host beats, write-backs or aged           |          |
+| maintenance, 12 each                                   |          |
 +--------------------------------------------------------+----------+
-| delay of 4 lock takes by host beats to the word, 16    | 64       |
-| each                                                   |          |
-+--------------------------------------------------------+----------+
-| total                                                  | 248      |
+| total                                                  | 256      |
 +--------------------------------------------------------+----------+
 
-The sum stays within the 256 cycles, although every delay is counted at its
-worst at once. The lock count of section 4.5 overlaps the other delays of a
-start whenever host beats to the word are offered during them.
+The sum meets the 256 cycles with every delay counted at its worst at once.
+The lock count of a pass element also runs during the delays of its start
+whenever host beats to its word are offered, so the two rarely add up in
+full. A word found by a March element needs no diagnostic pair, and its
+worst case (close and report, dispatch, the four repair sequences and their
+starts) is 110 cycles. With the lock count on every locked start, as first
+built, the four starts of the repair added 64 cycles and the sum passed the
+bound (design review, R-2).
 
 ----------------------------------------
 13 Rules changed since the plan
@@ -1092,9 +1116,11 @@ the section that now holds it.
 |                                | read may pass in the close     | offered                |
 |                                | cycle (4.2, 4.5)               |                        |
 +--------------------------------+--------------------------------+------------------------+
-| Lock taken only while no host  | after 16 cycles of waiting on  | host beats to one word |
-| beat to the word is offered    | host beats the lock is taken   | starved its element or |
-| (4.5)                          | with a beat offered (4.5)      | repair                 |
+| Lock taken only while no host  | a pass element takes it after  | host beats to one word |
+| beat to the word is offered    | 16 cycles of waiting on host   | starved its element or |
+| (4.5)                          | beats, a diagnostic element or | repair, and the lock   |
+|                                | repair sequence at once (4.5)  | count broke the repair |
+|                                |                                | bound (R-2)            |
 +--------------------------------+--------------------------------+------------------------+
 | One lookup on the granted row  | six lookups from registered    | synthesis, macro       |
 | in L (4.1)                     | rows, grant mux after the CAM  | address path           |

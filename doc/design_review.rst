@@ -19,7 +19,9 @@ could be shown with a failing case were kept, and the plan was fixed for each
 of them.
 
 Rows DR-1 to DR-11 come from the first review of the plan. Rows S-1 to S-6
-come from a second review of the repair, cancellation and test sequences.
+come from a second review of the repair, cancellation and test sequences. Rows
+R-1 to R-3 come from a review of the lock count, the held host beats and
+the close-cycle read added to the bank arbiter.
 Rows M-1 to M-8 are the counterexamples of the protocol models, checked
 before the RTL of the repair loop was written. Tests are top-level tests of
 the C++ testbench unless stated, and a test that is not written yet is
@@ -160,6 +162,33 @@ the architecture document.
 |        |         | failures, so healthy spares are | the home rows, and the remap is | runs.                            |
 |        |         | retired.                        | held while the spares are       |                                  |
 |        |         |                                 | tested (7.4).                   |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-1    | high    | An element takes the lock of a  | A held read may pass in the     | The bank testbench's             |
+|        |         | word with a read and a write to | owner's close cycle, which      | ``lock_stream`` and              |
+|        |         | it offered in the take cycle.   | comes from a flop, so the held  | ``march_word_traffic``, hold     |
+|        |         | The held write passes at slot   | read passes by slot 11 and the  | measured.                        |
+|        |         | 13, one cycle past the 12-cycle | held write by slot 12 (4.5).    |                                  |
+|        |         | hold.                           |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-2    | high    | A word found by a host read is  | Only a transparent pass element | ``repair_word_traffic``, latency |
+|        |         | repaired under a stream of host | waits for host beats to its     | and hold measured, and           |
+|        |         | beats to it. The diagnostic     | word. Diagnostic elements and   | ``lock_stream``, which checks    |
+|        |         | pair, the copy-back and the     | repair sequences set ``repair`` | the wait of every repair-path    |
+|        |         | migration each wait 16 cycles   | and take the lock at once, and  | lock request.                    |
+|        |         | for the lock, and with two pass | the budget comes to 256 cycles  |                                  |
+|        |         | elements ahead of the pair in   | (4.5, 12).                      |                                  |
+|        |         | the element engine the worst    |                                 |                                  |
+|        |         | case passes 256 cycles.         |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-3    | high    | The host reads an uncorrectable | The event queue never refuses   | ``LockWaitRead_A`` and           |
+|        |         | word of a bank every cycle. The | an event, so host reads and     | ``LockWaitWrite_A`` in every     |
+|        |         | event queue stays full of       | partial writes never wait for   | test, ``repair_word_traffic``    |
+|        |         | uncorrectable events, host      | its room, and the hold counts   | and ``march_word_traffic`` with  |
+|        |         | reads wait for its room, and    | every cycle. Only a third       | every cycle counted, and         |
+|        |         | the cycles without room were    | uncorrectable event that finds  | ``ue_in_ce_flood``.              |
+|        |         | left out of the hold, so a held | two waiting is lost (4.5, 4.9). |                                  |
+|        |         | beat and every repair of the    |                                 |                                  |
+|        |         | bank wait without bound.        |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 
 -----------------------------------

@@ -144,7 +144,8 @@ top level only.
 +----------------+------------------------------------------------------------------+
 | hf_bank_pipe   | The grant of every cycle against the priority table and the      |
 |                | claim rule, one sequence per bank and its 12-cycle limit, the    |
-|                | close input, lock taking with the 16-cycle lock count, held host |
+|                | close input, lock taking with the 16-cycle lock count for pass   |
+|                | elements and at once for requests with ``repair`` set, held host |
 |                | beats against the 12-cycle hold under a stream of reads and      |
 |                | partial writes to one word, the in-flight write table and its    |
 |                | hazards, the scrub watch and conditional writes, the fault table |
@@ -525,21 +526,22 @@ array read of its row before its write-back. A beat is offered from the
 later of its handshake, shifted by the offset measured on a quiet word, and
 the cycle after the previous beat of its channel passed. The array accesses
 of the word's rows that belong to no host beat are grouped into the
-sequences that held the word. The hold of a beat offered while a sequence
-held the word runs from the later of its offer and the sequence's first
-access to its pass. The specification does not count the cycles in which
-the bank's event queue is full. A queue can only be full while two host
-reads of the bank that found an error (its own syndromes are read from the
-array log) entered it within the last 80 cycles, twice the intake bound, so
-such cycles are taken out and reported with a ``NOTE`` line. The table below
-lists the metrics of these tests.
+sequences that held the word. A sequence holds the lock until its last access when that is
+a write, until two slots after its last read for an element, and until four
+cycles after its last read otherwise. The hold of a beat offered while a
+sequence held the word runs from the later of its offer and the sequence's
+first access to its pass, so a wait on the in-flight write of a partial
+write to the word, after a lock has ended, is not counted. Every other cycle
+counts, whatever the bank's event queue holds. A held beat that waited while
+the queue may have been full (two host reads of the bank that found an error
+within the last 80 cycles, twice the intake bound) is reported with a
+``NOTE`` line. The table below lists the metrics of these tests.
 
 +------------------------------+----------------------------------------------------+
 | Test                         | Metric                                             |
 +==============================+====================================================+
 | ``repair_word_traffic``      | ``repair_word_traffic_latency_cycles``,            |
-|                              | ``..._hold_cycles``, ``..._hold_raw_cycles``,      |
-|                              | ``..._held_beats``                                 |
+|                              | ``..._hold_cycles``, ``..._held_beats``            |
 +------------------------------+----------------------------------------------------+
 | ``march_word_traffic``       | ``march_word_traffic_hold_cycles``,                |
 |                              | ``..._element_gap_cycles``                         |
@@ -762,11 +764,6 @@ The limits below hold for this release.
 * ``model_spare_failed_after_test`` fails and is listed as a known failure
   of ``dv/tb/top.mk``. A migration still copies an uncorrectable word raw
   into a spare, against the interface specification, section 7.
-* ``repair_word_traffic`` and ``march_word_traffic`` fail and are listed as
-  known failures of ``dv/tb/repair.mk``. A sequence that needs the lock of a
-  word waits for as long as host beats to the word are offered, so under
-  back-to-back traffic no element, diagnostic pair or migration takes the
-  lock, against the lock age of the interface specification, section 7.
 * ``intake_flood`` fails and is listed as a known failure. Uncorrectable
   bank events starve the other intake sources for as long as they arrive,
   against the intake bound of the interface specification, section 8.2, so

@@ -37,7 +37,7 @@ tests.
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline: priority table, one sequence per bank, word lock with a 16-cycle lock count, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, event queue | built, tested |
+| Bank pipeline: priority table, one sequence per bank, word lock with a 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, event queue | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
 | Remap CAM: RC2F and RC1F allocation, spare test, migration, cancellation with home-row test, re-home, tested-ahead entries, per-pass free-spare test | built, tested |
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release | built, tested |
@@ -59,8 +59,8 @@ from the top-level tests of `make test` on seed 1 unless stated.
 | One transparent pass, stuck-at faults detected | 99% | 100% (1,698 faults) | `make test` (`march_cov_stuck`) |
 | One transparent pass, transition faults detected | 99% | 100% (1,728 faults) | `make test` (`march_cov_transition`) |
 | One transparent pass, intra-word coupling faults detected | 90% | 99.6% to 99.9% by seed (inversion and state 100%, idempotent 98.7% to 99.7%) | `make test` (`march_cov_coupling`) |
-| Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 48 found by a read, 66 under saturating partial writes, 106 with the CAM full, 108 worst case seen | `make test` (`repair_latency*`, `cancel_*`) |
-| Host held on a locked word | at most 12 cycles | 11 | `make test` (`march_host_hold`, `lock_hold_back_to_back`) |
+| Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 48 found by a read, 51 under saturating partial writes, 96 with the CAM full, 136 under back-to-back beats to the word (worst seen) | `make test` (`repair_latency*`, `cancel_*`, `repair_word_traffic`) |
+| Host held on a locked word | at most 12 cycles | 11, and 12 under back-to-back beats to the word | `make test` (`march_host_hold`, `lock_hold_back_to_back`, `repair_word_traffic`, `march_word_traffic`) |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +4 ps estimated after buffering, -160 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 239,835 cells, 56 macros | `make synth` |
 
@@ -119,9 +119,6 @@ tools/README.rst.
   not yet in CI. The bank_pipe share has no survivor left and is not in CI
   yet. Mutants m37 and m42 are waived with reasons in
   dv/mutants/waivers.txt.
-- The 12-cycle host hold and the 16-cycle lock count are checked by the
-  bank testbench and by assertions. The top-level tests do not yet measure
-  them under back-to-back reads and partial writes to the word under repair.
 - Diagnosis limits: while the host reads uncorrectable words at more than one
   a cycle across the banks, every other intake source waits. A March report
   that finds the diagnosis CAM full while a diagnostic element pair runs is
