@@ -140,6 +140,7 @@ module tb_hf_bank_pipe;
   int          flip_pct;  // soft flip per cycle, per mille
   int          detect_toggle_pct;
   int          element_pct;  // March jobs shaped as an element
+  int          diag_pct;  // elements with repair set, as diagnostic ones
   int          repair_pct;  // remap jobs that open a repair
   int          remap_count;
   bit          scramble_idle;  // random request fields while valid is low
@@ -420,6 +421,10 @@ module tb_hf_bank_pipe;
     return takes_lock(src) && !mnt_req[src-SrcMnt].repair;
   endfunction
 
+  function automatic bit lock_aged(int src);
+    return lock_wait[src-SrcMnt] >= LockAgeLimit;
+  endfunction
+
   // A host beat to the row of src is offered. With held_only set, only a
   // beat that was refused in the last cycle counts.
   function automatic bit host_on_row(int src, bit held_only);
@@ -439,9 +444,7 @@ module tb_hf_bank_pipe;
       if (req.first && seq_valid && seq_owner != src) return 1'b0;
       if (req.first && !req.last && (rd_waiter || wr_waiter)) return 1'b0;
       if (req.phys) return 1'b1;
-      if (waits_for_host(src) && lock_wait[src-SrcMnt] < LockAgeLimit
-          && host_on_row(src, held_only))
-        return 1'b0;
+      if (waits_for_host(src) && !lock_aged(src) && host_on_row(src, held_only)) return 1'b0;
       if (lock_held && lock_owner != src && held_row == row) return 1'b0;
     end else begin
       // A host read may use the word in the cycle of the owner's close
@@ -1255,7 +1258,7 @@ module tb_hf_bank_pipe;
         lock_req_since[s] = -1;
         continue;
       end
-      if (waits_for_host(SrcMnt + s) && host_on_row(SrcMnt + s, 1'b0) && lock_wait[s] < LockAgeLimit)
+      if (waits_for_host(SrcMnt + s) && !lock_aged(SrcMnt + s) && host_on_row(SrcMnt + s, 1'b0))
         lock_wait[s]++;
     end
   endfunction
@@ -1341,7 +1344,7 @@ module tb_hf_bank_pipe;
     // slot 11 after an idle slot, some of them diagnostic
     if (s == int'(MntMarch) && rng.chance(element_pct)) begin
       bit diagnostic;
-      diagnostic = rng.chance(30);
+      diagnostic = diag_pct > 0 && rng.chance(diag_pct);
       for (int k = 0; k < 9; k++) begin
         step = plain_step(k % 2 == 1, row);
         step.first = k == 0;
@@ -1604,6 +1607,7 @@ module tb_hf_bank_pipe;
     flip_pct = 20;
     detect_toggle_pct = 0;
     element_pct = 30;
+    diag_pct = 0;
     repair_pct = 30;
     remap_count = 12;
     scramble_idle = 1'b0;
@@ -1800,6 +1804,7 @@ module tb_hf_bank_pipe;
         mnt_pct[MntRemap] = 25;
         mnt_pct[MntInit] = 10;
         element_pct = 100;
+        diag_pct = 30;
         repair_pct = 100;
         phys_pct = 0;
         hot_rows = 1;
