@@ -19,10 +19,10 @@ could be shown with a failing case were kept, and the plan was fixed for each
 of them.
 
 Rows DR-1 to DR-11 come from the first review of the plan. Rows S-1 to S-6
-come from a second review of the repair, cancellation and test sequences. Rows
-R-1 to R-3 come from a review of the lock count, the held host beats and
-the close-cycle read added to the bank arbiter.
-Rows M-1 to M-8 are the counterexamples of the protocol models, checked
+come from a second review of the repair, cancellation and test sequences.
+Rows R-1 to R-12 come from a review of the changes that added the lock
+count, the 12-cycle hold, the diagnosis intake bound, the patrol and demand
+scrub, the error log and the interrupt. Rows M-1 to M-8 are the counterexamples of the protocol models, checked
 before the RTL of the repair loop was written. Tests are top-level tests of
 the C++ testbench unless stated, and a test that is not written yet is
 marked planned.
@@ -175,10 +175,10 @@ the architecture document.
 |        |         | repaired under a stream of host | waits for host beats to its     | and hold measured, and           |
 |        |         | beats to it. The diagnostic     | word. Diagnostic elements and   | ``lock_stream``, which checks    |
 |        |         | pair, the copy-back and the     | repair sequences set ``repair`` | the wait of every repair-path    |
-|        |         | migration each wait 16 cycles   | and take the lock at once, and  | lock request.                    |
-|        |         | for the lock, and with two pass | the budget comes to 256 cycles  |                                  |
-|        |         | elements ahead of the pair in   | (4.5, 12).                      |                                  |
-|        |         | the element engine the worst    |                                 |                                  |
+|        |         | migration each wait 16 cycles   | and take the lock at once       | lock request. The budget sum of  |
+|        |         | for the lock, and with two pass | (4.5, 12).                      | section 12 still passes 256 with |
+|        |         | elements ahead of the pair in   |                                 | the intake steps, so the bound   |
+|        |         | the element engine the worst    |                                 | is measured, not proven.         |
 |        |         | case passes 256 cycles.         |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | R-3    | high    | The host reads an uncorrectable | The event queue never refuses   | ``LockWaitRead_A`` and           |
@@ -190,6 +190,63 @@ the architecture document.
 |        |         | left out of the hold, so a held | two waiting is lost (4.5, 4.9). |                                  |
 |        |         | beat and every repair of the    |                                 |                                  |
 |        |         | bank wait without bound.        |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-4    | high    | The architecture document still | Sections 4.2 to 4.9, 8, 9 and   | ``intake_flood``, and the intake |
+|        |         | gave the old lock rule, an      | 10 were rewritten with the RTL. | assertion ``WaitBounded_A`` in   |
+|        |         | intake in which uncorrectable   | Every intake source has a wait  | every test.                      |
+|        |         | events starve the other         | count and goes first once       |                                  |
+|        |         | sources, and a finding without  | overdue (9.1).                  |                                  |
+|        |         | room counted as unrepaired.     |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-5    | high    | A word with one stuck bit that  | A due patrol slot goes before   | The scrub testbench's ``demand`` |
+|        |         | stays in place is read every 50 | the next demand slot (8).       | and ``random`` tests, and        |
+|        |         | cycles. It is queued for a      |                                 | ``scrub_demand_stuck_bit``.      |
+|        |         | demand slot each time, and      |                                 |                                  |
+|        |         | while demand slots go first the |                                 |                                  |
+|        |         | patrol never runs.              |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-6    | high    | All 32 diagnosis entries wait   | None in this release. The       | ``irq_deferred`` provokes a      |
+|        |         | for diagnostic pairs and the    | finding raises DEFERRED and     | deferral. The unrepaired case is |
+|        |         | remap CAM of a bank is full. A  | writes a record, and it is      | not tested.                      |
+|        |         | two-fault March finding in that | found again on the next pass.   |                                  |
+|        |         | bank is deferred, not counted   | Listed as a known issue.        |                                  |
+|        |         | as unrepaired, and found again  |                                 |                                  |
+|        |         | one pass later.                 |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-7    | medium  | A stuck column yields a stream  | An unrepaired entry is replaced | ``log_cam_full_unrepaired``. The |
+|        |         | of findings that replaces the   | only while 16 or more are held, | repeat count is not tested.      |
+|        |         | entry of an unrepaired word,    | and the interface specification |                                  |
+|        |         | which is then counted again one | states when a word counts twice |                                  |
+|        |         | pass later.                     | (8.2).                          |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-8    | medium  | A word with one stuck bit read  | The last 4 places of the log    | The register testbench's ``log`` |
+|        |         | every cycle fills the error log | are kept for uncorrectable,     | test, and ``errlog_overflow``.   |
+|        |         | with corrected-read records,    | unrepaired and deferred records |                                  |
+|        |         | and an UNREPAIRED record is     | (interface 9.5).                |                                  |
+|        |         | then dropped.                   |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-9    | low     | The word accepted in the scrub  | The rule now names the write    | ``scrub_rmw_race`` and           |
+|        |         | rule could mean the W handshake | entering the bank's pipeline    | ``scrub_flip_during_rmw``.       |
+|        |         | or the bank taking the write,   | after the scrub read (interface |                                  |
+|        |         | which differ when the bank      | 7).                             |                                  |
+|        |         | holds the write off.            |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-10   | low     | The error-log order of two      | Stated in interface 9.5: the    | The register testbench's ``log`` |
+|        |         | records in one cycle, a pop     | pop first, the event record     | and ``random`` tests.            |
+|        |         | meeting pushes on a full log,   | before the outcome record,      |                                  |
+|        |         | and the visibility of a new     | visible from the next setup     |                                  |
+|        |         | record were not stated.         | phase.                          |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-11   | low     | The patrol due time after an    | The interval in force is        | The scrub testbench's            |
+|        |         | interval change or a new        | compared with the cycles since  | ``enables`` test, and            |
+|        |         | PATROL_EN, and what             | the last patrol start or        | ``scrub_interval_change``.       |
+|        |         | DEMAND_DROP_COUNT counts, were  | enable, and only full-queue     |                                  |
+|        |         | open.                           | drops count (interface 8.6).    |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R-12   | low     | A recurring error on a mapped   | Interface 8.2 states that one   | ``spare_turns_faulty``.          |
+|        |         | word whose pair proves one bit  | proven bit in the spare is      |                                  |
+|        |         | in its spare could spend a      | enough for a re-home.           |                                  |
+|        |         | spare or not.                   |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 
 -----------------------------------

@@ -937,52 +937,6 @@ Interrupt sources       ``UNREPAIRED`` enabled    ``IRQ_ENABLE``
 The table below lists the registers. Every register is 32 bits wide, and
 bits not listed read as zero and ignore writes.
 
-Offset  Name              Access        Reset         Fields
-======  ================  ============  ============  ===============================================
-0x000   ID                RO            0x48464253    block identifier ("HFBS")
-0x004   VERSION           RO            0x00020000    release of this register map
-0x008   ECC_CTRL          RW            0x00000000    [0] DETECT_ONLY
-0x00C   STATUS            RO            0x00000000    [0] INIT_DONE, set when the initialization
-                                                      sweep has finished
-0x010   HOST_CE_COUNT     RO, W clears  0x00000000    [31:0] corrected host reads
-0x014   HOST_UE_COUNT     RO, W clears  0x00000000    [31:0] uncorrectable host reads
-0x018   INIT_CTRL         RW            0x00000000    [0] GO, starts a held initialization sweep
-0x01C   REPAIR_CTRL       RW            0x00000001    [0] POLICY, 0 UE_ONLY, 1 SPARE_WHILE_LAST
-0x020   MARCH_CTRL        RW            0x00010001    [0] ENABLE, [31:8] INTERVAL in cycles
-0x024   MARCH_STATUS      RO            0x00000000    [0] BOOT_DONE, [1] BOOT_RAN,
-                                                      [31:16] PASS_COUNT
-0x028   REMAP_INDEX       RW            0x00000000    [2:0] BANK, [13:8] ENTRY
-0x02C   REMAP_ENTRY       RO            0x3F000000    [11:0] ROW, [13:12] STATE, [14] MULTI,
-                                                      [15] CANCELLABLE, [23:16] RC2F, [31:24] RC1F
-0x030   REMAP_CHANGES     RO            0x00000000    [15:0] change count of the bank
-0x034   REMAP_ALLOC       RW            0x00000000    write: [11:0] ROW, [14:12] BANK, [16] MULTI,
-                                                      read: [31] BUSY
-0x038   REPAIR_COUNT      RO, W clears  0x00000000    [31:0] completed repairs
-0x03C   UNREPAIRED_COUNT  RO, W clears  0x00000000    [31:0] multi-fault words left unrepaired
-0x040   MARCH_FAIL_COUNT  RO, W clears  0x00000000    [31:0] element reports with a failing bit
-0x044   DIAG_LAST         RO            0x00000000    [2:0] BANK, [15:4] ROW, [22:16] COUNT,
-                                                      [25:24] CLASS
-0x048   SCRUB_CTRL        RW            0x00040003    [0] PATROL_EN, [1] DEMAND_EN,
-                                                      [31:8] INTERVAL in cycles
-0x04C   SCRUB_STATUS      RO            0x00000000    [31:16] PASS_COUNT
-0x050   SCRUB_CE_COUNT    RO, W clears  0x00000000    [31:0] scrub slots that wrote back a
-                                                      corrected word
-0x054   SCRUB_UE_COUNT    RO, W clears  0x00000000    [31:0] scrub reads found uncorrectable
-0x058   DEMAND_DROP_COUNT RO, W clears  0x00000000    [31:0] corrected reads dropped on a full
-                                                      demand queue
-0x05C   EVENT_DROP_COUNT  RO, W clears  0x00000000    [31:0] host read events lost by full bank
-                                                      event queues
-0x060   DEFERRED_COUNT    RO, W clears  0x00000000    [31:0] findings deferred for lack of
-                                                      diagnosis room
-0x064   IRQ_STATUS        RW1C          0x00000000    interrupt sources, section 9.6
-0x068   IRQ_ENABLE        RW            0x00000002    one enable per IRQ_STATUS bit
-0x06C   ERRLOG_STATUS     RO            0x00000000    [5:0] LEVEL, records held
-0x070   ERRLOG_DROP_COUNT RO, W clears  0x00000000    [31:0] records lost on a full log
-0x074   ERRLOG_DATA0      RO            0x00000000    oldest record, first word (section 9.5)
-0x078   ERRLOG_DATA1      RO, R pops    0x00000000    oldest record, second word; the read
-                                                      removes the record
-======  ================  ============  ============  ===============================================
-=======
 ======  ==================  ============  ============  ===============================================
 Offset  Name                Access        Reset         Fields
 ======  ==================  ============  ============  ===============================================

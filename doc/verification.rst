@@ -408,7 +408,7 @@ source to the top-level build.
 +-----------------------------------+----------------------------------------+-------------+
 
 6.4 Bound tests
-========
+===============
 
 The tests below are listed in ``dv/tb/repair.mk``. They drive the host
 traffic that the bounds of the interface specification are stated against
