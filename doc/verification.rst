@@ -52,9 +52,19 @@ a read. The model also checks the AR and AW order of responses, the
 outstanding limits, the B response of every burst and the read latency of
 uncontended reads.
 
+While either scrub source is on, a word that reads correctable at one bit
+may be written back corrected at any instant. The model therefore keeps, for
+each word, every cell state that a write-back may have left since the word
+was last written, and a read or a partial write is accepted when its
+response matches one of them. A soft flip is applied to each of these
+states, so a word with two flips may read uncorrectable or, when the scrub
+cleaned the first flip in between, corrected. The data returned with OKAY is
+always the last written value.
+
 Tests that need a quiet bank or exact error counts clear
 ``MARCH_CTRL.ENABLE`` first, because the transparent March is on after
-reset.
+reset. Tests of the scrub also set ``SCRUB_CTRL`` before the sweep ends, so
+that no slot runs that the test did not ask for.
 
 -----------
 3 Testbench
@@ -142,9 +152,12 @@ top level only.
 |                | for random pairs, a pair with p equal to q, and random words     |
 |                | against the independent implementation.                          |
 +----------------+------------------------------------------------------------------+
-| hf_bank_pipe   | Arbitration priorities with the claim rule, one sequence per     |
-|                | bank and its 12-cycle limit, the close input, lock taking and    |
-|                | handover to a waiting host, the in-flight write table and its    |
+| hf_bank_pipe   | The grant of every cycle against the priority table and the      |
+|                | claim rule, one sequence per bank and its 12-cycle limit, the    |
+|                | close input, lock taking with the 16-cycle lock count for pass   |
+|                | elements and at once for requests with ``repair`` set, held host |
+|                | beats against the 12-cycle hold under a stream of reads and      |
+|                | partial writes to one word, the in-flight write table and its    |
 |                | hazards, the scrub watch and conditional writes, the fault table |
 |                | with known-pair correction, events, reset in mid-traffic, and    |
 |                | the fixed latency of stage C.                                    |
@@ -157,6 +170,60 @@ top level only.
 | hf_sram_wrap   | The synthesis wrapper on models of the ASAP7 macros: every row   |
 |                | and bit, and read data held until the next read.                 |
 +----------------+------------------------------------------------------------------+
+| hf_regs        | Every APB response and ``irq_o`` against a cycle model of the    |
+|                | register map: reset values and lanes of the new controls, the    |
+|                | error log filled, overflowed and drained, two records with one   |
+|                | place, a pop meeting a push on a full log, every interrupt       |
+|                | source with its lane clear and an event meeting its clear, the   |
+|                | counters with summed bank pulses, reset with a transfer in       |
+|                | flight, and a random mix of all of these.                        |
+| hf_scrub       | Every slot outcome against behavioural banks with an array and   |
+|                | fault model (clean, corrected, recurring, uncorrectable, known   |
+|                | pair, write-back lost to a host write, write-back held), request |
+|                | fields and holds, the 12-cycle sequence limit, demand merge and  |
+|                | drops with two pulses a cycle, demand ahead of the patrol,       |
+|                | patrol order, pacing and wrap, report hold, enable changes,      |
+|                | reset in every phase of a slot, and nothing before               |
+|                | ``INIT_DONE``.                                                   |
++----------------+------------------------------------------------------------------+
+
+hf_diag has no testbench of its own. Its concurrent assertions run in every
+top-level test, and the table below lists those that check the rules of the
+interface specification, section 8.2, and the error-log rules of section
+9.5.
+
++--------------------------+------------------------------------------------------------+
+| Assertion                | Rule                                                       |
++==========================+============================================================+
+| ``WaitBounded_A``        | every intake source, while it may be taken, waits fewer    |
+|                          | than 40 cycles, counted apart from the design's counters   |
++--------------------------+------------------------------------------------------------+
+| ``UncorrFirst_A``,       | uncorrectable events go first unless a source is overdue,  |
+| ``MarchOverdueFirst_A``  | and the March first among overdue sources                  |
++--------------------------+------------------------------------------------------------+
+| ``MarchHeld_A``,         | every source but the bank queues holds its offer until it  |
+| ``ScrubHeld_A``,         | is taken                                                   |
+| ``DoneHeld_A``,          |                                                            |
+| ``AllocHeld_A``          |                                                            |
++--------------------------+------------------------------------------------------------+
+| ``FindingKept_A``        | a finding merges, takes an entry or is deferred            |
++--------------------------+------------------------------------------------------------+
+| ``UnrepairedOnlyDone_A`` | only a remap completion counts a word unrepaired           |
++--------------------------+------------------------------------------------------------+
+| ``RecordReplacedMany_A`` | an unrepaired entry is replaced only while 16 or more are  |
+|                          | held                                                       |
++--------------------------+------------------------------------------------------------+
+| ``KeyOnce_A``,           | one entry a word, one repair a bank                        |
+| ``OneRepairPerBank_A``   |                                                            |
++--------------------------+------------------------------------------------------------+
+| ``OneOutcome_A``,        | one outcome record an event, in the cycle of the event's   |
+| ``OutcomeOfEvent_A``,    | own record and for the same word                           |
+| ``OutcomeWord_A``        |                                                            |
++--------------------------+------------------------------------------------------------+
+
+The covers ``OverdueGrant_C``, ``Deferred_C`` and ``RecordReplaced_C`` mark
+an overdue source taken during uncorrectable events, a deferred finding and
+a replaced unrepaired entry.
 
 ---------------------
 6 Top-level tests
@@ -328,6 +395,7 @@ source to the top-level build.
 +-----------------------------------+----------------------------------------+-------------+
 | ``boot_march_cam_overflow``       | more two-fault home rows at boot than  | 8.1         |
 |                                   | spares, the rest counted unrepaired    |             |
+|                                   | once each                              |             |
 +-----------------------------------+----------------------------------------+-------------+
 | ``march_transition_restore``,     | the restore cases of section 6.2 on    | DR-2, S-4   |
 | ``march_correctable_restore``     | chosen words                           |             |
@@ -339,23 +407,181 @@ source to the top-level build.
 |                                   | its reset interval and at 16           |             |
 +-----------------------------------+----------------------------------------+-------------+
 
-6.4 Planned tests
+6.4 Bound tests
+===============
+
+The tests below are listed in ``dv/tb/repair.mk``. They drive the host
+traffic that the bounds of the interface specification are stated against
+and check each bound at the ports. The last column gives the section of the
+interface specification.
+
++------------------------------+---------------------------------------------+-------------+
+| Test                         | Case                                        | Section     |
++==============================+=============================================+=============+
+| ``repair_word_traffic``      | reads, partial writes and full writes to a  | 7, 8.1      |
+|                              | two-fault word without gaps from its        |             |
+|                              | finding to its migration, found by a read   |             |
+|                              | and by the March, with the CAM full, with   |             |
+|                              | the first spare faulty from reset, and with |             |
+|                              | the CAM full and the freed spare failing    |             |
+|                              | its test                                    |             |
++------------------------------+---------------------------------------------+-------------+
+| ``march_word_traffic``       | the same traffic to a fault-free and to a   | 7, 8.1, 8.3 |
+|                              | single-fault word under the March, with the |             |
+|                              | CAM full (word left to ECC) and with the    |             |
+|                              | last spare faulty from reset (word repaired |             |
+|                              | into entry 62)                              |             |
++------------------------------+---------------------------------------------+-------------+
+| ``intake_flood``             | uncorrectable reads and failing partial     | 8.1, 8.2    |
+|                              | writes on banks 6 and 7, two repairs one    |             |
+|                              | after the other in bank 2 and an element    |             |
+|                              | report in bank 3                            |             |
++------------------------------+---------------------------------------------+-------------+
+| ``march_reports_busy``       | 24 consecutive single-fault words under     | 8.2, 8.3    |
+|                              | UE_ONLY with uncorrectable reads and        |             |
+|                              | diagnostic pairs keeping diagnosis busy,    |             |
+|                              | every element report counted                |             |
++------------------------------+---------------------------------------------+-------------+
+| ``repair_untested_target``   | two multi-fault words of a bank with free   | 8.1         |
+|                              | spares found back to back, then three       |             |
+|                              | cancelling single-fault entries, each freed |             |
+|                              | spare tested inside the repair and one of   |             |
+|                              | them failing, all under saturating host     |             |
+|                              | traffic to the bank                         |             |
++------------------------------+---------------------------------------------+-------------+
+
+Every write to the word under test carries data that agrees with its stuck
+cells, so that its host reads are clean and its bank's event queue stays
+empty. The March-found words come earlier in the pass with each phase,
+because cell faults outlive the reset between phases.
+
+``intake_flood`` checks the intake bound through what it implies at the
+ports. The second repair in bank 2 can only start once diagnosis has taken
+the completion of the first, and both words must be served within 256
+cycles of their finding reads. The element report in bank 3 must be counted
+in ``MARCH_FAIL_COUNT``, and shown in ``DIAG_LAST``, within 50 cycles of the
+element's fifth read: 2 cycles to its close, the intake bound of 40 cycles,
+and 8 cycles for the report register, the counter and the APB read, which
+the interface specification leaves open. Every flood word must get its
+diagnostic pair during the flood, since an event of a word that keeps being
+read can only be lost while two others wait.
+=======
+6.5 Scrub, error log, interrupt and mode tests
+==============================================
+
+The tests below are listed in ``dv/tb/scrub.mk``, which adds them and their
+source to the top-level build. Each test finds the slots it checks in the
+SRAM access log. With the March off and no host traffic every home-row read
+is a patrol read, and a demand slot is the read, write-back and verify read
+of its row that follow a corrected host read.
+
++-------------------------------+--------------------------------------------------+------------+
+| Test                          | Checks                                           | Spec       |
++===============================+==================================================+============+
+| ``scrub_flip_during_rmw``     | a second bit flips right after a demand slot's   | 7, 8.6     |
+|                               | read while a partial write to the word is        |            |
+|                               | offered at every offset around the slot. An OKAY |            |
+|                               | write leaves the merged data, a failed one       |            |
+|                               | leaves both flips in the cells, so the           |            |
+|                               | write-back lost. ``HOST_UE_COUNT`` equals the    |            |
+|                               | SLVERR responses.                                |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_rmw_race``            | random reads, full and partial writes on 12      | 7, 8.6     |
+|                               | words next to the patrol at interval 16, soft    |            |
+|                               | flips between accesses, every read checked by    |            |
+|                               | the model, contents read back                    |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_patrol_order``        | one whole pass at interval 16 in word order from | 8.6, 9.3   |
+|                               | word 0, 16 cycles apart, ``PASS_COUNT`` at the   |            |
+|                               | wrap, intervals 5 and 40, byte lanes of          |            |
+|                               | ``SCRUB_CTRL``                                   |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_demand_queue``        | a duplicate not queued, a burst of eight         | 7, 8.6     |
+|                               | corrected reads dropping into                    |            |
+|                               | ``DEMAND_DROP_COUNT``, a demand slot ahead of    |            |
+|                               | the patrol, which skips no word                  |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_writeback``           | a single flip written back by a demand slot and  | 8.6, 9.5   |
+|                               | by the patrol, clean cells, ``SCRUB_CE_COUNT``,  |            |
+|                               | ``HOST_CE`` and ``SCRUB_CE`` records             |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_recur``               | a stuck bit found again by the verify read,      | 8.2, 8.6   |
+|                               | ``SCRUB_RECUR``, diagnostic pair and             |            |
+|                               | single-fault repair, the word then read from its |            |
+|                               | spare                                            |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_ue``                  | two flips found by the patrol,                   | 8.6, 9.6   |
+|                               | ``SCRUB_UE_COUNT``, the record and the           |            |
+|                               | interrupt, cells unchanged                       |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_known_pair``          | a listed pair read by the patrol is not written  | 8.6        |
+|                               | back, a ``HOST_CE`` record with BIT zero         |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_mapped_word``         | a flip in the spare of a mapped word written     | 8.6        |
+|                               | back there, the home row untouched, SPARE set in |            |
+|                               | the records                                      |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_locked_word``         | flipped words read by the host as the March at   | 7, 8.6     |
+|                               | interval 16 reaches them, no slot finds a test   |            |
+|                               | pattern                                          |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``log_ue_in_ce_flood``        | an uncorrectable read in a flood of corrected    | DR-7       |
+|                               | reads logged as ``HOST_UE`` and repaired, every  |            |
+|                               | host event a record, a log drop or an event drop |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``log_boot_stuck_column``     | boot records of a stuck column fill the log and  | DR-6, 9.5  |
+|                               | count their drops, the two-fault word of another |            |
+|                               | bank is repaired and ``irq_o`` stays low         |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``log_cam_full_unrepaired``   | multi-fault words with the CAM full and no       | 8.1, 9.6   |
+|                               | victim, one ``UNREPAIRED`` record and count      |            |
+|                               | each, ``irq_o`` raised after reset, the fifth    |            |
+|                               | word raising ``FAULT_FULL``                      |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``irq_sources``,              | every source of the interrupt set, seen on       | 9.6, 7     |
+| ``irq_deferred``              | ``irq_o`` only when enabled, cleared by a write  |            |
+|                               | on its byte lane, ``LOG_PENDING`` as a level, a  |            |
+|                               | clear at every offset around an event            |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``errlog_overflow``           | 42 records of known order, the first 32 kept     | 9.5        |
+|                               | with their fields, DATA0 left in place, DATA1    |            |
+|                               | popping, the empty log reading zero              |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``save_restore``              | table saved between equal ``REMAP_CHANGES``,     | 8.5, 3.4   |
+|                               | reset with the sweep held, restored through      |            |
+|                               | ``REMAP_ALLOC``, the words read from their       |            |
+|                               | spares while the home rows stay faulty           |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``reset_mid_scrub``           | reset under traffic with the patrol, the demand  | 3          |
+|                               | queue and the March running, registers at reset  |            |
+|                               | value in the first cycle                         |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``mode_policy_switch``        | UE_ONLY and SPARE_WHILE_LAST switched in         | 7, 8.2     |
+|                               | mid-traffic with a finding under way, earlier    |            |
+|                               | repairs kept                                     |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``mode_detect_only_switch``   | detect-only switched with corrected reads in     | 6.5, 7     |
+|                               | flight and the scrub cleaning them               |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``mode_scrub_off``            | no patrol slot after ``PATROL_EN`` is cleared,   | 7          |
+|                               | queued words served after ``DEMAND_EN`` is       |            |
+|                               | cleared and no word queued afterwards            |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``mode_march_change``,        | element and patrol pace after an interval        | 7, 8.3     |
+| ``mode_scrub_interval``       | change, no element after ``ENABLE`` is cleared   |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_throughput``          | beats per cycle with the patrol and the March at | 5.3        |
+|                               | their reset settings                             |            |
++-------------------------------+--------------------------------------------------+------------+
+
+6.6 Planned tests
 =================
 
-The tests below are not written yet.
+The test below is not written yet.
 
 +--------------------------------+------------------------------------------+--------------+
 | Test                           | Case                                     | Finding      |
 +================================+==========================================+==============+
-| ``cancel_not_cancellable``     | victim whose entry lost its cancellable  | DR-5         |
-|                                | flag                                     |              |
-+--------------------------------+------------------------------------------+--------------+
-| ``scrub_flip_during_rmw``      | soft flip between a scrub read and its   | scrub        |
-|                                | write-back during a partial write        |              |
-+--------------------------------+------------------------------------------+--------------+
-| ``scrub_writeback_loses``      | host write accepted between a scrub read | scrub        |
-|                                | and its write-back                       |              |
-+--------------------------------+------------------------------------------+--------------+
 | ``reliability_campaign``       | Poisson hard and soft arrivals under     | section 10   |
 |                                | both policies, failures printed          |              |
 +--------------------------------+------------------------------------------+--------------+
@@ -440,6 +666,47 @@ The host hold is measured the same way, from the first cycle a beat waits on
 a locked word to its pass, as ``host_hold_march_cycles`` and
 ``host_hold_back_to_back_cycles``, and each test fails above 12 cycles.
 
+The tests of section 6.4 measure the hold of every beat to the word under
+test. A read beat passes its bank in the cycle of its array read, which is
+the cycle of its first RVALID less 4 while ``axi_rready_i`` stays high. A
+full write passes with its array write and a partial write with the last
+array read of its row before its write-back. A beat is offered from the
+later of its handshake, shifted by the offset measured on a quiet word, and
+the cycle after the previous beat of its channel passed. The array accesses
+of the word's rows that belong to no host beat are grouped into the
+sequences that held the word. A sequence holds the lock until its last access when that is
+a write, until two slots after its last read for an element, and until four
+cycles after its last read otherwise. The hold of a beat offered while a
+sequence held the word runs from the later of its offer and the sequence's
+first access to its pass, so a wait on the in-flight write of a partial
+write to the word, after a lock has ended, is not counted. Every other cycle
+counts, whatever the bank's event queue holds. A held beat that waited while
+the queue may have been full (two host reads of the bank that found an error
+within the last 80 cycles, twice the intake bound) is reported with a
+``NOTE`` line. The table below lists the metrics of these tests.
+
++------------------------------+----------------------------------------------------+
+| Test                         | Metric                                             |
++==============================+====================================================+
+| ``repair_word_traffic``      | ``repair_word_traffic_latency_cycles``,            |
+|                              | ``..._hold_cycles``, ``..._held_beats``            |
++------------------------------+----------------------------------------------------+
+| ``march_word_traffic``       | ``march_word_traffic_hold_cycles``,                |
+|                              | ``..._element_gap_cycles``                         |
++------------------------------+----------------------------------------------------+
+| ``intake_flood``             | ``intake_flood_first_repair_cycles``,              |
+|                              | ``..._second_repair_cycles``,                      |
+|                              | ``..._report_cycles``, ``..._event_drops``         |
++------------------------------+----------------------------------------------------+
+| ``repair_untested_target``   | ``repair_untested_target_cycles``,                 |
+|                              | ``repair_back_to_back_cycles``                     |
++------------------------------+----------------------------------------------------+
+
+``march_word_traffic`` also bounds the start of each element under
+traffic. An element starts 16 cycles after the one before, and it may wait
+for one open sequence of another source (12 cycles) and for the lock age
+(16 cycles), so two element starts must lie at most 44 cycles apart.
+
 ----------------
 9 Cover points
 ----------------
@@ -486,10 +753,44 @@ with ``+cover``. Each one must be hit at least once in ``make coverage``.
 +--------------------------------+--------------------------------------------------+
 | ``remap_alloc_refused``        | a ``REMAP_ALLOC`` write refused while busy       |
 +--------------------------------+--------------------------------------------------+
+| ``scrub_writeback_dropped``    | a partial write accepted between a slot's read   |
+|                                | and its write-back, the write-back dropped       |
++--------------------------------+--------------------------------------------------+
+| ``demand_duplicate``,          | a word already queued, a full demand queue and a |
+| ``demand_drop``,               | demand slot ahead of the patrol                  |
+| ``demand_ahead_of_patrol``     |                                                  |
++--------------------------------+--------------------------------------------------+
+| ``irq_*``                      | each interrupt source raised and cleared         |
++--------------------------------+--------------------------------------------------+
+| ``irq_clear_race``             | an ``IRQ_STATUS`` clear swept over the cycle of  |
+|                                | its event                                        |
++--------------------------------+--------------------------------------------------+
+| ``restore_alloc``              | a saved entry restored through ``REMAP_ALLOC``   |
++--------------------------------+--------------------------------------------------+
+| ``policy_switch_repaired``     | a single-fault finding repaired across a switch  |
+|                                | to SPARE_WHILE_LAST                              |
++--------------------------------+--------------------------------------------------+
 
-The repair loop has no cover points of its own yet. Its cases (victim
-skipped, re-home, unrepaired word, copy not made) are each reached by a
-directed test of section 6.2.
+The cover points below are hit by the tests of section 6.4.
+
++--------------------------------+--------------------------------------------------+
+| Cover point                    | Event                                            |
++================================+==================================================+
+| ``lock_over_offered_beat``     | a sequence took a word's lock while a host beat  |
+|                                | to it was offered                                |
++--------------------------------+--------------------------------------------------+
+| ``hold_event_queue_full``      | a held beat waited through cycles in which its   |
+|                                | bank's event queue may have been full            |
++--------------------------------+--------------------------------------------------+
+| ``freed_spare_retired``        | a spare freed by a cancellation failed its test  |
+|                                | inside the repair                                |
++--------------------------------+--------------------------------------------------+
+| ``report_under_flood``         | an element report counted during a flood of      |
+|                                | uncorrectable reads                              |
++--------------------------------+--------------------------------------------------+
+
+The other cases of the repair loop (victim skipped, re-home, unrepaired
+word, copy not made) are each reached by a directed test of section 6.2.
 
 -------------------------------
 10 Targets and measurement
@@ -504,9 +805,10 @@ measures it.
 | read latency exactly 5 cycles    | ``latency`` in ``make test``     | measured, March off    |
 | without contention               |                                  |                        |
 +----------------------------------+----------------------------------+------------------------+
-| 0.9 beats per cycle or more      | ``throughput_*`` and             | measured, March at its |
-|                                  | ``march_throughput`` in ``make   | reset setting, no      |
-|                                  | test``                           | scrub                  |
+| 0.9 beats per cycle or more      | ``throughput_*``,                | measured, March at its |
+|                                  | ``march_throughput`` and         | reset setting, scrub   |
+|                                  | ``scrub_throughput`` in ``make   | at its reset setting   |
+|                                  | test``                           | in the last test       |
 +----------------------------------+----------------------------------+------------------------+
 | host held 12 cycles at most on a | ``march_host_write_locked``,     | measured               |
 | locked word                      | ``lock_hold_back_to_back``,      |                        |
@@ -531,7 +833,8 @@ only, writes only, and reads and writes together. ``axi_rready_i`` and
 handshakes divided by the cycles, and every mix must reach 0.9.
 
 The table below gives the figures measured on seed 1 of each test, with the
-simulator. The March tests of section 6.3 were not run.
+simulator. The March tests of section 6.3 were not run, and the bound
+tests of section 6.4 that are known failures give no figure yet.
 
 +------------------------------------------------------+------------+
 | Metric                                               | Value      |
@@ -544,27 +847,29 @@ simulator. The March tests of section 6.3 were not run.
 +------------------------------------------------------+------------+
 | ``repair_latency_march_cycles``                      | 23         |
 +------------------------------------------------------+------------+
-| ``repair_latency_read_cycles``                       | 48         |
+| ``repair_latency_read_cycles``                       | 50         |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_free_cycles``            | 71         |
+| ``repair_latency_contention_free_cycles``            | 84         |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_cam_full_cycles``        | 123        |
+| ``repair_latency_contention_cam_full_cycles``        | 126        |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_spare_faulty_cycles``    | 71         |
+| ``repair_latency_contention_spare_faulty_cycles``    | 66         |
 +------------------------------------------------------+------------+
-| ``repair_latency_cancel_skip_cycles``                | 100        |
+| ``repair_latency_cancel_skip_cycles``                | 105        |
 +------------------------------------------------------+------------+
-| ``repair_latency_cancel_spare_ue_cycles``            | 105        |
+| ``repair_latency_cancel_spare_ue_cycles``            | 110        |
 +------------------------------------------------------+------------+
-| ``repair_latency_cancel_burst_cycles``               | 85         |
+| ``repair_latency_cancel_burst_cycles``               | 89         |
 +------------------------------------------------------+------------+
-| ``repair_latency_ce_flood_cycles``                   | 64         |
+| ``repair_latency_ce_flood_cycles``                   | 66         |
 +------------------------------------------------------+------------+
-| ``rehome_latency_cycles``                            | 48         |
+| ``rehome_latency_cycles``                            | 50         |
 +------------------------------------------------------+------------+
 | ``host_hold_march_cycles``                           | 10         |
 +------------------------------------------------------+------------+
 | ``host_hold_back_to_back_cycles``                    | 10         |
++------------------------------------------------------+------------+
+| ``repair_untested_target_cycles``                    | 147        |
 +------------------------------------------------------+------------+
 
 The reliability campaign will scale Poisson arrivals from the ratio of
@@ -625,11 +930,21 @@ The limits below hold for this release.
 * ``model_spare_failed_after_test`` fails and is listed as a known failure
   of ``dv/tb/top.mk``. A migration still copies an uncorrectable word raw
   into a spare, against the interface specification, section 7.
+* ``intake_flood`` fails and is listed as a known failure. Uncorrectable
+  bank events starve the other intake sources for as long as they arrive,
+  against the intake bound of the interface specification, section 8.2, so
+  the element reports of a diagnostic pair wait for the whole flood and the
+  repair of a two-fault word in another bank does not complete.
 * The tests of ``dv/tb/march.mk`` are not yet part of the top-level build,
   so the March coverage target has not been measured.
 * The reliability campaign under both policies is not written.
-* Patrol and demand scrub are not built, so the scrub race, the scrub
-  verify read and the throughput with scrub running are not covered.
+* The set of an ``IRQ_STATUS`` bit in the cycle of its clear is checked by
+  sweeping the clear over the event of one read. The testbench cannot see
+  the cycle of the event inside the block, so the check is that the results
+  change from set to clear exactly once, no later than three cycles after
+  the R handshake.
+* ``DEFERRED`` records are compared with ``DEFERRED_COUNT`` only when the
+  log dropped nothing, because forty findings in forty cycles overflow it.
 * ``make formal`` does not exist yet. The remap CAM invariants are checked
   by concurrent assertions in every simulation only.
 * The counters cannot reach saturation in simulation. Their saturating

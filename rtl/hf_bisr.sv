@@ -105,8 +105,12 @@ module hf_bisr
   march_last_t              march_last;
   logic                     repair_done;
   logic                     unrepaired;
-  bank_t                    unrepaired_bank;
-  row_t                     unrepaired_row;
+  logic      [NumBanks-1:0] event_drop;
+  logic      [NumBanks-1:0] fault_full;
+  logic                     deferred;
+
+  logic      [LogPorts-1:0] log_valid;
+  log_rec_t  [LogPorts-1:0] log_rec;
 
   // ==========================================================================
   // Maintenance, repair and test
@@ -154,6 +158,24 @@ module hf_bisr
   logic                        alloc_valid;
   alloc_req_t                  alloc;
   logic                        alloc_ready;
+
+  // Scrub
+  logic                           scrub_patrol_en;
+  logic                           scrub_demand_en;
+  scrub_interval_t                scrub_interval;
+  scrub_pass_t                    scrub_pass_count;
+  logic                           scrub_ce;
+  logic                           scrub_ue;
+  logic          [NumBanks-1:0]   demand_drop;
+  logic          [NumBanks-1:0]   demand_valid;
+  row_t          [NumBanks-1:0]   demand_row;
+  logic          [NumBanks-1:0]   scrub_valid;
+  mnt_req_t                       scrub_req;
+  logic          [NumBanks-1:0]   scrub_ready;
+  logic          [NumBanks-1:0]   scrub_close;
+  logic                           scrub_event_valid;
+  scrub_event_t                   scrub_event;
+  logic                           scrub_event_ready;
 
   // Remap read-out
   bank_t                          remap_bank;
@@ -219,9 +241,6 @@ module hf_bisr
   // ==========================================================================
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic fault_full;
-    logic scrub_ready;
-    logic event_drop;
     logic remap_busy;
     logic march_busy;
     logic lock_valid;
@@ -250,22 +269,24 @@ module hf_bisr
       .rmw_rsp_o          (rmw_rsp[b]),
       .host_ce_o          (host_ce[b]),
       .host_ue_o          (host_ue[b]),
+      .demand_valid_o     (demand_valid[b]),
+      .demand_row_o       (demand_row[b]),
       .init_valid_i       (init_valid[b]),
       .init_req_i         (init_req),
       .init_ready_o       (init_ready[b]),
-      .scrub_valid_i      (1'b0),
-      .scrub_req_i        ('0),
-      .scrub_ready_o      (scrub_ready),
-      .scrub_close_i      (1'b0),
+      .scrub_valid_i      (scrub_valid[b]),
+      .scrub_req_i        (scrub_req),
+      .scrub_ready_o      (scrub_ready[b]),
+      .scrub_close_i      (scrub_close[b]),
       .mnt_rsp_valid_o    (mnt_rsp_valid[b]),
       .mnt_rsp_o          (mnt_rsp[b]),
       .fault_set_valid_i  (fault_set_valid[b]),
       .fault_set_i        (fault_set),
-      .fault_full_o       (fault_full),
+      .fault_full_o       (fault_full[b]),
       .event_valid_o      (bank_event_valid[b]),
       .event_o            (bank_event[b]),
       .event_ready_i      (bank_event_ready[b]),
-      .event_drop_o       (event_drop),
+      .event_drop_o       (event_drop[b]),
       .rep_valid_i        (rep_valid[b]),
       .rep_i              (rep[b]),
       .rep_ready_o        (rep_ready[b]),
@@ -296,11 +317,9 @@ module hf_bisr
       .seq_open_o         (seq_open)
     );
 
-    // The scrub port, the fault-table full flag and the queue drop pulse
-    // feed the scrub unit and the error log, which join this build later.
+    // Bank status outputs that no unit of this build consumes
     logic unused_bank_status;
-    assign unused_bank_status = ^{fault_full, scrub_ready, event_drop, remap_busy, march_busy, lock_valid,
-                                  lock_row, seq_open};
+    assign unused_bank_status = ^{remap_busy, march_busy, lock_valid, lock_row, seq_open};
   end
 
   // ==========================================================================
@@ -345,6 +364,34 @@ module hf_bisr
   );
 
   // ==========================================================================
+  // Scrub
+  // ==========================================================================
+
+  hf_scrub u_scrub (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .init_done_i      (init_done),
+    .patrol_en_i      (scrub_patrol_en),
+    .demand_en_i      (scrub_demand_en),
+    .interval_i       (scrub_interval),
+    .demand_valid_i   (demand_valid),
+    .demand_row_i     (demand_row),
+    .mnt_valid_o      (scrub_valid),
+    .mnt_req_o        (scrub_req),
+    .mnt_ready_i      (scrub_ready),
+    .mnt_close_o      (scrub_close),
+    .mnt_rsp_valid_i  (mnt_rsp_valid),
+    .mnt_rsp_i        (mnt_rsp),
+    .event_valid_o    (scrub_event_valid),
+    .event_o          (scrub_event),
+    .event_ready_i    (scrub_event_ready),
+    .pass_count_o     (scrub_pass_count),
+    .ce_o             (scrub_ce),
+    .ue_o             (scrub_ue),
+    .demand_drop_o    (demand_drop)
+  );
+
+  // ==========================================================================
   // Diagnosis and repair policy
   // ==========================================================================
 
@@ -365,6 +412,9 @@ module hf_bisr
     .alloc_valid_i       (alloc_valid),
     .alloc_i             (alloc),
     .alloc_ready_o       (alloc_ready),
+    .scrub_event_valid_i (scrub_event_valid),
+    .scrub_event_i       (scrub_event),
+    .scrub_event_ready_o (scrub_event_ready),
     .rep_valid_o         (rep_valid),
     .rep_o               (rep),
     .rep_ready_i         (rep_ready),
@@ -377,55 +427,64 @@ module hf_bisr
     .fault_set_o         (fault_set),
     .repair_done_o       (repair_done),
     .unrepaired_o        (unrepaired),
-    .unrepaired_bank_o   (unrepaired_bank),
-    .unrepaired_row_o    (unrepaired_row)
+    .deferred_o          (deferred),
+    .log_valid_o         (log_valid),
+    .log_o               (log_rec)
   );
-
-  // The unrepaired word's address goes to the error log, which joins later
-  logic unused_unrepaired;
-  assign unused_unrepaired = ^{unrepaired_bank, unrepaired_row};
 
   // ==========================================================================
   // Registers
   // ==========================================================================
 
   hf_regs u_regs (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .apb_psel_i       (apb_psel_i),
-    .apb_penable_i    (apb_penable_i),
-    .apb_pwrite_i     (apb_pwrite_i),
-    .apb_paddr_i      (apb_paddr_i),
-    .apb_pwdata_i     (apb_pwdata_i),
-    .apb_pstrb_i      (apb_pstrb_i),
-    .apb_prdata_o     (apb_prdata_o),
-    .apb_pready_o     (apb_pready_o),
-    .apb_pslverr_o    (apb_pslverr_o),
-    .detect_only_o    (detect_only),
-    .init_go_o        (init_go),
-    .init_done_i      (init_done),
-    .host_ce_i        (host_ce),
-    .host_ue_i        (host_ue),
-    .policy_o         (policy),
-    .alloc_valid_o    (alloc_valid),
-    .alloc_o          (alloc),
-    .alloc_ready_i    (alloc_ready),
-    .repair_done_i    (repair_done),
-    .unrepaired_i     (unrepaired),
-    .march_enable_o   (march_enable),
-    .march_interval_o (march_interval),
-    .boot_done_i      (boot_done),
-    .boot_ran_i       (boot_ran),
-    .pass_count_i     (pass_count),
-    .march_fail_i     (march_fail),
-    .march_last_i     (march_last),
-    .remap_bank_o     (remap_bank),
-    .remap_index_o    (remap_index),
-    .remap_entry_i    (table_entry[remap_bank]),
-    .remap_rc2f_i     (rc2f[remap_bank]),
-    .remap_rc1f_i     (rc1f[remap_bank]),
-    .remap_changes_i  (change_count[remap_bank]),
-    .irq_o            (irq_o)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .apb_psel_i         (apb_psel_i),
+    .apb_penable_i      (apb_penable_i),
+    .apb_pwrite_i       (apb_pwrite_i),
+    .apb_paddr_i        (apb_paddr_i),
+    .apb_pwdata_i       (apb_pwdata_i),
+    .apb_pstrb_i        (apb_pstrb_i),
+    .apb_prdata_o       (apb_prdata_o),
+    .apb_pready_o       (apb_pready_o),
+    .apb_pslverr_o      (apb_pslverr_o),
+    .detect_only_o      (detect_only),
+    .init_go_o          (init_go),
+    .init_done_i        (init_done),
+    .host_ce_i          (host_ce),
+    .host_ue_i          (host_ue),
+    .policy_o           (policy),
+    .alloc_valid_o      (alloc_valid),
+    .alloc_o            (alloc),
+    .alloc_ready_i      (alloc_ready),
+    .repair_done_i      (repair_done),
+    .unrepaired_i       (unrepaired),
+    .march_enable_o     (march_enable),
+    .march_interval_o   (march_interval),
+    .boot_done_i        (boot_done),
+    .boot_ran_i         (boot_ran),
+    .pass_count_i       (pass_count),
+    .march_fail_i       (march_fail),
+    .march_last_i       (march_last),
+    .remap_bank_o       (remap_bank),
+    .remap_index_o      (remap_index),
+    .remap_entry_i      (table_entry[remap_bank]),
+    .remap_rc2f_i       (rc2f[remap_bank]),
+    .remap_rc1f_i       (rc1f[remap_bank]),
+    .remap_changes_i    (change_count[remap_bank]),
+    .scrub_patrol_en_o  (scrub_patrol_en),
+    .scrub_demand_en_o  (scrub_demand_en),
+    .scrub_interval_o   (scrub_interval),
+    .scrub_pass_count_i (scrub_pass_count),
+    .scrub_ce_i         (scrub_ce),
+    .scrub_ue_i         (scrub_ue),
+    .demand_drop_i      (demand_drop),
+    .deferred_i         (deferred),
+    .event_drop_i       (event_drop),
+    .fault_full_i       (fault_full),
+    .log_valid_i        (log_valid),
+    .log_i              (log_rec),
+    .irq_o              (irq_o)
   );
 
   // ==========================================================================

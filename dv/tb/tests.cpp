@@ -26,11 +26,15 @@ void init(Bench& bench) {
   bench.wait_init_done(8000);
 }
 
-// The transparent March is on after reset. Tests that need a quiet bank,
-// or exact error counts, turn it off first.
+// The transparent March and the scrub are on after reset. Tests that need a
+// quiet bank, or exact error counts, turn both off first. A build without
+// the scrub answers the SCRUB_CTRL write with PSLVERR, and runs no scrub
+// either.
 void init_quiet(Bench& bench) {
   init(bench);
   bench.set_march(false);
+  bench.apb(true, reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
 }
 
 void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
@@ -40,6 +44,9 @@ void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF)
 void read_word(Bench& bench, uint32_t word) {
   bench.submit(bench.make_read(bench.address_of(word)));
 }
+
+// Cycles after which a demand scrub of the words just read has finished
+constexpr int64_t kScrubSettle = 200;
 
 // Pin a cell to the opposite of its stored value, so that it reads wrong now.
 void stick_opposite(Bench& bench, uint32_t word, int bit) {
@@ -409,6 +416,20 @@ void test_registers(Bench& bench) {
   expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
   expect_register(bench, reg::kMarchFailCount, 0, "MARCH_FAIL_COUNT");
   expect_register(bench, reg::kDiagLast, 0, "DIAG_LAST");
+  expect_register(bench, reg::kScrubCtrl, reg::kScrubCtrlReset, "SCRUB_CTRL");
+  expect_register(bench, reg::kScrubStatus, 0, "SCRUB_STATUS");
+  expect_register(bench, reg::kScrubCeCount, 0, "SCRUB_CE_COUNT");
+  expect_register(bench, reg::kScrubUeCount, 0, "SCRUB_UE_COUNT");
+  expect_register(bench, reg::kDemandDropCount, 0, "DEMAND_DROP_COUNT");
+  expect_register(bench, reg::kEventDropCount, 0, "EVENT_DROP_COUNT");
+  expect_register(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT");
+  expect_register(bench, reg::kIrqStatus, 0, "IRQ_STATUS");
+  expect_register(bench, reg::kIrqEnable, reg::kIrqEnableReset, "IRQ_ENABLE");
+  expect_register(bench, reg::kErrlogStatus, 0, "ERRLOG_STATUS");
+  expect_register(bench, reg::kErrlogDropCount, 0, "ERRLOG_DROP_COUNT");
+  expect_register(bench, reg::kErrlogData0, 0, "ERRLOG_DATA0 of the empty log");
+  expect_register(bench, reg::kErrlogData1, 0, "ERRLOG_DATA1 of the empty log");
+  expect(bench.top->irq_o == 0, "irq_o high after reset");
 
   // every bank starts with free entries and its pointers at 0 and 63
   for (uint32_t bank = 0; bank < uint32_t(kBanks); ++bank) {
@@ -437,10 +458,36 @@ void test_registers(Bench& bench) {
   expect_register(bench, reg::kMarchCtrl, 0x00012300, "MARCH_CTRL interval 0x123");
   bench.apb_write(reg::kMarchCtrl, reg::kMarchCtrlReset);
   bench.apb_write(reg::kRepairCtrl, reg::kRepairCtrlReset);
+  check_fields(bench, reg::kScrubCtrl,
+               HF_BISR_SCRUB_CTRL_PATROL_EN_MASK | HF_BISR_SCRUB_CTRL_DEMAND_EN_MASK |
+                   HF_BISR_SCRUB_CTRL_INTERVAL_MASK,
+               "SCRUB_CTRL");
+  bench.apb_write(reg::kScrubCtrl, 0x00ABCD02);
+  expect_register(bench, reg::kScrubCtrl, 0x00ABCD02, "SCRUB_CTRL interval 0xABCD");
+  bench.apb_write(reg::kScrubCtrl, 0x00000503);
+  expect_register(bench, reg::kScrubCtrl, 0x00000503, "SCRUB_CTRL with interval 5");
+  bench.apb_write(reg::kScrubCtrl, reg::kScrubCtrlReset);
+  expect_register(bench, reg::kScrubCtrl, reg::kScrubCtrlReset, "SCRUB_CTRL restored");
+
+  // Enabling every source raises nothing while no status bit is set, and a
+  // write of ones to IRQ_STATUS finds nothing to clear.
+  check_fields(bench, reg::kIrqEnable, HF_BISR_IRQ_ALL, "IRQ_ENABLE");
+  bench.apb_write(reg::kIrqEnable, HF_BISR_IRQ_ALL);
+  bench.ticks(4);
+  expect(bench.top->irq_o == 0, "irq_o high with every source enabled and none set");
+  for (uint32_t strobes : {0x0u, 0x1u, 0x2u, 0xFu}) {
+    auto result = bench.apb(true, reg::kIrqStatus, 0xFFFFFFFF, strobes);
+    expect(!result.slverr, "PSLVERR on an IRQ_STATUS write");
+    expect_register(bench, reg::kIrqStatus, 0, "IRQ_STATUS after a write of ones");
+  }
+  bench.apb_write(reg::kIrqEnable, reg::kIrqEnableReset);
+  expect_register(bench, reg::kIrqEnable, reg::kIrqEnableReset, "IRQ_ENABLE restored");
 
   // read-only registers ignore writes, counters clear on any write
-  const uint32_t read_only[] = {reg::kId, reg::kVersion, reg::kStatus, reg::kMarchStatus,
-                                reg::kRemapEntry, reg::kRemapChanges, reg::kDiagLast};
+  const uint32_t read_only[] = {reg::kId,           reg::kVersion,      reg::kStatus,
+                                reg::kMarchStatus,  reg::kRemapEntry,   reg::kRemapChanges,
+                                reg::kDiagLast,     reg::kScrubStatus,  reg::kErrlogStatus,
+                                reg::kErrlogData0,  reg::kErrlogData1};
   bench.apb_write(reg::kRemapIndex, 0);
   uint32_t entry_before = bench.apb_read(reg::kRemapEntry);
   for (uint32_t address : read_only) bench.apb_write(address, 0xFFFFFFFF);
@@ -455,7 +502,17 @@ void test_registers(Bench& bench) {
   expect_register(bench, reg::kRemapEntry, entry_before, "REMAP_ENTRY after write");
   expect_register(bench, reg::kRemapChanges, 0, "REMAP_CHANGES after write");
   expect_register(bench, reg::kDiagLast, 0, "DIAG_LAST after write");
-  const uint32_t counters[] = {reg::kRepairCount, reg::kUnrepairCount, reg::kMarchFailCount};
+  expect_register(bench, reg::kScrubStatus, 0, "SCRUB_STATUS after write");
+  expect_register(bench, reg::kErrlogStatus, 0, "ERRLOG_STATUS after write");
+  expect_register(bench, reg::kErrlogData0, 0, "ERRLOG_DATA0 after write");
+  expect_register(bench, reg::kErrlogData1, 0, "ERRLOG_DATA1 after write");
+  for (uint32_t address : read_only) {
+    auto result = bench.apb(true, address, 0xFFFFFFFF, uint32_t(bench.random_below(16)));
+    expect(!result.slverr, "PSLVERR on a write of read-only 0x" + hex64(address).substr(13));
+  }
+  const uint32_t counters[] = {reg::kRepairCount,     reg::kUnrepairCount,   reg::kMarchFailCount,
+                               reg::kScrubCeCount,    reg::kScrubUeCount,    reg::kDemandDropCount,
+                               reg::kEventDropCount,  reg::kDeferredCount,   reg::kErrlogDropCount};
   for (uint32_t address : counters) {
     auto result = bench.apb(true, address, 0xFFFFFFFF, uint32_t(bench.random_below(16)));
     expect(!result.slverr, "PSLVERR on a counter write");
@@ -463,9 +520,11 @@ void test_registers(Bench& bench) {
   }
 
   // unmapped addresses
-  const uint32_t unmapped[] = {0x048, 0x04C, 0x050, 0x080, 0x100, 0x400, 0x800, 0xFFC,
+  const uint32_t unmapped[] = {0x07C, 0x080, 0x084, 0x0FC, 0x100, 0x400, 0x800, 0xFFC,
                                0x001, 0x002, 0x003, 0x00A, 0x013, 0x019, 0x01D, 0x022,
-                               0x036, 0x045};
+                               0x036, 0x045, 0x049, 0x04A, 0x04E, 0x066, 0x069, 0x06B,
+                               0x071, 0x075, 0x076, 0x079, 0x07A, 0x07B, 0x07D, 0x07F,
+                               0x448, 0x864, 0xC78};
   for (uint32_t address : unmapped) {
     auto read = bench.apb(false, address);
     expect(read.slverr, "no PSLVERR on read of 0x" + hex64(address).substr(13));
@@ -476,6 +535,8 @@ void test_registers(Bench& bench) {
   expect_register(bench, reg::kEccCtrl, 0, "ECC_CTRL after unmapped writes");
   expect_register(bench, reg::kInitCtrl, 0, "INIT_CTRL after unmapped writes");
   expect_register(bench, reg::kMarchCtrl, reg::kMarchCtrlReset, "MARCH_CTRL after unmapped writes");
+  expect_register(bench, reg::kScrubCtrl, reg::kScrubCtrlReset, "SCRUB_CTRL after unmapped writes");
+  expect_register(bench, reg::kIrqEnable, reg::kIrqEnableReset, "IRQ_ENABLE after unmapped writes");
 
   // registers under AXI traffic
   bench.axi.pacing = busy_pacing();
@@ -975,15 +1036,24 @@ void test_detect_only(Bench& bench) {
   for (uint32_t word : words) write_word(bench, word, bench.random());
   bench.drain();
 
-  // words 0..7 stuck bit, 8..15 soft flip, 16..23 clean
-  for (size_t index = 0; index < 16; ++index) {
-    int bit = int(bench.random_below(72));
-    if (index < 8) stick_opposite(bench, words[index], bit);
-    else flip(bench, words[index], bit);
+  // words 0..7 stuck bit, 8..15 soft flip, 16..23 clean. The demand scrub
+  // may rewrite a soft flip after its first corrected read, so the flipped
+  // words are read once a pass and flipped afresh for the next pass.
+  std::vector<uint32_t> flipped(words.begin() + 8, words.begin() + 16);
+  std::vector<uint32_t> steady(words.begin(), words.begin() + 8);
+  steady.insert(steady.end(), words.begin() + 16, words.end());
+  for (size_t index = 0; index < 8; ++index) {
+    stick_opposite(bench, words[index], int(bench.random_below(72)));
   }
 
   for (int pass = 0; pass < 2; ++pass) {
     bool detect = pass == 0;
+    if (pass > 0) {
+      for (uint32_t word : flipped) write_word(bench, word, bench.random());
+      bench.drain();
+      bench.ticks(kScrubSettle);
+    }
+    for (uint32_t word : flipped) flip(bench, word, int(bench.random_below(72)));
     bench.set_detect_only(detect);
     uint64_t flagged = bench.axi.r_errors;
     bench.read_back(words);
@@ -996,18 +1066,19 @@ void test_detect_only(Bench& bench) {
       expect(bench.axi.r_errors == flagged, "reads flagged with correction on");
     }
 
-    // partial writes to faulty and clean words, then read back
-    for (size_t index = 0; index < words.size(); index += 3) {
-      write_word(bench, words[index], bench.random(), uint8_t(1u << bench.random_below(8)));
+    // partial writes to stuck and clean words, then read back
+    for (size_t index = 0; index < steady.size(); index += 3) {
+      write_word(bench, steady[index], bench.random(), uint8_t(1u << bench.random_below(8)));
     }
     bench.drain();
-    bench.read_back(words);
+    bench.read_back(steady);
     bench.check_counts(detect ? "partial writes in detect-only" : "partial writes");
 
     // full writes clear soft flips in either mode
     write_word(bench, words[8 + pass], bench.random());
     bench.drain();
-    bench.read_back(words);
+    bench.read_back(steady);
+    bench.read_back({words[8 + pass]});
   }
   expect(bench.axi.b_errors > 0, "no partial write refused in detect-only mode");
   bench.check_counts("after detect-only test");
@@ -1016,7 +1087,7 @@ void test_detect_only(Bench& bench) {
   bench.axi.pacing = busy_pacing();
   TrafficMix reads;
   reads.write_pct = 0;
-  reads.hot_words = words;
+  reads.hot_words = steady;
   TrafficMix writes;
   writes.write_pct   = 100;
   writes.max_beats   = 1;
@@ -1032,7 +1103,7 @@ void test_detect_only(Bench& bench) {
   bench.drain();
   for (int pass = 0; pass < 2; ++pass) {
     bench.set_detect_only(pass == 0);
-    bench.read_back(words);
+    bench.read_back(steady);
   }
 }
 
@@ -1047,15 +1118,21 @@ void test_corrected_reads(Bench& bench) {
     if (index < 32) stick_opposite(bench, words[index], bit);
     else flip(bench, words[index], bit);
   }
-  for (int pass = 0; pass < 3; ++pass) bench.read_back(words);
-  expect(bench.model.expected_ce == 3 * words.size(),
+
+  // The demand scrub may rewrite a soft flip after its first corrected read,
+  // so flipped words are read once and only stuck cells are read again.
+  std::vector<uint32_t> stuck(words.begin(), words.begin() + 32);
+  std::vector<uint32_t> flipped(words.begin() + 32, words.end());
+  bench.read_back(flipped);
+  for (int pass = 0; pass < 3; ++pass) bench.read_back(stuck);
+  expect(bench.model.expected_ce == flipped.size() + 3 * stuck.size(),
          "model expected " + std::to_string(bench.model.expected_ce) + " corrections");
   bench.check_counts("after corrected reads");
 
   // corrected RMW reads count too
-  for (uint32_t word : words) write_word(bench, word, bench.random(), 0x81);
+  for (uint32_t word : stuck) write_word(bench, word, bench.random(), 0x81);
   bench.drain();
-  bench.read_back(words);
+  bench.read_back(stuck);
   bench.check_counts("after partial writes to corrected words");
 
   // counters clear on any write

@@ -69,6 +69,10 @@ module hf_bank
     output logic host_ce_o,
     output logic host_ue_o,
 
+    // Host read and RMW read corrected at one bit, for the demand scrub
+    output logic demand_valid_o,
+    output row_t demand_row_o,
+
     // Repair command and report
     input  logic      rep_valid_i,
     input  rep_req_t  rep_i,
@@ -211,8 +215,6 @@ module hf_bank
   phys_row_t                   fault_clr_row;
   logic                        pipe_event_valid;
   bank_event_t                 pipe_event;
-  logic        [          1:0] event_reads;
-  logic                        event_room;
   logic                        s_tap_valid;
   mnt_src_e                    s_tap_src;
   code_t                       s_tap_raw;
@@ -257,8 +259,6 @@ module hf_bank
       .fault_full_o     (fault_full_o),
       .event_valid_o    (pipe_event_valid),
       .event_o          (pipe_event),
-      .event_reads_o    (event_reads),
-      .event_room_i     (event_room),
       .lock_valid_o     (lock_valid_o),
       .lock_row_o       (lock_row_o),
       .seq_open_o       (seq_open_o),
@@ -348,13 +348,15 @@ module hf_bank
                      ((pipe_event.status == EccCorrected) || (pipe_event.status == EccPair));
   assign host_ue_o = pipe_event_valid && (pipe_event.status == EccUncorr);
 
+  // Taken ahead of the queue, so that a full queue hides no demand word
+  assign demand_valid_o = pipe_event_valid && (pipe_event.status == EccCorrected);
+  assign demand_row_o = pipe_event.row;
+
   hf_bank_events u_events (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (pipe_event_valid),
       .push_event_i(pipe_event),
-      .reads_next_i(event_reads),
-      .room_o      (event_room),
       .valid_o     (event_valid_o),
       .event_o     (event_o),
       .ready_i     (event_ready_i),

@@ -58,9 +58,13 @@ package hf_pkg;
 
   localparam int unsigned WifDepth     = 4;   // in-flight write table
   localparam int unsigned FaultDepth   = 4;   // known-pair fault table
+  localparam int unsigned EventDepth   = 2;   // host read events towards diagnosis
   localparam int unsigned MaxSeqLen    = 12;  // longest locked sequence
   localparam int unsigned AgeLimit     = 8;   // maintenance wait before priority 3
   localparam int unsigned AgeW         = $clog2(AgeLimit + 1);
+  localparam int unsigned LockAgeLimit = 16;  // lock request wait on host beats to its word
+  localparam int unsigned LockAgeW     = $clog2(LockAgeLimit + 1);
+  localparam int unsigned HoldLimit    = 12;  // host beat held on a locked word
 
   typedef logic [RowW-1:0]     row_t;
   typedef logic [PhysRowW-1:0] phys_row_t;
@@ -264,6 +268,7 @@ package hf_pkg;
   localparam int unsigned LogDepth     = 32;
   localparam int unsigned LogPorts     = 2;   // records pushed a cycle at most
   localparam int unsigned LogCountW    = 8;
+  localparam int unsigned LogReserve   = 4;   // places kept for urgent kinds
 
   typedef enum logic [3:0] {
     LogNone       = 4'd0,
@@ -290,6 +295,12 @@ package hf_pkg;
     logic [LogCountW-1:0]   count;     // failing bits of an element or boot read
     spare_t                 entry;     // remap entry of a repaired word
   } log_rec_t;
+
+  // Kinds that may take the places kept at the end of the log
+  function automatic logic log_urgent(log_kind_e kind);
+    return (kind == LogHostUe) || (kind == LogScrubUe) || (kind == LogUnrepaired) ||
+           (kind == LogDeferred);
+  endfunction
 
   // IRQ_STATUS and IRQ_ENABLE bit positions
   localparam int unsigned IrqHostUe      = 0;

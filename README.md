@@ -25,7 +25,8 @@ at 425 MHz on one clock.
           (pass, boot March,       (32-entry CAM, policy, dispatch)
            initialization)
 
- APB4 ──► hf_regs (controls, status, counters, remap read-out and restore)
+ APB4 ──► hf_regs (controls, status, counters, remap read-out and restore,
+                  error log, interrupt) ──► irq_o
 ```
 
 ## Features
@@ -36,14 +37,16 @@ tests.
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline: priority table, one sequence per bank, word lock, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, event queue | built, tested |
+| Bank pipeline: priority table, one sequence per bank, word lock with a 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, event queue | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
 | Remap CAM: RC2F and RC1F allocation, spare test, migration, cancellation with home-row test, re-home, tested-ahead entries, per-pass free-spare test | built, tested |
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release | built, tested |
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
-| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement | built, tested |
+| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement, intake wait bound of 40 cycles, deferral of findings without room | built, tested |
+| Diagnosis: scrub findings, error-log records on two ports, deferred count | built, checked by assertions (no scrub unit or log FIFO to reach them yet) |
 | APB4 registers: controls, status, error and repair counters, remap read-out, allocation requests for restore, `init_hold_i` strap | built, tested |
-| Patrol and demand scrub, error-log FIFO, interrupt sources | not built (the scrub port of each bank exists unused, `irq_o` stays low) |
+| Patrol and demand scrub: 4-entry demand queue of corrected host reads, patrol walk at a set interval, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested; diagnosis does not yet take its reports |
+| Error-log FIFO (32 records, two a cycle), interrupt status and enables, scrub controls and counters | built, tested in the register testbench; log records and deferrals from diagnosis are not yet connected |
 
 ## Measured results
 
@@ -53,17 +56,30 @@ from the top-level tests of `make test` on seed 1 unless stated.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
-| Uniform random full-word traffic, March at its default rate, single-beat bursts | 0.9 beats per cycle | 0.98 reads only, 0.98 writes only, 0.92 reads and 0.92 writes mixed | `make test` (`throughput_read`, `throughput_write`, `throughput_mixed`) |
+| Uniform random full-word traffic, March and scrub at their default rates, single-beat bursts | 0.9 beats per cycle | 0.98 reads only, 0.98 writes only, 0.91 reads and 0.92 writes mixed | `make test` (`throughput_read`, `throughput_write`, `throughput_mixed`) |
 | One transparent pass, stuck-at faults detected | 99% | 100% (1,698 faults) | `make test` (`march_cov_stuck`) |
 | One transparent pass, transition faults detected | 99% | 100% (1,728 faults) | `make test` (`march_cov_transition`) |
 | One transparent pass, intra-word coupling faults detected | 90% | 99.6% to 99.9% by seed (inversion and state 100%, idempotent 98.7% to 99.7%) | `make test` (`march_cov_coupling`) |
-| Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 48 found by a read, 66 under saturating partial writes, 106 with the CAM full, 108 worst case seen | `make test` (`repair_latency*`, `cancel_*`) |
-| Host held on a locked word | at most 12 cycles | 11 | `make test` (`march_host_hold`, `lock_hold_back_to_back`) |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +4 ps estimated after buffering, -160 ps before buffering | `make synth` |
-| Cells and macros | 56 macros | 239,835 cells, 56 macros | `make synth` |
+| Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 48 found by a read, 51 under saturating partial writes, 96 with the CAM full, 136 under back-to-back beats to the word (worst seen) | `make test` (`repair_latency*`, `cancel_*`, `repair_word_traffic`) |
+| Host held on a locked word | at most 12 cycles | 11, and 12 under back-to-back beats to the word | `make test` (`march_host_hold`, `lock_hold_back_to_back`, `repair_word_traffic`, `march_word_traffic`) |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +3.6 ps estimated after buffering, -250 ps before buffering | `make synth` |
+| Cells and macros | 56 macros | 240,724 cells, 56 macros | `make synth` |
 
-Scrub is not built, so the throughput figures were measured with the
-transparent March alone. Each coverage test covers the words of the first
+The table below gives the cells of each unit from the same synthesis run. A
+gate counts toward the unit whose registers or macros it feeds.
+
+| Unit | Cells |
+|---|---|
+| hf_axi_port | 14,153 |
+| hf_bank, each of 8 | 23,531 to 24,419 |
+| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, glue | 10,402, 9,904, 2,208, 574, 650, 681 |
+| hf_tmarch | 10,823 |
+| hf_diag | 24,076 |
+| hf_regs | 1,015 |
+| top-level glue and port logic | 747 |
+
+The throughput figures were measured with the transparent March and the
+patrol and demand scrub at their reset settings. Each coverage test covers the words of the first
 7,168 element slots of a pass (rows 0 to 895 of every bank) together with
 every mapped spare and a sample of free spares, because a whole pass takes
 about 4.5 minutes of simulation. The slack estimate after buffering is the
@@ -102,37 +118,16 @@ tools/README.rst.
 
 ## Known issues
 
-- Patrol and demand scrub, the error-log FIFO and the interrupt sources are
-  not built. An unrepaired multi-fault word is counted in UNREPAIRED_COUNT
-  but is neither logged nor signalled on `irq_o`.
-- The worst register-to-register path, from the diagnosis CAM to its dispatch
-  register, misses 2,353 ps by 160 ps before buffering. The estimate after
-  buffering meets by 4 ps, which leaves no margin for layout.
-- The full design (239,835 cells) has not been placed and routed, and no
-  equivalence check or gate-level test of its netlist has been run.
-- Mutants m34 (hf_tmarch report arbiter), m40 (hf_remap allocation start)
-  and m46 (reversed round robin of the bank arbiter, which only the bank
-  testbench's failing `priority` test checks) survive their tests, so the
-  mutant shares of tmarch, remap and bank_pipe are not yet in CI. Mutants
-  m37 and m42 are waived with reasons in dv/mutants/waivers.txt.
-- The bank pipeline's own testbench lists `priority`, `table_full` and
-  `idle_payload` as known failures. In their first cycle, new priority-1 and
-  priority-3 requests claim the L slot under the claim rule of
-  doc/architecture.rst, and the testbench's priority model does not model
-  that rule yet.
-- The bank's assertion on a host beat held by a lock allows up to 24 cycles
-  (the holding sequence plus one more), not the 12 of the specification. The
-  tests measured at most 11 cycles, but the bound is not proven.
-- A lock request waits as long as host beats to the same word keep arriving,
-  so sustained traffic to one word can delay its March element or repair
-  beyond the 256-cycle bound. The tests drive saturating traffic to the
-  bank, not to the word under repair.
-- Diagnosis limits: while the host reads uncorrectable words at more than one
-  a cycle across the banks, every other intake source waits. A March report
-  that finds the diagnosis CAM full while a diagnostic element pair runs is
-  counted as unrepaired and found again on the next pass. Once 16 or more
-  unrepaired records are held they can be displaced, so a word reported
-  again after that can be counted twice in UNREPAIRED_COUNT.
+- Before buffering, the worst register-to-register path runs from the boot
+  March request register to the tested flags of a bank's remap CAM and
+  misses 2,353 ps by 250 ps. After buffering the synthesis estimate meets by
+  3.6 ps, on the update stage of the diagnosis CAM, which leaves no margin
+  for layout.
+- The full design has not been placed and routed, and no equivalence check
+  or gate-level test of its netlist has been run.
+- An unrepaired word can be counted twice in UNREPAIRED_COUNT when its
+  diagnosis entry was replaced, which happens only while 16 or more
+  unrepaired words are held (interface specification, section 8.2).
 - Idempotent coupling faults in free spares that force the victim to 1 are
   not sensitized by the four patterns of the spare test (8 of 905 in the
   campaign).
