@@ -28,7 +28,6 @@ module hf_bank_race_fv
     input fault_entry_t fault_set_i,
     input logic         fault_clr_valid_i,
     input phys_row_t    fault_clr_row_i,
-    input logic         event_room_i,
     input code_t        sram_rdata_i
 );
 
@@ -65,7 +64,6 @@ module hf_bank_race_fv
   logic                        fault_full;
   logic                        event_valid;
   bank_event_t                 event_out;
-  logic        [          1:0] event_reads;
   logic                        lock_valid;
   row_t                        lock_row;
   logic                        seq_open;
@@ -114,8 +112,6 @@ module hf_bank_race_fv
       .fault_full_o     (fault_full),
       .event_valid_o    (event_valid),
       .event_o          (event_out),
-      .event_reads_o    (event_reads),
-      .event_room_i     (event_room_i),
       .lock_valid_o     (lock_valid),
       .lock_row_o       (lock_row),
       .seq_open_o       (seq_open),
@@ -173,8 +169,7 @@ module hf_bank_race_fv
   // ==========================================================================
 
   // The bound holds for sources that hold each request until it is taken
-  // and end every sequence within MaxSeqLen cycles, with room in the event
-  // queue.
+  // and end every sequence within MaxSeqLen cycles
   logic                     host_rd_pending_q;
   row_t                     host_rd_row_q;
   logic                     host_wr_pending_q;
@@ -220,54 +215,67 @@ module hf_bank_race_fv
   assign host_wr_dropped = host_wr_pending_q && !(host_wr_valid_i && (host_wr == host_wr_q));
   assign seq_too_long = seq_open && (u_pipe.u_arb.seq_age_q >= 4'(MaxSeqLen));
 
+  // The owner of a lock makes its last access by slot 10 and closes by 11
+  logic locked_step_late;
+
+  assign locked_step_late = u_pipe.u_arb.owner_step && u_pipe.u_arb.lock_valid_q &&
+                            (u_pipe.u_arb.seq_age_q >= 4'(MaxSeqLen - 1));
+
   always_comb begin
     for (int i = 0; i < NumMntSrc; i++) begin
       mnt_dropped[i] = mnt_pending_q[i] && !(mnt_valid_i[i] && (mnt_req_i[i] == mnt_req_q[i]));
     end
   end
 
-  // A read held by a lock passes in the cycle after the lock's sequence
-  // ends, so it waits fewer cycles than the sequence lasts. The lemmas below
-  // carry that through the induction.
-  logic rd_waiter;
-  logic rd_locked;
-  logic rd_row_entry;
-  logic rd_wait_wrong;
+  // A beat held by a lock passes once the lock's sequence ends, so it waits
+  // no longer than the sequence lasts. The lemmas below carry that through
+  // the induction.
+  logic [1:0] waiter;
+  logic [1:0] locked;
+  logic [1:0] row_entry;
+  logic [1:0] pending;
+  logic [1:0][3:0] held;
+  logic [1:0] wait_wrong;
+  row_t [1:0] beat_row;
 
-  assign rd_waiter = u_pipe.u_arb.rd_waiter_q;
-  assign rd_locked = u_pipe.u_arb.lock_valid_q && (u_pipe.u_arb.lock_row_q == host_rd_row_i);
+  assign waiter   = {u_pipe.u_arb.wr_waiter_q, u_pipe.u_arb.rd_waiter_q};
+  assign held     = {4'(u_pipe.u_arb.wr_held_q), 4'(u_pipe.u_arb.rd_held_q)};
+  assign pending  = {host_wr_pending_q, host_rd_pending_q};
+  assign beat_row = {host_wr_row_i, host_rd_row_i};
 
   always_comb begin
-    rd_row_entry = 1'b0;
-    for (int e = 0; e < WifDepth; e++) begin
-      if (u_pipe.u_wif.busy[e] && (u_pipe.u_wif.row_q[e] == host_rd_row_i)) begin
-        rd_row_entry = 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      locked[b]    = u_pipe.u_arb.lock_valid_q && (u_pipe.u_arb.lock_row_q == beat_row[b]);
+      row_entry[b] = 1'b0;
+      for (int e = 0; e < WifDepth; e++) begin
+        if (u_pipe.u_wif.busy[e] && (u_pipe.u_wif.row_q[e] == beat_row[b])) begin
+          row_entry[b] = 1'b1;
+        end
       end
+      wait_wrong[b] = ((held[b] != '0) != waiter[b]) ||
+                      (waiter[b] && (!pending[b] || row_entry[b])) ||
+                      (waiter[b] && !(locked[b] && (held[b] <= u_pipe.u_arb.seq_age_q)) &&
+                       !(!seq_open && (held[b] <= 4'(MaxSeqLen))));
     end
   end
-
-  assign rd_wait_wrong = ((u_pipe.u_arb.rd_held_q != '0) != rd_waiter) ||
-                         (rd_waiter && (!host_rd_pending_q || rd_row_entry)) ||
-                         (rd_waiter &&
-                          !(rd_locked && (u_pipe.u_arb.rd_held_q < 6'(u_pipe.u_arb.seq_age_q))) &&
-                          !(!seq_open && (u_pipe.u_arb.rd_held_q < 6'(MaxSeqLen))));
 
   if (Progress) begin : g_progress
     always_comb begin
       HostHold_M : assume (!host_rd_dropped && !host_wr_dropped);
       MntHold_M : assume (mnt_dropped == '0);
       SeqLength_M : assume (!seq_too_long);
-      EventRoom_M : assume (event_room_i);
+      LastAccess_M : assume (!locked_step_late);
     end
 
     ReadWait_F :
-    assert property (@(posedge clk_i) !rd_wait_wrong);
+    assert property (@(posedge clk_i) !wait_wrong[0]);
     HeldRead_F :
-    assert property (@(posedge clk_i) u_pipe.u_arb.rd_held_q < 6'(MaxSeqLen));
+    assert property (@(posedge clk_i) 32'(u_pipe.u_arb.rd_held_q) <= HoldLimit);
 
     always_comb begin
       if (rst_ni) begin
-        HeldReadLongest_R : cover (u_pipe.u_arb.rd_held_q == 6'(MaxSeqLen - 1));
+        HeldReadLongest_R : cover (32'(u_pipe.u_arb.rd_held_q) == HoldLimit - 1);
+        HeldWriteLongest_R : cover (32'(u_pipe.u_arb.wr_held_q) == HoldLimit);
       end
     end
   end

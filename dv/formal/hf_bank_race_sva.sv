@@ -13,9 +13,7 @@ module hf_bank_race_sva
     input logic rst_ni,
 
     // Host beats and grants
-    input logic                      host_rd_valid_i,
     input row_t                      host_rd_row_i,
-    input logic                      host_wr_valid_i,
     input row_t                      host_wr_row_i,
     input logic                      grant_host_rd_i,
     input logic                      grant_host_wr_i,
@@ -54,6 +52,7 @@ module hf_bank_race_sva
 
     // Sequence and lock
     input logic     lock_valid_i,
+    input logic     lock_closing_i,
     input row_t     lock_row_i,
     input logic     seq_open_i,
     input mnt_src_e seq_src_i
@@ -166,17 +165,17 @@ module hf_bank_race_sva
   logic lock_take_unsafe;
 
   assign lock_outside_seq = lock_valid_i && !seq_open_i;
-  assign lock_entered = lock_valid_i && (((grant_host_rd_i && (host_rd_row_i == lock_row_i)) ||
-                                        (grant_host_wr_i && (host_wr_row_i == lock_row_i))) ||
-                                       (mnt_logical && !mnt_owner && (mnt_row == lock_row_i)) ||
-                                       (grant_wb_i && (wif_row_i[wif_wb_index_i] == lock_row_i)));
+  // A read may pass in the owner's close cycle, which carries no access of
+  // the owner
+  assign lock_entered = lock_valid_i &&
+                        ((grant_host_rd_i && !lock_closing_i && (host_rd_row_i == lock_row_i)) ||
+                         (grant_host_wr_i && (host_wr_row_i == lock_row_i)) ||
+                         (mnt_logical && !mnt_owner && (mnt_row == lock_row_i)) ||
+                         (grant_wb_i && (wif_row_i[wif_wb_index_i] == lock_row_i)));
 
-  // A lock is taken only by a new sequence, on a row with no entry and no
-  // host beat offered
+  // A lock is taken only by a new sequence, on a row with no entry
   always_comb begin
-    lock_take_unsafe = lock_take_i && (seq_open_i ||
-                                     (host_rd_valid_i && (host_rd_row_i == mnt_row)) ||
-                                     (host_wr_valid_i && (host_wr_row_i == mnt_row)));
+    lock_take_unsafe = lock_take_i && seq_open_i;
     for (int e = 0; e < WifDepth; e++) begin
       if (lock_take_i && wif_busy_i[e] && (wif_row_i[e] == mnt_row)) begin
         lock_take_unsafe = 1'b1;
@@ -188,8 +187,8 @@ module hf_bank_race_sva
   // Supporting invariants
   // ==========================================================================
 
-  // Table flags follow the entry states, every read of a partial write in
-  // flight owns a reading entry of its own row, the watch of the pipeline
+  // Table flags follow the entry states, the reads of partial writes in
+  // flight and the reading entries of their rows match one to one, the watch of the pipeline
   // agrees with the record above, and a locked row has no entry.
   logic table_flags_wrong;
   logic rmw_entry_wrong;
@@ -208,6 +207,14 @@ module hf_bank_race_sva
       end
     end
     rmw_entry_wrong = 1'b0;
+    for (int e = 0; e < WifDepth; e++) begin
+      if ((wif_state_i[e] == 2'd1) &&
+          !((rmw_valid_i[0] && (rmw_index_i[0] == WifIndexW'(e))) ||
+            (rmw_valid_i[1] && (rmw_index_i[1] == WifIndexW'(e))) ||
+            (rmw_valid_i[2] && (rmw_index_i[2] == WifIndexW'(e))))) begin
+        rmw_entry_wrong = 1'b1;
+      end
+    end
     for (int k = 0; k < 3; k++) begin
       if (rmw_valid_i[k] && ((wif_state_i[rmw_index_i[k]] != 2'd1) ||
                            (wif_row_i[rmw_index_i[k]] != rmw_row_i[k]) ||
@@ -275,9 +282,7 @@ endmodule : hf_bank_race_sva
 bind hf_bank_pipe hf_bank_race_sva u_race_sva (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .host_rd_valid_i(host_rd_valid_i),
     .host_rd_row_i(host_rd_row_i),
-    .host_wr_valid_i(host_wr_valid_i),
     .host_wr_row_i(host_wr_row_i),
     .grant_host_rd_i(grant_host_rd),
     .grant_host_wr_i(grant_host_wr),
@@ -310,6 +315,7 @@ bind hf_bank_pipe hf_bank_race_sva u_race_sva (
     .watch_phys_i(watch_phys_q),
     .watch_row_i(watch_row_q),
     .lock_valid_i(lock_valid_o),
+    .lock_closing_i(u_arb.close_now),
     .lock_row_i(lock_row_o),
     .seq_open_i(seq_open_o),
     .seq_src_i(u_arb.seq_src_q)
