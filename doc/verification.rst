@@ -878,8 +878,283 @@ hard-error rates of 10^-10 and 10^-11 to a soft-error rate of 10^-7 in
 Capabilities", section "Reliability Evaluation", and print the failures under
 UE_ONLY and SPARE_WHILE_LAST.
 
+-----------------
+11 Formal proofs
+-----------------
+
+``make formal`` proves the remap CAM rules and the races of the bank
+pipeline with SymbiYosys at small sizes. Yosys reads the RTL through its
+slang front end with ``HF_FORMAL`` and ``HF_NO_SVA`` defined, so the
+concurrent assertions of the RTL are left out and every property is read in
+the one-expression form that the proof tools take. Each proved property is
+also written as a concurrent assertion, either in the RTL or in one of the
+two checkers of ``dv/formal`` that are bound into the design
+(``hf_remap_cam_sva`` and ``hf_bank_race_sva``). The simulation file lists
+include both checkers, so every top-level test and the bank pipeline
+testbench run them with assertions on.
+
+Each proof is a harness in ``dv/formal`` and one ``.sby`` file with its
+proof tasks and a cover task. The table below gives the jobs of the target,
+with the run times measured on one core each.
+
++------------------------+--------------------------+-----------------------+---------+
+| Job                    | Engine                   | Result                | Time    |
++========================+==========================+=======================+=========+
+| ``remap_cam:prove``    | smtbmc, Yices            | complete, k-induction | 14 s    |
+|                        |                          | at depth 4            |         |
++------------------------+--------------------------+-----------------------+---------+
+| ``remap_cam:cover``    | smtbmc, Yices            | every cover reached   | 3 s     |
+|                        |                          | within 16 cycles      |         |
++------------------------+--------------------------+-----------------------+---------+
+| ``bank_race:safety``   | smtbmc, Yices            | complete, k-induction | 4 s     |
+|                        |                          | at depth 3            |         |
++------------------------+--------------------------+-----------------------+---------+
+| ``bank_race:progress`` | smtbmc, Yices            | complete, k-induction | 3 s     |
+|                        |                          | at depth 4            |         |
++------------------------+--------------------------+-----------------------+---------+
+| ``bank_race:cover``    | smtbmc, Yices            | every cover reached   | 7 s     |
+|                        |                          | within 20 cycles      |         |
++------------------------+--------------------------+-----------------------+---------+
+
+With ``make -j2 formal`` the whole target takes about 20 s. It fails on any
+status other than PASS, so an undecided induction, an unreached cover, a
+time-out or a tool that cannot run fails it. Each job runs under a time
+limit of 600 s (``FORMAL_TIMEOUT``).
+
+11.1 Remap CAM
+==============
+
+The harness ``hf_remap_cam_fv`` holds one ``hf_remap_cam`` with 8 entries
+(``NumEntries``), 2 lookup ports and full 12-bit rows. Every input is free in
+every cycle, including reset after the first cycle. The command port is
+constrained only by the command contract below, which is what the control
+of ``hf_remap`` issues. The contract is itself a concurrent assertion
+(``CamContract_A``) that every simulation checks against the real control,
+next to the older input checks of the RTL (``ValidAtPointer_A``,
+``ValidNeedsFree_A``, ``FreeNeedsSingle_A``, ``SkipNeedsSingle_A``).
+
++--------------------+--------------------------------------------------------------+
+| Command            | Contract when it fires                                       |
++====================+==============================================================+
+| every command      | the operation is defined and every index names an entry of   |
+|                    | the table                                                    |
++--------------------+--------------------------------------------------------------+
+| ``CamValid``       | the table is not full, the entry is free and sits at RC2F    |
+|                    | for a multi-fault word or at RC1F for a single-fault word,   |
+|                    | no valid entry holds the row unless the command re-homes     |
+|                    | that entry, and a re-home names the valid entry of the row   |
++--------------------+--------------------------------------------------------------+
+| ``CamFree``,       | the table is full and the entry is the valid single-fault    |
+| ``CamSkip``        | entry with the lowest index                                  |
++--------------------+--------------------------------------------------------------+
+
+Test results, boot retirements, home-row reports, pass starts and the
+read-out are free. The table below lists the properties, which are proved
+for every reachable state.
+
++------------------------+-----------------------------------------------------------+
+| Property               | Rule                                                      |
++========================+===========================================================+
+| ``RowOnce``            | each logical row has at most one valid entry              |
++------------------------+-----------------------------------------------------------+
+| ``MultiBelowRc2f``,    | valid multi-fault entries lie below RC2F and valid        |
+| ``SingleAboveRc1f``    | single-fault entries above RC1F                           |
++------------------------+-----------------------------------------------------------+
+| ``FreeBetween``,       | free entries lie between the pointers, and RC2F never     |
+| ``RegionsApart``       | exceeds RC1F by more than one, so the regions never       |
+|                        | overlap                                                   |
++------------------------+-----------------------------------------------------------+
+| ``PtrRange``           | RC2F stays in 0 to 8 and RC1F in -1 to 7                  |
++------------------------+-----------------------------------------------------------+
+| ``LookupValid``,       | a lookup hits exactly when a valid entry holds its row,   |
+| ``LookupExact``        | and returns that entry, so a free or retired entry never  |
+|                        | serves a lookup                                           |
++------------------------+-----------------------------------------------------------+
+| ``StateDefined``       | every entry is free, valid or retired                     |
++------------------------+-----------------------------------------------------------+
+| ``RetiredStays``       | a retired entry stays retired until reset                 |
++------------------------+-----------------------------------------------------------+
+| ``MappingKept``        | a valid entry stops being valid only through a            |
+|                        | cancellation of that entry or a re-home away from it      |
++------------------------+-----------------------------------------------------------+
+| ``SettleBound``,       | with no pointer update pending, the pointers step past    |
+| ``SettleSteps``        | retired entries and the table is settled or full within   |
+|                        | 9 cycles (the entries plus one)                           |
++------------------------+-----------------------------------------------------------+
+| ``RehomeOldValid``,    | restatements of the contract, proved trivially here and   |
+| ``CamContract``        | checked against the control in simulation                 |
++------------------------+-----------------------------------------------------------+
+
+Entries hold logical rows only and a lookup answers with the entry that
+holds the row, so a lookup never leads to another entry and no chain can
+form.
+
+11.2 Bank pipeline races
+========================
+
+The harness ``hf_bank_race_fv`` holds one ``hf_bank_pipe`` with its
+arbiter, in-flight write table, fault table and ECC, and six lookup ports
+as in ``hf_bank``. Host beats, the four maintenance ports with their close
+inputs, the fault-table updates, the detect-only mode, reset after the first
+cycle and the array read data are free in every cycle. The array is modelled
+as a read port that returns any codeword, which covers every fault the cells
+can show, so the properties are stated on the accesses that reach the array
+rather than on its contents. Every lookup answers miss, so each row is
+served from its home row. The table sizes are those of the package (4
+write-table entries, 4 fault entries, 12-bit rows, 64-bit data). The table
+below gives the assumptions.
+
++--------------------+------------------------------------------------------+------------------------+
+| Assumption         | Reason                                               | Checked in simulation  |
++====================+======================================================+========================+
+| ``NoReopen``       | the owner of the open sequence sends no new first    | ``OwnerNoReopen_A``    |
+|                    | request                                              |                        |
++--------------------+------------------------------------------------------+------------------------+
+| ``OwnerCloses``    | only the owner, or a first request granted in the    | ``CloseByOwner_A``     |
+|                    | same cycle, pulses its close input                   |                        |
++--------------------+------------------------------------------------------+------------------------+
+
+The table below lists the safety properties, proved for every reachable
+state.
+
++----------------------+-------------------------------------------------------------+
+| Property             | Rule                                                        |
++======================+=============================================================+
+| ``CondAfterWatch``   | a conditional write (``cond``) is performed only on the row |
+|                      | of the last watched read, and only if no host write to that |
+|                      | row, full or partial, was accepted since that read          |
++----------------------+-------------------------------------------------------------+
+| ``WifNoLostWrite``   | from the read of a partial write to its write-back, no      |
+|                      | other host, write-back or logical maintenance access writes |
+|                      | its physical row, so the merge uses the word as the last    |
+|                      | write left it (raw accesses skip the table by design)       |
++----------------------+-------------------------------------------------------------+
+| ``WifRowOnce``       | the in-flight write table holds each row at most once       |
++----------------------+-------------------------------------------------------------+
+| ``WifWaits``         | no host read, host write or logical maintenance access to a |
+|                      | row with an entry passes L                                  |
++----------------------+-------------------------------------------------------------+
+| ``LockInSequence``   | the one lock of the bank is held only inside an open        |
+|                      | sequence                                                    |
++----------------------+-------------------------------------------------------------+
+| ``LockExclusive``    | no host write, write-back or maintenance access of another  |
+|                      | source passes L on the locked row, and a host read passes   |
+|                      | only in the owner's close cycle                             |
++----------------------+-------------------------------------------------------------+
+| ``LockTakeClean``    | a lock is taken only by the first request of a new          |
+|                      | sequence, on a row with no entry                            |
++----------------------+-------------------------------------------------------------+
+
+Four supporting invariants make the induction close, and they are
+concurrent assertions of the checker too: ``TableFlags`` (busy and full
+flags follow the entry states), ``RmwOwnsEntry`` (the partial-write reads
+in A, S and C and the reading entries of their rows match one to one),
+``WatchRecord`` (the watch of the pipeline agrees with the checker's
+record) and ``LockNoEntry`` (a locked row has no entry). ``EntryHome``
+(every entry holds the home row of its row) is a fact of the harness
+mapping and holds only there.
+
+11.3 Host hold bound
+====================
+
+The progress task proves that a host read held by a lock passes within
+``HoldLimit`` (12) cycles, the counter ``rd_held_q`` of ``hf_bank_arb``
+never exceeding it (``HeldRead``), as section 7 of the interface
+specification requires. It adds the assumptions below to those of section
+11.2 and takes the proved safety properties as given. The decode status in
+C is cut free, because the bound does not depend on the data.
+
++----------------+---------------------------------------------------+-----------------------+
+| Assumption     | Reason                                            | Checked in simulation |
++================+===================================================+=======================+
+| ``HostHold``   | a host beat is held, unchanged, until accepted    | ``HostRdHold_A``,     |
+|                |                                                   | ``HostWrHold_A``      |
++----------------+---------------------------------------------------+-----------------------+
+| ``MntHold``    | a maintenance request is held, unchanged, until   | ``MntHold_A``         |
+|                | granted                                           |                       |
++----------------+---------------------------------------------------+-----------------------+
+| ``SeqLength``  | every sequence ends within 12 cycles of its first | ``SeqLength_A``       |
+|                | access                                            |                       |
++----------------+---------------------------------------------------+-----------------------+
+| ``LastAccess`` | the owner of a lock makes its last access by slot | ``LockLastAccess_A``  |
+|                | 10                                                |                       |
++----------------+---------------------------------------------------+-----------------------+
+
+The lemma ``ReadWait`` carries the bound through the induction. A held read
+is either on the locked row with no more cycles held than the lock's
+sequence is old, or no sequence is open and it is held 12 cycles at most.
+Simulation checks the same bound with ``LockWaitRead_A``, and a cover shows
+a read held 11 cycles.
+
+The bound for a held write is not proved, because it does not hold for
+every source that keeps the rules above. A cover reaches a write held 13
+cycles, one more than ``LockWaitWrite_A`` allows, in 15 cycles from reset: a
+partial write to another row is accepted, a March lock is taken on the row
+of an offered write, the owner steps in every slot up to 10 so that the
+write-back of the partial write waits, and the owner offers a request in
+its close cycle, which holds off the held read for that cycle while the
+write-back takes the slot. The read passes in the next cycle and the held
+write, which goes after the read, in the cycle after that. The element engine and the remap
+sequencer are not known to offer this pattern, and no top-level test has
+shown it.
+
+11.4 Non-vacuity
+================
+
+Every cover task must reach all of its cover statements, which shows that
+the assumptions leave the cases below open: a full table, a cancellation,
+a skipped victim, a re-home, a pointer stepping past a retired entry and
+two lookups hitting at once for the remap CAM, and a performed and a
+dropped conditional write, a host write winning the race, a write-back, a
+full write table, a host write held on the locked row and a read held 11
+cycles for the bank.
+
+Faults were also planted one at a time in copies of the RTL. On each of
+them the proof task no longer passes, and a bounded search of the same
+harness finds the counterexample at the step given. The two faults marked
+with four entries need more steps than the search reaches at eight, so they
+were searched at four. The table below lists them.
+
++-------------------------------------------------+---------------------------------+------+
+| Planted fault                                   | Failing properties              | Step |
++=================================================+=================================+======+
+| CAM lookup matches any entry that is not free   | ``LookupValid``,                | 1    |
+|                                                 | ``LookupExact``                 |      |
++-------------------------------------------------+---------------------------------+------+
+| RC2F stays on the entry that a multi-fault      | ``MultiBelowRc2f``              | 3    |
+| allocation took                                 |                                 |      |
++-------------------------------------------------+---------------------------------+------+
+| RC2F never steps past a retired entry (four     | ``SettleSteps``                 | 4    |
+| entries)                                        |                                 |      |
++-------------------------------------------------+---------------------------------+------+
+| a cancellation leaves RC1F in place (four       | ``FreeBetween``,                | 7    |
+| entries)                                        | ``RegionsApart``,               |      |
+|                                                 | ``SettleSteps``                 |      |
++-------------------------------------------------+---------------------------------+------+
+| every allocation retires the entry named by     | ``MappingKept``                 | 4    |
+| ``old_index``                                   |                                 |      |
++-------------------------------------------------+---------------------------------+------+
+| a host write leaves the scrub watch armed       | ``CondAfterWatch``,             | 4    |
+|                                                 | ``WatchRecord``                 |      |
++-------------------------------------------------+---------------------------------+------+
+| a conditional write is never dropped            | ``CondAfterWatch``              | 2    |
++-------------------------------------------------+---------------------------------+------+
+| a host write ignores the in-flight write table  | ``WifWaits``,                   | 3    |
+|                                                 | ``WifNoLostWrite``,             |      |
+|                                                 | ``WifRowOnce``                  |      |
++-------------------------------------------------+---------------------------------+------+
+| a maintenance access ignores the in-flight      | ``WifWaits``,                   | 3    |
+| write table                                     | ``WifNoLostWrite``,             |      |
+|                                                 | ``LockTakeClean``               |      |
++-------------------------------------------------+---------------------------------+------+
+| a host read ignores the lock                    | ``LockExclusive``               | 3    |
++-------------------------------------------------+---------------------------------+------+
+| a held beat no longer ranks above other         | ``HeldRead``, ``ReadWait``      | 15   |
+| requests                                        |                                 |      |
++-------------------------------------------------+---------------------------------+------+
+
 -------------
-11 CI targets
+12 CI targets
 -------------
 
 The table below lists the make targets, what each runs and when it joins CI.
@@ -906,10 +1181,10 @@ The table below lists the make targets, what each runs and when it joins CI.
 |              | exclusion with a reason, and the cover points of   |                  |
 |              | section 9                                          |                  |
 +--------------+----------------------------------------------------+------------------+
-| ``formal``   | SymbiYosys proofs at small sizes of the remap CAM  | not yet, no      |
-|              | invariants and of the scrub race with host         | target           |
-|              | read-modify-writes, each also as concurrent SVA in |                  |
-|              | the simulator                                      |                  |
+| ``formal``   | SymbiYosys proofs at small sizes of the remap CAM  | not yet          |
+|              | rules, the scrub race with host writes, the write  |                  |
+|              | table, the word lock and the held-read bound, with |                  |
+|              | their cover tasks (section 11)                     |                  |
 +--------------+----------------------------------------------------+------------------+
 | ``model``    | the Murphi models of word ownership and of the     | outside CI       |
 |              | bank pipeline, with the replays of their           |                  |
@@ -922,7 +1197,7 @@ The table below lists the make targets, what each runs and when it joins CI.
 +--------------+----------------------------------------------------+------------------+
 
 -------------------
-12 Not yet covered
+13 Not yet covered
 -------------------
 
 The limits below hold for this release.
@@ -945,8 +1220,16 @@ The limits below hold for this release.
   the R handshake.
 * ``DEFERRED`` records are compared with ``DEFERRED_COUNT`` only when the
   log dropped nothing, because forty findings in forty cycles overflow it.
-* ``make formal`` does not exist yet. The remap CAM invariants are checked
-  by concurrent assertions in every simulation only.
+* The hold bound of a held write is not proved, and a cover breaks it by
+  one cycle with a source pattern that the built sources are not known to
+  offer (section 11.3).
+* The remap CAM is proved alone, for every command sequence that keeps the
+  contract of section 11.1. That the control of ``hf_remap`` keeps the
+  contract is checked in simulation only (``CamContract_A``).
+* The bank proofs serve every row from its home row, so they do not cover a
+  remapping that races a partial write. Section 7 of the interface
+  specification rules that race out by the lock, which ``LockTakeClean``
+  and ``WifWaits`` prove.
 * The counters cannot reach saturation in simulation. Their saturating
   branch is a coverage exclusion for that reason.
 * Verilator does not check the sequence operators ``or``, ``within`` and

@@ -103,8 +103,8 @@ make lint test elab mutants
 
 `.ci/run` installs what it needs and runs these targets. Other targets are
 `make synth` (full-size synthesis and timing), `make model` (protocol
-models, outside CI), `make coverage` and `make pnr` (outside CI), and
-`make clean`. The tools behind each target and their versions are listed in
+models, outside CI), `make formal` (proofs at small sizes, about 20 s),
+`make coverage` and `make pnr` (outside CI), and `make clean`. The tools behind each target and their versions are listed in
 tools/README.rst.
 
 | Folder | Contents |
@@ -133,7 +133,10 @@ tools/README.rst.
   campaign).
 - The March coverage tests cover part of a pass (see above), not a whole
   pass.
-- Coverage and formal proofs are not in CI yet, and the SymbiYosys proofs
-  of the CAM invariants and of the scrub race are not written.
+- Coverage and formal proofs are not in CI yet. `make formal` proves the
+  remap CAM rules, the scrub race, the write table, the word lock and the
+  held-read bound, but not the held-write bound, which a cover exceeds by
+  one cycle with a source pattern the built sources are not known to offer
+  (doc/verification.rst, section 11.3).
 - `make test` takes about 5 minutes and the mutants about 10 more on 8 cores,
   over the ten-minute aim of CI.
