@@ -906,6 +906,12 @@ with the run times measured on one core each.
 | ``remap_cam:cover``    | smtbmc, Yices            | every cover reached   | 3 s     |
 |                        |                          | within 16 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
+| ``remap_ctl:prove``    | smtbmc, Yices            | complete, k-induction | 16 s    |
+|                        |                          | at depth 4            |         |
++------------------------+--------------------------+-----------------------+---------+
+| ``remap_ctl:cover``    | smtbmc, Yices            | every cover reached   | 215 s   |
+|                        |                          | within 40 cycles      |         |
++------------------------+--------------------------+-----------------------+---------+
 | ``bank_race:safety``   | smtbmc, Yices            | complete, k-induction | 4 s     |
 |                        |                          | at depth 3            |         |
 +------------------------+--------------------------+-----------------------+---------+
@@ -916,7 +922,8 @@ with the run times measured on one core each.
 |                        |                          | within 20 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
 
-With ``make -j2 formal`` the whole target takes about 20 s. It fails on any
+With ``make -j2 formal`` the whole target takes under 4 minutes, most of it
+the control cover, which starts first. It fails on any
 status other than PASS, so an undecided induction, an unreached cover, a
 time-out or a tool that cannot run fails it. Each job runs under a time
 limit of 600 s (``FORMAL_TIMEOUT``).
@@ -928,10 +935,11 @@ The harness ``hf_remap_cam_fv`` holds one ``hf_remap_cam`` with 8 entries
 (``NumEntries``), 2 lookup ports and full 12-bit rows. Every input is free in
 every cycle, including reset after the first cycle. The command port is
 constrained only by the command contract below, which is what the control
-of ``hf_remap`` issues. The contract is itself a concurrent assertion
-(``CamContract_A``) that every simulation checks against the real control,
-next to the older input checks of the RTL (``ValidAtPointer_A``,
-``ValidNeedsFree_A``, ``FreeNeedsSingle_A``, ``SkipNeedsSingle_A``).
+of ``hf_remap`` issues. The contract is itself a property
+(``CamContract``), which the proof of section 11.2 shows the control
+keeps and which every simulation checks, next to the older input checks of
+the RTL (``ValidAtPointer_A``, ``ValidNeedsFree_A``, ``FreeNeedsSingle_A``,
+``SkipNeedsSingle_A``).
 
 +--------------------+--------------------------------------------------------------+
 | Command            | Contract when it fires                                       |
@@ -989,7 +997,42 @@ Entries hold logical rows only and a lookup answers with the entry that
 holds the row, so a lookup never leads to another entry and no chain can
 form.
 
-11.2 Bank pipeline races
+11.2 Remap control
+==================
+
+The harness ``hf_remap_fv`` holds one ``hf_remap`` with 8 entries, its
+sequencer and its CAM, and proves that every command the control fires keeps
+the contract of section 11.1 (``CamContract``), with the CAM rules of
+section 11.1 asserted as well. Repair commands, report handshakes,
+home-row reports, pass starts, the maintenance port (ready and every
+response) and the read-out are free in every cycle. The table below gives
+the assumptions, which model the boot March.
+
++---------------------+------------------------------------------------+-----------------------+
+| Assumption          | Reason                                         | Checked in simulation |
++=====================+================================================+=======================+
+| ``HoldInReset``,    | the remap hold (``hold_i``) is high in reset   | no, ``hf_tmarch``     |
+| ``HoldFallsOnce``   | and falls once, when the boot March has tested | resets its hold       |
+|                     | the spare rows                                 | register high and     |
+|                     |                                                | never sets it again   |
++---------------------+------------------------------------------------+-----------------------+
+| ``RetireInHold``    | spares are retired only under the hold         | ``HoldWhileSpares_A`` |
++---------------------+------------------------------------------------+-----------------------+
+| ``RetireRange``     | a retired index names an entry of the table    | no, a sizing rule     |
++---------------------+------------------------------------------------+-----------------------+
+
+Six invariants of the control carry the induction, and the checker
+``hf_remap_sva`` holds them as concurrent assertions too: ``SeqIndex``
+(every sequence names an entry of the table), ``CommandHeld`` (every state
+but the idle one and the background test works for a held command),
+``SelectorsCurrent`` (the victim selector and the registered search agree
+with the table unless it changed in the last cycle), ``VictimLowest`` (the
+home-row test, copy-back and its start work on the lowest single-fault entry
+of a full table), ``MoveLegal`` (a migration keeps a free entry at the
+pointer of its class, for a row with no other entry) and ``NoSeqInHold``
+(no sequence runs before the hold first falls).
+
+11.3 Bank pipeline races
 ========================
 
 The harness ``hf_bank_race_fv`` holds one ``hf_bank_pipe`` with its
@@ -1054,14 +1097,14 @@ record) and ``LockNoEntry`` (a locked row has no entry). ``EntryHome``
 (every entry holds the home row of its row) is a fact of the harness
 mapping and holds only there.
 
-11.3 Host hold bound
+11.4 Host hold bound
 ====================
 
 The progress task proves that a host read held by a lock passes within
 ``HoldLimit`` (12) cycles, the counter ``rd_held_q`` of ``hf_bank_arb``
 never exceeding it (``HeldRead``), as section 7 of the interface
 specification requires. It adds the assumptions below to those of section
-11.2 and takes the proved safety properties as given. The decode status in
+11.3 and takes the proved safety properties as given. The decode status in
 C is cut free, because the bound does not depend on the data.
 
 +----------------+---------------------------------------------------+-----------------------+
@@ -1098,13 +1141,14 @@ write, which goes after the read, in the cycle after that. The element engine an
 sequencer are not known to offer this pattern, and no top-level test has
 shown it.
 
-11.4 Non-vacuity
+11.5 Non-vacuity
 ================
 
 Every cover task must reach all of its cover statements, which shows that
 the assumptions leave the cases below open: a full table, a cancellation,
 a skipped victim, a re-home, a pointer stepping past a retired entry and
-two lookups hitting at once for the remap CAM, and a performed and a
+two lookups hitting at once for the remap CAM, a migration, a re-home and
+a full table for the remap control, and a performed and a
 dropped conditional write, a host write winning the race, a write-back, a
 full write table, a host write held on the locked row and a read held 11
 cycles for the bank.
@@ -1222,10 +1266,9 @@ The limits below hold for this release.
   log dropped nothing, because forty findings in forty cycles overflow it.
 * The hold bound of a held write is not proved, and a cover breaks it by
   one cycle with a source pattern that the built sources are not known to
-  offer (section 11.3).
-* The remap CAM is proved alone, for every command sequence that keeps the
-  contract of section 11.1. That the control of ``hf_remap`` keeps the
-  contract is checked in simulation only (``CamContract_A``).
+  offer (section 11.4).
+* The remap control is proved with the boot March modelled by its hold and
+  retire rules, not with the boot March itself.
 * The bank proofs serve every row from its home row, so they do not cover a
   remapping that races a partial write. Section 7 of the interface
   specification rules that race out by the lock, which ``LockTakeClean``

@@ -137,6 +137,6 @@ tools/README.rst.
   remap CAM rules, the scrub race, the write table, the word lock and the
   held-read bound, but not the held-write bound, which a cover exceeds by
   one cycle with a source pattern the built sources are not known to offer
-  (doc/verification.rst, section 11.3).
+  (doc/verification.rst, section 11.4).
 - `make test` takes about 5 minutes and the mutants about 10 more on 8 cores,
   over the ten-minute aim of CI.
