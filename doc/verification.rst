@@ -1178,6 +1178,9 @@ were searched at four. The table below lists them.
 | every allocation retires the entry named by     | ``MappingKept``                 | 4    |
 | ``old_index``                                   |                                 |      |
 +-------------------------------------------------+---------------------------------+------+
+| the control allocates from the pointer of the   | ``MoveLegal``                   | 17   |
+| other class                                     |                                 |      |
++-------------------------------------------------+---------------------------------+------+
 | a host write leaves the scrub watch armed       | ``CondAfterWatch``,             | 4    |
 |                                                 | ``WatchRecord``                 |      |
 +-------------------------------------------------+---------------------------------+------+
