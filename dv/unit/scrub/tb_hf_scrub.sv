@@ -634,12 +634,12 @@ module tb_hf_scrub;
   // Cycle process
   // ==========================================================================
 
-  function automatic void check_pulse(string name, bit seen, ref int pending[$]);
+  function automatic void check_pulse(string name, bit seen, inout int pending[$], input int now);
     if (seen) begin
       if (pending.size() == 0) error($sformatf("%s pulse without a cause", name));
       else void'(pending.pop_front());
     end
-    if (pending.size() > 0 && pending[0] < cycle)
+    if (pending.size() > 0 && pending[0] < now)
       error($sformatf("%s pulse missing (due by cycle %0d)", name, pending[0]));
   endfunction
 
@@ -764,11 +764,11 @@ module tb_hf_scrub;
     end
 
     // Counting pulses
-    check_pulse("ce", ce, ce_pending);
-    check_pulse("ue", ue, ue_pending);
+    check_pulse("ce", ce, ce_pending, cycle);
+    check_pulse("ue", ue, ue_pending, cycle);
     for (int b = 0; b < NumBanks; b++) begin
       if (demand_drop[b]) drops_seen[b]++;
-      check_pulse($sformatf("drop of bank %0d", b), demand_drop[b], drop_pending[b]);
+      check_pulse($sformatf("drop of bank %0d", b), demand_drop[b], drop_pending[b], cycle);
     end
 
     // Controls and demand pulses of this cycle
