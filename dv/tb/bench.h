@@ -157,6 +157,38 @@ inline uint32_t word_index(int bank, int row) {
   return uint32_t(row) * kBanks + uint32_t(bank);
 }
 
+// one remap entry and the bank's pointers, through REMAP_INDEX
+struct Entry {
+  int      index = 0;
+  uint32_t row   = 0;
+  uint32_t state = 0;
+  bool     multi = false;
+  bool     cancellable = false;
+  int      rc2f  = 0;
+  int      rc1f  = 0;
+};
+
+inline Entry read_entry(Bench& bench, int bank, int index) {
+  bench.apb_write(reg::kRemapIndex,
+                  uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
+  uint32_t value = bench.apb_read(reg::kRemapEntry);
+  Entry entry;
+  entry.index = index;
+  entry.row   = (value & HF_BISR_REMAP_ENTRY_ROW_MASK) >> HF_BISR_REMAP_ENTRY_ROW_SHIFT;
+  entry.state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
+  entry.multi = (value & HF_BISR_REMAP_ENTRY_MULTI_MASK) != 0;
+  entry.cancellable = (value & HF_BISR_REMAP_ENTRY_CANCEL_MASK) != 0;
+  entry.rc2f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT));
+  entry.rc1f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT));
+  return entry;
+}
+
+inline std::vector<Entry> read_bank_table(Bench& bench, int bank) {
+  std::vector<Entry> table;
+  for (int index = 0; index < 64; ++index) table.push_back(read_entry(bench, bank, index));
+  return table;
+}
+
 // Keeps up to 24 reads and 24 writes outstanding for a warm-up and then a
 // measured window, and returns the R and W beats per cycle of the window.
 struct BeatRates {

@@ -12,3 +12,25 @@ TOP_TESTS      += march_cov_stuck:1 march_cov_stuck:2 march_cov_transition:1 \
                   march_throughput:1
 
 TOP_KNOWN_FAIL +=
+
+# ============================================================================
+# Whole transparent pass
+# ============================================================================
+
+# One pass over every word and free spare per fault family, outside CI.
+# Run with make -j3 march-pass to have the three families side by side.
+MARCH_PASS_TESTS   := march_pass_stuck march_pass_transition march_pass_coupling
+MARCH_PASS_SEED    ?= 1
+MARCH_PASS_TIMEOUT ?= 3600
+MARCH_PASS_DIR      = $(BUILD)/march-pass
+
+.PHONY: march-pass
+
+march-pass: $(addprefix $(BUILD)/march-pass/,$(addsuffix .result,$(MARCH_PASS_TESTS)))
+	@grep -h -E '^(MISS|FINDING) ' $(addprefix $(MARCH_PASS_DIR)/,$(addsuffix .log,$(MARCH_PASS_TESTS))) || true
+	@grep -h -E '^METRIC (march_pass_|pass_)' \
+	  $(addprefix $(MARCH_PASS_DIR)/,$(addsuffix .log,$(MARCH_PASS_TESTS))) | tee $(MARCH_PASS_DIR)/metrics.txt
+	@cat $^
+	@! grep -q -v '^PASS' $^
+
+$(eval $(call long_run_rule,march-pass,$(MARCH_PASS_SEED),$(MARCH_PASS_TIMEOUT),))

@@ -64,37 +64,6 @@ DiagLast read_diag_last(Bench& bench) {
   return last;
 }
 
-struct Entry {
-  int      index = 0;
-  uint32_t row   = 0;
-  uint32_t state = 0;
-  bool     multi = false;
-  bool     cancellable = false;
-  int      rc2f  = 0;
-  int      rc1f  = 0;
-};
-
-Entry read_entry(Bench& bench, int bank, int index) {
-  bench.apb_write(reg::kRemapIndex,
-                  uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
-  uint32_t value = bench.apb_read(reg::kRemapEntry);
-  Entry entry;
-  entry.index = index;
-  entry.row   = (value & HF_BISR_REMAP_ENTRY_ROW_MASK) >> HF_BISR_REMAP_ENTRY_ROW_SHIFT;
-  entry.state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
-  entry.multi = (value & HF_BISR_REMAP_ENTRY_MULTI_MASK) != 0;
-  entry.cancellable = (value & HF_BISR_REMAP_ENTRY_CANCEL_MASK) != 0;
-  entry.rc2f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT));
-  entry.rc1f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT));
-  return entry;
-}
-
-std::vector<Entry> read_bank_table(Bench& bench, int bank) {
-  std::vector<Entry> table;
-  for (int index = 0; index < 64; ++index) table.push_back(read_entry(bench, bank, index));
-  return table;
-}
-
 const char* state_name(uint32_t state) {
   switch (state) {
     case HF_BISR_REMAP_STATE_FREE: return "free";
@@ -473,6 +442,7 @@ struct Placed {
   int       entry     = -1;  // spare entry
   bool      expected  = true;   // sensitized by the elements or spare test that ran
   bool      any_base  = true;   // sensitized by an element pair on one base
+  bool      at_pointer = false; // free entry at RC1F or RC2F, tested before the fault
   bool      detected  = false;
   int64_t   found_cycle = -1;
   int       reports   = 0;
@@ -487,7 +457,26 @@ struct CampaignPlan {
   int      mapped_per_bank = 2;
   int      free_per_bank   = 6;
   uint32_t interval      = 16;
+
+  // Whole pass: every free spare gets a fault, the pass must complete, and
+  // only the coverage figures and checks that could not run fail the test.
+  bool     whole_pass    = false;
 };
+
+// the scope of one whole transparent pass
+CampaignPlan whole_pass_plan(std::vector<Family> families) {
+  CampaignPlan plan;
+  plan.families      = std::move(families);
+  plan.window_words  = kWords;
+  plan.free_per_bank = 64;
+  plan.whole_pass    = true;
+  return plan;
+}
+
+uint32_t pass_count(Bench& bench) {
+  return (bench.apb_read(reg::kMarchStatus) & HF_BISR_MARCH_STATUS_PASSES_MASK) >>
+         HF_BISR_MARCH_STATUS_PASSES_SHIFT;
+}
 
 void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& name) {
   // reset with the March held off, so that the pass starts after injection
@@ -563,23 +552,26 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
   // The entries at the two pointers were tested ahead of need before the
   // injection, so a fault there is a spare failing after its test. It is
-  // found once the spare serves a word, as in the mapped spares.
+  // found once the spare serves a word, as in the mapped spares. The window
+  // leaves them out, and the whole pass counts them as free spares.
   for (int bank = 0; bank < kBanks; ++bank) {
     std::vector<int> free_entries;
     for (const auto& entry : tables[size_t(bank)]) {
-      if (entry.state == HF_BISR_REMAP_STATE_FREE && entry.index != entry.rc1f &&
-          entry.index != entry.rc2f) {
+      bool pointer = entry.index == entry.rc1f || entry.index == entry.rc2f;
+      if (entry.state == HF_BISR_REMAP_STATE_FREE && (plan.whole_pass || !pointer)) {
         free_entries.push_back(entry.index);
       }
     }
     for (int count = 0; count < plan.free_per_bank && !free_entries.empty(); ++count) {
       size_t pick = bench.random_below(free_entries.size());
+      const Entry& entry = tables[size_t(bank)][size_t(free_entries[pick])];
       Placed fault;
-      fault.family = next_family();
-      fault.region = Region::FreeSpare;
-      fault.bank   = bank;
-      fault.entry  = free_entries[pick];
-      fault.row    = kHomeRows + fault.entry;
+      fault.family     = next_family();
+      fault.region     = Region::FreeSpare;
+      fault.bank       = bank;
+      fault.entry      = entry.index;
+      fault.row        = kHomeRows + fault.entry;
+      fault.at_pointer = entry.index == entry.rc1f || entry.index == entry.rc2f;
       placed.push_back(fault);
       free_entries.erase(free_entries.begin() + long(pick));
     }
@@ -609,7 +601,7 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
     Code72 stored = bench.cells.peek(item.bank, item.row);
     item.any_base = item.region == Region::FreeSpare ? spare_test_detects(item.fault, stored)
                                                      : element_pair_detects(item.fault, stored);
-    item.expected = item.any_base;
+    item.expected = item.any_base && !item.at_pointer;
     if (item.region != Region::FreeSpare) bases.watch(item.bank, item.row);
     bench.cells.inject(item.bank, item.row, item.fault);
     if (item.region == Region::Home) {
@@ -621,6 +613,7 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
 
   // one pass over the window at the shortest interval, with host traffic
+  uint32_t passes_before = pass_count(bench);
   int64_t start = bench.cycle;
   bench.set_march(true, plan.interval);
   int64_t element_cycles = 2 * int64_t(plan.interval);
@@ -633,6 +626,18 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   while (bench.cycle < end) {
     traffic.step(bench);
     log.poll();
+  }
+
+  // Elements held back by host beats or diagnostic pairs push the end of a
+  // whole pass past the nominal time, so wait for PASS_COUNT to step.
+  if (plan.whole_pass) {
+    int64_t late = bench.cycle;
+    while (pass_count(bench) == passes_before) {
+      expect(bench.cycle - late < 200000, "the transparent pass did not complete");
+      traffic.step(bench);
+      log.poll();
+    }
+    metric(name + "_pass_cycles", double(bench.cycle - start));
   }
   bench.set_march(false, plan.interval);
   for (int settle = 0; settle < 40; ++settle) log.poll();
@@ -695,7 +700,7 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
     if (item.region != Region::FreeSpare) continue;
     const Entry& entry = tables[size_t(item.bank)][size_t(item.entry)];
     item.detected = entry.state == HF_BISR_REMAP_STATE_RETIRED;
-    if (entry.state == HF_BISR_REMAP_STATE_VALID && item.expected) {
+    if (entry.state == HF_BISR_REMAP_STATE_VALID && item.expected && !item.at_pointer) {
       item.anomaly = "free spare taken into use (row " + std::to_string(entry.row) +
                      ") although its test sensitizes the fault";
     }
@@ -766,9 +771,10 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
       ++region.second;
     } else {
       if (item.expected) ++unexpected_misses;
-      const char* reason = item.expected   ? "the patterns sensitize it"
-                           : item.any_base ? "a host write changed the base between the elements"
-                                           : "the patterns cannot sensitize it";
+      const char* reason = item.expected     ? "the patterns sensitize it"
+                           : item.at_pointer ? "pointer entry, tested ahead of need before the fault"
+                           : item.any_base   ? "a host write changed the base between the elements"
+                                             : "the patterns cannot sensitize it";
       std::printf("MISS %s bank %d row %d%s %s (%s), %s\n", family_name(item.family), item.bank,
                   item.row, item.region == Region::Home ? "" : (" entry " + std::to_string(item.entry)).c_str(),
                   describe(item.fault).c_str(), region_name(item.region), reason);
@@ -789,12 +795,13 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
            100.0 * item.second.second / std::max(1, item.second.first));
   }
   std::string shortfall;
+  std::string figure = plan.whole_pass ? "march_pass_" : "march_";
   int coupling_total = 0;
   int coupling_found = 0;
   for (const auto& item : tally) {
     double coverage = 100.0 * item.second.second / std::max(1, item.second.first);
-    metric(std::string("march_coverage_") + family_name(item.first) + "_pct", coverage);
-    metric(std::string("march_faults_") + family_name(item.first), item.second.first);
+    metric(figure + "coverage_" + family_name(item.first) + "_pct", coverage);
+    metric(figure + "faults_" + family_name(item.first), item.second.first);
     bool coupling = item.first != Family::StuckAt && item.first != Family::Transition;
     if (coupling) {
       coupling_total += item.second.first;
@@ -807,19 +814,32 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
   if (coupling_total > 0) {
     double coverage = 100.0 * coupling_found / coupling_total;
-    metric("march_coverage_coupling_pct", coverage);
+    metric(figure + "coverage_coupling_pct", coverage);
     if (coverage < 90.0) shortfall += " coupling " + std::to_string(coverage) + "%";
   }
   expect(shortfall.empty(), "coverage below target:" + shortfall);
-  expect(false_alarms == 0, std::to_string(false_alarms) + " reports on fault-free words");
   expect(without_element == 0, std::to_string(without_element) + " faulty words saw no element");
-  expect(untested.empty(), "free spares not tested in the pass (bank/entry):" + untested);
-  expect(anomalies == 0, std::to_string(anomalies) + " faults with a wrong report or spare use");
-  expect(unexpected_misses == 0,
-         std::to_string(unexpected_misses) + " faults missed that the element patterns sensitize");
-  expect(unrepaired_banks.empty(),
-         "SPARE_WHILE_LAST, but single-fault words were left to ECC with spares free in" +
-             unrepaired_banks);
+
+  // The window fails on any of these. The whole pass prints them, so that
+  // its figures stand on their own.
+  std::vector<std::string> findings;
+  if (false_alarms > 0) findings.push_back(std::to_string(false_alarms) + " reports on fault-free words");
+  if (!untested.empty()) findings.push_back("free spares not tested in the pass (bank/entry):" + untested);
+  if (anomalies > 0) findings.push_back(std::to_string(anomalies) + " faults with a wrong report or spare use");
+  if (unexpected_misses > 0) {
+    findings.push_back(std::to_string(unexpected_misses) +
+                       " faults missed that the element patterns sensitize");
+  }
+  if (!unrepaired_banks.empty()) {
+    findings.push_back("SPARE_WHILE_LAST, but single-fault words were left to ECC with spares free in" +
+                       unrepaired_banks);
+  }
+  if (plan.whole_pass) {
+    metric(name + "_findings", double(findings.size()));
+    for (const auto& finding : findings) std::printf("FINDING %s\n", finding.c_str());
+  } else if (!findings.empty()) {
+    fail(findings.front());
+  }
 }
 
 void test_cov_stuck(Bench& bench) {
@@ -838,6 +858,19 @@ void test_cov_coupling(Bench& bench) {
   CampaignPlan plan;
   plan.families = {Family::Inversion, Family::Idempotent, Family::State};
   run_campaign(bench, plan, "cov_coupling");
+}
+
+void test_pass_stuck(Bench& bench) {
+  run_campaign(bench, whole_pass_plan({Family::StuckAt}), "pass_stuck");
+}
+
+void test_pass_transition(Bench& bench) {
+  run_campaign(bench, whole_pass_plan({Family::Transition}), "pass_transition");
+}
+
+void test_pass_coupling(Bench& bench) {
+  run_campaign(bench, whole_pass_plan({Family::Inversion, Family::Idempotent, Family::State}),
+               "pass_coupling");
 }
 
 // ============================================================================
@@ -1558,6 +1591,9 @@ const MarchCase kCases[] = {
     {"march_cov_stuck",      700000, test_cov_stuck},
     {"march_cov_transition", 700000, test_cov_transition},
     {"march_cov_coupling",   700000, test_cov_coupling},
+    {"march_pass_stuck",      1600000, test_pass_stuck},
+    {"march_pass_transition", 1600000, test_pass_transition},
+    {"march_pass_coupling",   1600000, test_pass_coupling},
     {"boot_march_repair_order", 600000, test_boot_repair_order},
     {"boot_march_stuck_column", 800000, test_boot_stuck_column},
     {"boot_march_cam_overflow", 800000, test_boot_cam_overflow},

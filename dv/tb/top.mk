@@ -31,4 +31,29 @@ TOP_TESTS      := reset_init:1 reset_init:2 reset_mid_init:1 init_hold:1 reset_m
 # Tests that fail on the design, each with its reason
 TOP_KNOWN_FAIL :=
 
+# ============================================================================
+# Long runs outside CI
+# ============================================================================
+
+# $(call long_run_rule,DIR,SEED,TIMEOUT,ARGS): one result line for each test
+# run into $(BUILD)/DIR, from the top-level testbench of make test
+define long_run_rule
+$$(BUILD)/$(1)/%.result: $$(BUILD)/test/top/built
+	@mkdir -p $$(@D)
+	@if [ ! -f $$(BUILD)/test/top/built ]; then \
+	  echo "FAIL $$*: testbench did not build" > $$@; exit 0; \
+	fi; \
+	start=$$$$(date +%s); \
+	timeout $(3) $$(call SIM_BINARY,$$(BUILD)/test/top/obj) +test=$$* +seed=$(2) \
+	  $$(call sim_seed_args,$(2)) $(4) > $$(@D)/$$*.log 2>&1; \
+	rc=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
+	if [ $$$$rc -eq 124 ]; then \
+	  echo "FAIL $$* seed=$(2): wall-clock time-out after $(3) s" > $$@; \
+	elif [ $$$$rc -eq 0 ] && grep -q '^PASS ' $$(@D)/$$*.log; then \
+	  echo "PASS $$* seed=$(2) seconds=$$$$seconds" > $$@; \
+	else \
+	  echo "FAIL $$* seed=$(2) seconds=$$$$seconds:$$$$(grep -m1 '^FAIL ' $$(@D)/$$*.log | sed 's/^FAIL [^:]*://')" > $$@; \
+	fi
+endef
+
 -include dv/tb/march.mk
