@@ -196,7 +196,8 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
     if (bready_) {
       if (trace) std::printf("%8lld B  id %x resp %u\n", static_cast<long long>(cycle), b_id, b_resp);
       std::string reason = model_.on_b(txn, b_resp, cycle);
-      if (!reason.empty()) fail(cycle, reason);
+      if (!reason.empty() && mismatch) mismatch(*txn, -1, b_resp, reason);
+      else if (!reason.empty()) fail(cycle, reason);
       if (b_resp != RespOkay) ++b_errors;
       if (b_resp != RespOkay && RefModel::supported(*txn)) model_.cover.hit("rmw_error");
       ++b_count;
@@ -245,7 +246,9 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
       }
       std::string reason =
           model_.on_r_beat(txn, txn->beats_done, r_data, r_resp, r_valid_since_);
-      if (!reason.empty()) fail(cycle, reason);
+      if (!reason.empty() && mismatch) mismatch(*txn, txn->beats_done, r_resp, reason);
+      else if (!reason.empty()) fail(cycle, reason);
+      if (r_observer) r_observer(*txn, txn->beats_done, r_data, r_resp);
       if (r_resp != RespOkay) ++r_errors;
       ++r_beats;
       txn->beat_cycles.push_back(cycle);

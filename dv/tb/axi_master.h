@@ -6,7 +6,9 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <random>
+#include <string>
 
 #include "Vhf_bisr.h"
 #include "ref_model.h"
@@ -65,6 +67,13 @@ class AxiMaster {
   // completed transactions, kept when record is set
   bool                record = false;
   std::vector<TxnPtr> done;
+
+  // A response that the model rejects throws, unless a test takes it here.
+  std::function<void(const AxiTxn& txn, int beat, uint32_t resp, const std::string& reason)>
+      mismatch;
+
+  // every R beat taken, after the model has checked it
+  std::function<void(const AxiTxn& txn, int beat, uint64_t data, uint32_t resp)> r_observer;
 
  private:
   int draw_gap(int percent);

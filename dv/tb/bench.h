@@ -44,6 +44,18 @@ constexpr uint32_t kRepairCount    = HF_BISR_REPAIR_COUNT;
 constexpr uint32_t kUnrepairCount  = HF_BISR_UNREPAIRED_COUNT;
 constexpr uint32_t kMarchFailCount = HF_BISR_MARCH_FAIL_COUNT;
 constexpr uint32_t kDiagLast       = HF_BISR_DIAG_LAST;
+constexpr uint32_t kScrubCtrl      = HF_BISR_SCRUB_CTRL;
+constexpr uint32_t kScrubCeCount   = HF_BISR_SCRUB_CE_COUNT;
+constexpr uint32_t kScrubUeCount   = HF_BISR_SCRUB_UE_COUNT;
+constexpr uint32_t kDemandDropCount = HF_BISR_DEMAND_DROP_COUNT;
+constexpr uint32_t kEventDropCount = HF_BISR_EVENT_DROP_COUNT;
+constexpr uint32_t kDeferredCount  = HF_BISR_DEFERRED_COUNT;
+constexpr uint32_t kIrqStatus      = HF_BISR_IRQ_STATUS;
+constexpr uint32_t kIrqEnable      = HF_BISR_IRQ_ENABLE;
+constexpr uint32_t kErrlogStatus   = HF_BISR_ERRLOG_STATUS;
+constexpr uint32_t kErrlogDropCount = HF_BISR_ERRLOG_DROP_COUNT;
+constexpr uint32_t kErrlogData0    = HF_BISR_ERRLOG_DATA0;
+constexpr uint32_t kErrlogData1    = HF_BISR_ERRLOG_DATA1;
 
 constexpr uint32_t kIdValue         = HF_BISR_ID_VALUE;
 constexpr uint32_t kVersionValue    = HF_BISR_VERSION_VALUE;
@@ -134,6 +146,9 @@ class Bench {
 
   // called every cycle after the outputs settle, before the clock edge
   std::function<void(Bench&)> monitor;
+
+  // irq_o high fails the test unless a test expects interrupts
+  bool irq_allowed = false;
 
  private:
   int64_t budget_ = 1000000;

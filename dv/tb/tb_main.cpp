@@ -11,6 +11,7 @@
 
 #include "bench.h"
 #include "tests.h"
+#include "tests_campaign.h"
 #include "tests_march.h"
 
 #if VM_COVERAGE
@@ -82,7 +83,7 @@ void Bench::tick() {
     }
     axi.sample(*top, cycle);
     apb_port.sample(*top, cycle);
-    if (top->irq_o) {
+    if (top->irq_o && !irq_allowed) {
       throw std::runtime_error("cycle " + std::to_string(cycle) + ": irq_o high with no source");
     }
   }
@@ -482,7 +483,7 @@ int main(int argc, char** argv) {
       selected->body(*bench);
     } else {
       int status = 1;
-      known = march_test(name, *bench, status);
+      known = march_test(name, *bench, status) || campaign_test(name, *bench, status);
       if (known && status != 0) reason = "test ended with status " + std::to_string(status);
     }
   } catch (const std::exception& error) {

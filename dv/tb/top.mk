@@ -57,3 +57,4 @@ $$(BUILD)/$(1)/%.result: $$(BUILD)/test/top/built
 endef
 
 -include dv/tb/march.mk
+-include dv/tb/campaign.mk
