@@ -63,7 +63,7 @@ The table below lists the instances of the top level and what each holds.
 | hf_regs        | 1       | APB4 slave, controls, status, counters, remap      | built      |
 |                |         | read-out and allocation                            |            |
 +----------------+---------+----------------------------------------------------+------------+
-| hf_scrub       | 1       | patrol timer and pointer, demand queue, one slot   | not built  |
+| hf_scrub       | 1       | patrol timer and pointer, demand queue, one slot   | built      |
 |                |         | in flight                                          |            |
 +----------------+---------+----------------------------------------------------+------------+
 |                |         | error-log FIFO and interrupt sources in hf_regs    | not built  |
@@ -168,9 +168,10 @@ This replaced the plan's single lookup on the granted row, which left the
 macro address path about 290 ps short of the clock in synthesis.
 
 The bank decides in L whether it takes a host beat in the same cycle it is
-offered. The decision uses only registered bank state and 12-bit compares of
-the beat row with the lock row and the in-flight write rows, and it returns
-to the port issue register in the same cycle.
+offered. The decision uses only registered bank state, the owner's close
+input (which every source drives from a flop) and 12-bit compares of the
+beat row with the lock row and the in-flight write rows, and it returns to
+the port issue register in the same cycle.
 
 4.2 Arbitration
 ===============
@@ -181,9 +182,9 @@ first.
 +------------+--------------------------------------------------------------------+
 | Priority   | Source                                                             |
 +============+====================================================================+
-| 1          | the next step of the open sequence, then a host beat that waited   |
-|            | on a lock until it has passed (a waiting read before a waiting     |
-|            | write)                                                             |
+| 1          | the next step of the open sequence, then a host beat held by a     |
+|            | lock until it has passed (a held read before a held write,         |
+|            | section 4.5)                                                       |
 +------------+--------------------------------------------------------------------+
 | 2          | read-modify-write write-back                                       |
 +------------+--------------------------------------------------------------------+
@@ -208,19 +209,37 @@ priority 4 once the lock was released. Aged maintenance and a remap start
 could then overtake it, or a waiting partial write could pass first and hold
 a waiting read behind its in-flight entry, and the host was held for more
 than 12 cycles (protocol models, cases 7 and 8). A held beat now ranks right
-below the sequence step, the read first, and no new lock is taken on the
-word until both have passed.
+below the sequence step, the read first, and no sequence opens in the bank
+until both have passed.
 
 The host accept is decided from registered state and the host row's own
 compares, so it never waits on the maintenance compares. To allow this, a
 request at priority 1 or 3 claims the slot in the cycle it is offered unless
-it was already waiting in the previous cycle and is still blocked. A first
-request that waits on another source's open sequence never claims. The
-maintenance grant itself is exact: the owner's request if eligible, else the
-write-back, else a round robin over eligible priority-3 claims, else, when no
-host beat passes, a round robin over all eligible requests. A claim that
-turns out to be blocked therefore only holds the host off for that cycle.
-From the second cycle of waiting the ranking of the table is exact.
+it was already waiting in the previous cycle and is still blocked. Whether a
+waiting request is still blocked is worked out one cycle ahead, so a host
+beat to its word that is offered for the first time in this cycle does not
+count. A first request that waits on another source's open sequence, or on a
+held host beat (section 4.5), never claims. A claim holds off the host beats
+at priority 4, and a priority-1 claim also holds off the held beats.
+
+The grant itself is exact and follows this order:
+
+1. the owner's step, if it claims and is eligible,
+2. a held read, then a held write, if eligible and no priority-1 claim is
+   made,
+3. the write-back,
+4. a round robin over the eligible priority-3 claims,
+5. a host beat, if no claim is made,
+6. a round robin over all eligible maintenance requests.
+
+A claim that turns out to be blocked therefore holds the host off for that
+cycle only. The slot then goes to the write-back or an eligible priority-3
+claim if there is one, and otherwise to any eligible maintenance request. In
+the first cycle of a priority-1 or priority-3 request, a priority-5 request
+can therefore take the slot ahead of an eligible priority-4 beat. From the
+second cycle of waiting the ranking of the table is exact. The round robin
+pointer moves to the source after the one granted by steps 4 and 6, and the
+owner's steps leave it in place.
 
 4.3 Sequences
 =============
@@ -232,10 +251,15 @@ ends when the owner's request with ``last`` set passes L, or when the owner
 pulses its close input (``mnt_close_i``), which applies after an access of
 the same cycle. The close lets a March element keep its lock past its last
 read until its last compare is known, and lets a copy-back end without its
-write. A request with ``first`` set from another source waits while a
-sequence is open. While the owner offers nothing, other sources use L
-normally. An assertion checks that no sequence is longer than 12 cycles from
-its first access to its end.
+write. Every source drives its close input from a flop. A request with
+``first`` set from another source waits while a sequence is open, and a
+request that would open a sequence also waits while a host beat is held
+(section 4.5). While the owner offers nothing, other sources use L normally.
+Assertions check that no sequence is longer than 12 cycles from its first
+access to its end, and that a locked sequence makes its last access by slot
+10, counting the slot of its first access as slot 0. The March element
+(accesses at slots 2 to 9, close at slot 11) and the remap sequences (last
+access by slot 4) meet both.
 
 4.4 Partial writes and the in-flight write table
 ================================================
@@ -250,22 +274,64 @@ write-back is dropped and the beat reports SLVERR through its write slot.
 Each bank keeps an in-flight write table of 4 entries, keyed by logical row,
 which also stores the physical row found at the read. A read-modify-write
 holds an entry from the L slot of its read until the L slot of its
-write-back. Any logical access to a row with an entry, from any source, waits
-in L, and a partial write waits while the table is full. Maintenance
-accesses with ``phys`` set skip the lookup, the lock and the table, which is
-used for spare rows and the boot March.
+write-back. An entry whose write-back is dropped is free for accesses that
+enter L two cycles after its read was in C. Any logical access to a row with
+an entry, from any source, waits in L, and a partial write waits while the
+table is full. Maintenance accesses with ``phys`` set skip the lookup, the
+lock and the table, which is used for spare rows and the boot March.
 
 4.5 Word lock
 =============
 
 A bank holds at most one lock, a logical row and an owner. The lock is taken
 in the cycle the first request of a locked sequence passes L, and only when
-the in-flight write table has no entry for that row and no host beat to that
-row is offered or held. While it is held, every access to that row from
-another source waits in L. The lock is released with the end of its
-sequence (section 4.3). With the held-host rank of section 4.2, a host beat
-passes L within 12 cycles of the first cycle it waited on a lock, which the
-pipeline model proves at its sizes.
+the in-flight write table has no entry for that row. While it is held, every
+access to that row from another source waits in L. The lock is released with
+the end of its sequence (section 4.3), and a host read may already use the
+row in the cycle of the owner's close.
+
+A request that would take the lock waits while a host beat to its row is
+offered, so that beats already queued for the word go first. Every cycle in
+which it waits with such a beat offered is counted, and after
+``LockAgeLimit`` (16) counted cycles host beats no longer hold it back. It
+then takes the lock at the rank of section 4.2, although a beat is offered.
+The count belongs to the request and restarts only when the request passes
+L, so a stream of beats to one word delays an element or a repair by 16
+cycles at most each time it needs the lock.
+
+A host beat is held from the first cycle a lock refuses it, or from the
+cycle in which a lock is taken on its row while it is offered, until it
+passes L. Held beats rank right below the owner's steps, the read before the
+write, and no sequence opens in the bank while a beat is held. The table
+below gives the latest slot in which each held beat passes, with slot 0 the
+cycle in which the lock was taken.
+
++----------------------------------------------+----------------+-----------------+
+| End of the locked sequence                   | Held read      | Held write      |
++==============================================+================+=================+
+| last access at slot 10 or earlier            | 11             | 12              |
++----------------------------------------------+----------------+-----------------+
+| close pulse at slot 11                       | 11             | 12              |
++----------------------------------------------+----------------+-----------------+
+
+A beat held from slot 0 therefore passes within 12 cycles, and a beat that
+arrives later passes sooner. A held partial write finds an in-flight entry
+free in time, because no host beat passes L while a write-back is pending,
+so the free slots of the sequence go to the write-backs of earlier partial
+writes before any new one takes an entry. Cycles in which the event queue
+has no room (section 4.9) keep host reads and partial writes out of L in any
+case and are not counted. ``LockWaitRead_A`` and ``LockWaitWrite_A`` check
+the 12 cycles (``HoldLimit``) on every held beat.
+
+A host read may use the word in the close cycle because the close comes
+from a flop, the owner makes no access after it, and the fault-table entry
+that an element writes in that cycle is in place for the A-stage lookup of a
+read that entered L with the close. Without this rule an element that takes
+the lock with both a read and a write offered would pass the write at slot
+13. Host writes and maintenance requests of other sources still wait in the
+close cycle, so every host write to the word lands after the close. The
+pipeline model checks the hold for beats that arrive after the lock is
+taken, and does not model the lock count.
 
 4.6 Scrub watch
 ===============
@@ -275,8 +341,7 @@ write accepted to that row, full or partial, or a lock taken on it, disarms
 the watch. A maintenance write with ``cond`` set is performed only while the
 watch is armed on its row, and otherwise it is dropped and answered with
 ``dropped`` set. The conditional write also disarms the watch. This is how a
-scrub write-back will lose to a host write. No unit drives ``MntScrub`` in
-this release.
+scrub write-back loses to a host write (section 8).
 
 4.7 Fault table
 ===============
@@ -290,7 +355,7 @@ refused and reported on ``fault_full_o``.
 
 Two units set entries. The March element engine sets one in its close cycle
 when two or more bits failed, visible to any access that enters L from slot
-12. hf_diag sets one when merged reports reach a second hard bit for a row,
+11. hf_diag sets one when merged reports reach a second hard bit for a row,
 four cycles after it takes the report, and holds the dispatch to that bank
 for two more cycles. When both sets meet in one cycle the element's wins and
 the other is applied a cycle later. hf_remap clears an entry: a migration
@@ -553,17 +618,169 @@ once and single-fault rows when ``boot_done`` rises. Because the spares are
 finished before any home row is tested, repairs and spare tests never write
 a row still under March (design rule, S-6).
 
----------------------
-8 Scrub (not built)
----------------------
+-------
+8 Scrub
+-------
 
-hf_scrub will start a patrol slot every SCRUB_INTERVAL cycles on the next
-logical word, bank-interleaved, and serve a 4-entry demand queue of words
-that host reads found correctable ahead of the patrol. A slot reads the word
-with the watch armed, writes a correctable word back with ``cond`` set and
-reads it again. A correctable verify read will ask hf_diag for a diagnostic
-pair, not count as a hard fault by itself. The bank already provides the
-watch, the conditional write and the ``MntScrub`` port with its close input.
+hf_scrub sits at the top level and drives the ``MntScrub`` port of all eight
+banks from one request register, with a valid, a ready and a close line per
+bank. It runs one slot at a time over the whole block. A slot comes from a
+4-entry demand queue of words that host reads found corrected, or from the
+patrol, which walks every logical word at a programmed interval. The slot's
+report to diagnosis waits in one output register, and no slot starts while
+that register is full.
+
+8.1 Slot
+========
+
+A slot is one bank sequence on ``MntScrub`` that never takes the lock. Its
+read carries ``first`` and ``watch`` and addresses the logical row through
+the remap lookup, so a mapped word is scrubbed in its spare. The table below
+gives the steps, with cycle 0 the cycle in which the read passes L.
+
++----------------------+-------+-------------------------------------------------------+
+| Step                 | Cycle | Action                                                |
++======================+=======+=======================================================+
+| read                 | 0     | ``first``, ``watch``, logical row                     |
++----------------------+-------+-------------------------------------------------------+
+| read answer          | 3     | status, corrected codeword, syndrome and bit taken    |
++----------------------+-------+-------------------------------------------------------+
+| close                | 4     | when the read was clean, a known pair or              |
+|                      |       | uncorrectable                                         |
++----------------------+-------+-------------------------------------------------------+
+| write-back           | 4     | corrected codeword with ``cond``, when the read was   |
+|                      |       | corrected at one bit                                  |
++----------------------+-------+-------------------------------------------------------+
+| verify read          | 5     | ``last``, in the cycle after the write-back passed    |
++----------------------+-------+-------------------------------------------------------+
+| answers              | 7, 8  | write-back (``dropped``), then verify read            |
++----------------------+-------+-------------------------------------------------------+
+| report and counters  | 9     | the slot ends                                         |
++----------------------+-------+-------------------------------------------------------+
+
+The verify read is offered before the write-back's answer is known, because
+nothing can hold it in L. No lock exists while the scrub owns the bank's
+sequence, and a table entry for the row could only come from a partial write
+accepted in the cycle of the write-back, which the write-back itself
+occupies. A write-back whose answer shows ``dropped`` ends the slot with no
+report, and the answer of its verify read is ignored.
+
+A write-back that does not pass L in the cycle it is first offered waits on
+the in-flight write table. Such an entry belongs to a host partial write to
+the word accepted in cycles 1 to 3, which has disarmed the watch, so the
+write-back will be dropped. The slot therefore offers no verify read and
+closes in the cycle after the write-back passes. The entry's own write-back
+is ready by cycle 7 and passes by cycle 9, behind at most one held host beat
+and one other write-back, so the scrub's write-back passes by cycle 10 and
+the close comes by cycle 11. Every sequence thus ends within the 12 cycles of
+section 4.3. The table below gives the length of each kind of slot.
+
++-------------------------------------------+----------------+-----------------+
+| Slot                                      | Sequence ends  | Slot ends       |
++===========================================+================+=================+
+| clean, known pair or uncorrectable read   | cycle 4        | cycle 4         |
++-------------------------------------------+----------------+-----------------+
+| write-back passed at once                 | cycle 5        | cycle 9         |
++-------------------------------------------+----------------+-----------------+
+| write-back held                           | cycle 11 at    | cycle 14 at     |
+|                                           | most           | most            |
++-------------------------------------------+----------------+-----------------+
+
+The read itself waits like any other maintenance request. It ranks at
+priority 5 until it has waited 8 cycles and at priority 3 after that, waits
+for a sequence open in its bank and for a lock on its word, and waits for a
+partial write in flight to the word, which therefore completes before the
+read. An assertion in hf_scrub checks that a write-back that had to wait is
+answered ``dropped``.
+
+8.2 Demand queue
+================
+
+Each bank raises ``demand_valid_o`` with the logical row in stage C for a
+host read or partial-write read corrected at one bit. The tap is taken ahead
+of the bank's event queue, so a full event queue hides no word. hf_scrub
+registers the eight pulses while ``DEMAND_EN`` is set and queues them in the
+next cycle. At most one host read and one partial-write read finish in a
+cycle, so the lowest and the highest pulsing bank cover every word, and the
+lower bank is queued first.
+
+The queue is a 4-entry shift register with the oldest word at entry 0. A word
+equal to a queued entry is not added, and the compare includes the head that
+a slot takes in the same cycle. A new word is added while entries are free
+after that cycle's pop, and otherwise it is dropped. Drops are reported as
+one pulse per bank (``demand_drop_o``), because two words can be dropped in
+one cycle, and the register file adds them up as it does for
+``HOST_CE_COUNT``.
+
+8.3 Patrol
+==========
+
+A down-counter is loaded with the interval less one at each patrol start,
+while the patrol is off, and in the first cycle it is on, where values of
+``SCRUB_CTRL.INTERVAL`` below 16 count as 16. The patrol is on while
+``PATROL_EN`` is set and ``INIT_DONE`` reads 1. A slot is due when the counter
+reaches zero, so the first slot comes one interval after the patrol turns on
+and each further slot one interval after the previous patrol start. A due
+slot waits while a slot runs, a demand word is queued or a report is held.
+
+The 15-bit word pointer gives the bank in bits 2 to 0 and the row in bits
+14 to 3. It advances at each patrol start, and the start of word 32,767 adds
+one to ``PASS_COUNT``, which wraps at 16 bits.
+
+8.4 Reports and counters
+========================
+
+A slot reports to diagnosis through ``event_o``, which is held until
+``event_ready_i``. The table below gives the reports and pulses, with the
+read whose syndrome and bit the report carries.
+
++-------------------------------+--------------------+--------------+----------+
+| Outcome                       | Report             | Read         | Pulse    |
++===============================+====================+==============+==========+
+| verify read clean             | ``ScrubCorrected`` | slot read    | ``ce_o`` |
++-------------------------------+--------------------+--------------+----------+
+| verify read corrected again   | ``ScrubRecur``     | verify read  |          |
++-------------------------------+--------------------+--------------+----------+
+| slot read uncorrectable       | ``ScrubUncorr``    | slot read    | ``ue_o`` |
++-------------------------------+--------------------+--------------+----------+
+| verify read uncorrectable     | ``ScrubUncorr``    | verify read  | ``ue_o`` |
++-------------------------------+--------------------+--------------+----------+
+| verify read at a known pair,  | none               |              |          |
+| write-back dropped, clean or  |                    |              |          |
+| known-pair slot read          |                    |              |          |
++-------------------------------+--------------------+--------------+----------+
+
+``ue_o`` also sets ``IRQ_STATUS.SCRUB_UE``. The report carries the bank, the
+logical row and the physical row that was read.
+
+8.5 Connections
+===============
+
+The table below gives the nets of hf_scrub at the top level. In this build
+the register file does not yet hold ``SCRUB_CTRL`` and diagnosis does not
+yet take scrub reports, so the controls are tied to their reset values
+(patrol and demand on, interval 1,024) and every report is taken at once.
+
++-----------------------------------+-----------------------------------------------+
+| Net                               | Connects                                      |
++===================================+===============================================+
+| ``scrub_patrol_en``,              | ``SCRUB_CTRL`` fields to hf_scrub             |
+| ``scrub_demand_en``,              |                                               |
+| ``scrub_interval``                |                                               |
++-----------------------------------+-----------------------------------------------+
+| ``demand_valid``, ``demand_row``  | bank demand taps to the queue                 |
++-----------------------------------+-----------------------------------------------+
+| ``scrub_valid``, ``scrub_req``,   | the ``MntScrub`` port of every bank           |
+| ``scrub_ready``, ``scrub_close``  |                                               |
++-----------------------------------+-----------------------------------------------+
+| ``scrub_event_valid``,            | reports to diagnosis                          |
+| ``scrub_event``,                  |                                               |
+| ``scrub_event_ready``             |                                               |
++-----------------------------------+-----------------------------------------------+
+| ``scrub_pass_count``,             | ``SCRUB_STATUS``, ``SCRUB_CE_COUNT``,         |
+| ``scrub_ce``, ``scrub_ue``,       | ``SCRUB_UE_COUNT`` and ``DEMAND_DROP_COUNT``, |
+| ``demand_drop``                   | one ``demand_drop`` bit a bank                |
++-----------------------------------+-----------------------------------------------+
 
 -------------------------------
 9 Diagnosis and repair policy
@@ -624,13 +841,100 @@ fewer than 5 entries are free or idle, so they never displace a finding.
 ------------------------------------------
 
 hf_regs is an APB4 slave with 32-bit data and no wait states. It holds the
-registers of the interface specification, section 9.1. The event counters
-are one saturating counter module each, fed by per-bank pulses that are
-summed in the cycle. ``REMAP_INDEX`` drives the read-out of one bank's
-hf_remap, whose registered answer is ready for the next APB transfer.
+registers of the interface specification, section 9.1, and is split into
+three modules: hf_regs for decode, controls, counters and read data,
+hf_reg_log for the error-log FIFO and hf_reg_irq for the interrupt status.
+Read data is a multiplexer on registered state and on the registered answers
+of other units, so a read never waits. ``apb_pready_o`` and
+``apb_pslverr_o`` are gated by ``rst_ni``, so no transfer completes in
+reset.
+
+10.1 Controls
+=============
+
+Every read-write control is a flop with byte-lane merge of the write data.
+The table below lists the controls that leave hf_regs and their users.
+
+=========================  ========================  ===================================
+Register field             Output                    User
+=========================  ========================  ===================================
+``ECC_CTRL.DETECT_ONLY``   ``detect_only_o``         every bank pipeline
+``INIT_CTRL.GO``           ``init_go_o``             hf_tmarch, held initialization sweep
+``REPAIR_CTRL.POLICY``     ``policy_o``              hf_diag
+``MARCH_CTRL``             ``march_enable_o``,       hf_tmarch
+                           ``march_interval_o``
+``REMAP_INDEX``            ``remap_bank_o``,         read-out multiplexer of the eight
+                           ``remap_index_o``         hf_remap tables
+``SCRUB_CTRL``             ``scrub_patrol_en_o``,    hf_scrub
+                           ``scrub_demand_en_o``,
+                           ``scrub_interval_o``
+``REMAP_ALLOC``            ``alloc_valid_o``,        hf_diag
+                           ``alloc_o``
+=========================  ========================  ===================================
+
 ``REMAP_ALLOC`` holds one allocation request until hf_diag takes it, and a
-write while it is held is refused with PSLVERR. The error-log FIFO and the
-interrupt sources are not built, and ``irq_o`` is tied low.
+write while it is held is refused with PSLVERR. The registered answer of the
+remap read-out is ready for the APB transfer that follows the write of
+``REMAP_INDEX``.
+
+10.2 Event pulses and counters
+==============================
+
+Every event input is registered once in hf_regs before it is used, and the
+per-bank pulses (``host_ce_i``, ``host_ue_i``, ``event_drop_i``) are summed
+by a population count ahead of that register. This keeps the long top-level
+wires and the adders out of one path. The counters and the interrupt status
+take the same registered pulses, so an event updates its counter and sets
+its status bit at the same clock edge, two edges after its pulse. Each of
+the eleven counters is one hf_reg_counter, a 32-bit saturating adder whose
+clearing write restarts the count from the step of its own cycle. The table
+below gives the source of each new counter.
+
+=====================  ==========================================  =========
+Counter                Input                                       Step
+=====================  ==========================================  =========
+``SCRUB_CE_COUNT``     ``scrub_ce_i`` from hf_scrub                0 or 1
+``SCRUB_UE_COUNT``     ``scrub_ue_i`` from hf_scrub                0 or 1
+``DEMAND_DROP_COUNT``  ``demand_drop_i`` from hf_scrub             0 or 1
+``EVENT_DROP_COUNT``   ``event_drop_i``, one pulse per bank queue  0 to 8
+``DEFERRED_COUNT``     ``deferred_i`` from hf_diag                 0 or 1
+``ERRLOG_DROP_COUNT``  records dropped by hf_reg_log               0 to 2
+=====================  ==========================================  =========
+
+10.3 Error log
+==============
+
+hf_reg_log is a 32-entry FIFO of ``log_rec_t`` records in flops, with a read
+pointer, a write pointer and a level counter. The record storage has no
+reset, and the head reads zero while the level is zero. The two push ports
+(``log_valid_i`` and ``log_i``) take up to two records a cycle without
+backpressure. Records take places in port order, so with one place left the
+port-0 record enters and the port-1 record is dropped. The dropped count of
+the cycle goes to ``ERRLOG_DROP_COUNT`` and to ``LOG_OVERFLOW`` through the
+event register of section 10.2.
+
+A read of ``ERRLOG_DATA1`` pops the head in its access phase, while the read
+data still shows the record. The pop is counted in the room of the same
+cycle, so a full log that is read while a record arrives takes that record
+and the level stays at 32. The new record is written into the place of the
+record being read, which the read has already returned. A read of an empty
+log pops nothing. ``ERRLOG_DATA0`` and ``ERRLOG_DATA1`` take the record
+fields in the layout of the interface specification, section 9.5, and
+``log_rec_t`` lists the fields in that order. Assertions check the level
+bound, pointer and level agreement, room for every accepted record, a still
+read pointer on an empty log, and drops only on a full log.
+
+10.4 Interrupt
+==============
+
+hf_reg_irq holds the eight sticky bits of ``IRQ_STATUS``. A bit is set by
+its registered event pulse and cleared by a write of one in an enabled byte
+lane, and a set wins over a clear at the same edge. ``LOG_PENDING`` has no
+flop and is the level of the log being nonzero. ``FAULT_FULL`` is set by any
+bank's ``fault_full_i`` pulse, and ``HOST_UE`` by any bank's ``host_ue_i``.
+``IRQ_ENABLE`` resets to ``UNREPAIRED`` only. ``irq_o`` is a flop of the OR
+of status and enable, so it follows both registers one cycle later and is
+low in reset.
 
 ----------------
 11 SRAM macros
@@ -687,10 +991,13 @@ The table below gives each target and how the design meets it.
 +----------------------------------+----------------------------------------------------+
 | Two-fault word served from a     | fault table, spares tested ahead, repair sequences |
 | spare within 256 cycles, no      | at priority 1 once started and at priority 3 to    |
-| write lost                       | start, multi-fault work first                      |
+| write lost                       | start, multi-fault work first, host beats to the   |
+|                                  | word hold a lock back 16 cycles at most            |
 +----------------------------------+----------------------------------------------------+
 | Host held on a locked word 12    | one sequence per bank of 12 cycles at most, held   |
-| cycles at most                   | host beats right below the sequence                |
+| cycles at most                   | host beats right below the sequence, a held read   |
+|                                  | in the close cycle, no sequence opening while a    |
+|                                  | beat is held (4.5)                                 |
 +----------------------------------+----------------------------------------------------+
 
 At the default interval a bank sees one element every 2,048 cycles, 12 of its
@@ -701,10 +1008,12 @@ partial write to another word, can wait up to 8 cycles behind the priority-1
 steps of an element (protocol models, decision 8), which adds to the B
 latency of that write but to no bound of the interface.
 
-The repair bound is met with a wide margin. The table below adds up the
-worst case of a two-fault word found by a host read, with no fault-table
-entry, the remap CAM full and saturating host traffic, from the bounds of
-the sections above.
+The table below adds up the worst case of a two-fault word found by a host
+read, with no fault-table entry, the remap CAM full and saturating host
+traffic, from the bounds of the sections above. Four of the six sequences
+take the lock of the word (the two elements, the copy-back and the
+migration), and a stream of host beats to that word can hold each of them
+back for 16 cycles.
 
 +--------------------------------------------------------+----------+
 | Step                                                   | Cycles   |
@@ -730,8 +1039,15 @@ the sections above.
 | delay of 6 sequence starts by held host beats,         | 72       |
 | write-backs or aged maintenance, 12 each               |          |
 +--------------------------------------------------------+----------+
-| total                                                  | 184      |
+| delay of 4 lock takes by host beats to the word, 16    | 64       |
+| each                                                   |          |
 +--------------------------------------------------------+----------+
+| total                                                  | 248      |
++--------------------------------------------------------+----------+
+
+The sum stays within the 256 cycles, although every delay is counted at its
+worst at once. The lock count of section 4.5 overlaps the other delays of a
+start whenever host beats to the word are offered during them.
 
 ----------------------------------------
 13 Rules changed since the plan
@@ -770,9 +1086,15 @@ the section that now holds it.
 |                                | tests at 5 and paced (4.2,     |                        |
 |                                | 6.3)                           |                        |
 +--------------------------------+--------------------------------+------------------------+
-| Host beat that waited on a     | right below the sequence step, | models, cases 7 and 8  |
-| lock at priority 4 after the   | read first (4.2)               |                        |
-| release (4.2)                  |                                |                        |
+| Host beat that waited on a     | right below the sequence step, | models, cases 7 and 8, |
+| lock at priority 4 after the   | read first, no sequence opens  | aged lock take with a  |
+| release (4.2)                  | while a beat is held, a held   | read and a write       |
+|                                | read may pass in the close     | offered                |
+|                                | cycle (4.2, 4.5)               |                        |
++--------------------------------+--------------------------------+------------------------+
+| Lock taken only while no host  | after 16 cycles of waiting on  | host beats to one word |
+| beat to the word is offered    | host beats the lock is taken   | starved its element or |
+| (4.5)                          | with a beat offered (4.5)      | repair                 |
 +--------------------------------+--------------------------------+------------------------+
 | One lookup on the granted row  | six lookups from registered    | synthesis, macro       |
 | in L (4.1)                     | rows, grant mux after the CAM  | address path           |

@@ -498,18 +498,19 @@ wherever requests can meet.
 +----------------------------------+--------------------------------------------------------+
 | Host beat on a word locked by a  | The beat waits, and it passes within 12 cycles of the  |
 | March element or a repair        | first cycle it waited, counting the cycle in which the |
-| sequence                         | lock was taken if the beat was offered then. Cycles in |
-|                                  | which the bank's event queue is full are not counted.  |
+| sequence                         | lock was taken if the beat was offered then. This      |
+|                                  | holds for a read and a write that wait together too.   |
 |                                  | It passes before any new lock on that word is taken.   |
 |                                  | When a read and a write both wait on the word, the     |
 |                                  | read passes first.                                     |
 +----------------------------------+--------------------------------------------------------+
-| Sequence that needs the lock of  | The sequence waits while host beats to the word are    |
-| a word and host beats to that    | offered, for at most 16 cycles. It then takes the lock |
-| word                             | although a beat is offered, and that beat waits as in  |
-|                                  | the row above. A stream of host beats to one word      |
-|                                  | therefore delays a March element or a repair by 16     |
-|                                  | cycles at most each time it needs the lock.            |
+| Sequence that needs the lock of  | A transparent pass element waits while host beats to   |
+| a word and host beats to that    | the word are offered, for at most 16 cycles. It then   |
+| word                             | takes the lock although a beat is offered, and that    |
+|                                  | beat waits as in the row above. A diagnostic element   |
+|                                  | and every repair sequence (migration, cancellation,    |
+|                                  | re-home) take the lock without waiting for host beats, |
+|                                  | because they lie on the 256-cycle repair path.         |
 +----------------------------------+--------------------------------------------------------+
 | Host write and March element on  | The write lands after the element's restore, so the    |
 | the locked word                  | word holds the written data afterwards. A read that    |
@@ -558,9 +559,10 @@ wherever requests can meet.
 | clearing write                   | Events of later cycles are always counted.             |
 +----------------------------------+--------------------------------------------------------+
 | Scrub write-back and host write  | The host write wins. The write-back is dropped when a  |
-| to one word                      | host write to the word, full or partial, was accepted  |
-|                                  | after the scrub read. A partial write in flight when   |
-|                                  | the slot starts completes before the scrub read.       |
+| to one word                      | host write to the word, full or partial, entered the   |
+|                                  | bank's pipeline after the scrub read. A partial write  |
+|                                  | in flight when the slot starts completes before the    |
+|                                  | scrub read.                                            |
 +----------------------------------+--------------------------------------------------------+
 | Scrub slot and a locked word     | The scrub read waits until the lock is released, so a  |
 |                                  | slot never reads a test pattern.                       |
@@ -572,6 +574,11 @@ wherever requests can meet.
 | Error log full                   | A new record is dropped, counted in                    |
 |                                  | ``ERRLOG_DROP_COUNT``, and sets ``LOG_OVERFLOW``. The  |
 |                                  | records held are kept.                                 |
++----------------------------------+--------------------------------------------------------+
+| Error log full, a read of        | The read returns the oldest record and removes it, and |
+| ``ERRLOG_DATA1`` and a new       | the new record takes the freed place, so it is not     |
+| record in one cycle              | dropped and ``LEVEL`` stays 32. Of two new records the |
+|                                  | first takes the place and the second is dropped.       |
 +----------------------------------+--------------------------------------------------------+
 | ``IRQ_STATUS`` write of one and  | The bit reads 1 afterwards. An event is never lost to  |
 | an event of that bit in one      | the clearing write.                                    |
@@ -680,8 +687,8 @@ how each finding is handled.
 |                                | flagged until rewritten.                                 |
 +--------------------------------+----------------------------------------------------------+
 | Uncorrectable read of a mapped | A diagnostic pair runs on its spare. The word is         |
-| word                           | re-homed only when the pair proves hard bits in the      |
-|                                | spare. Otherwise nothing moves.                          |
+| word                           | re-homed only when the pair proves one or more hard bits |
+|                                | in the spare. Otherwise nothing moves.                   |
 +--------------------------------+----------------------------------------------------------+
 | Failing home row in the boot   | Multi-fault rows are repaired at once, single-fault rows |
 | March                          | when the boot March has finished.                        |
@@ -699,7 +706,10 @@ go before single-fault ones.
 
 When a finding needs a diagnosis entry and all 32 are taken, the oldest entry
 that needs no further action is replaced, then the oldest single-fault entry
-still waiting for its repair. A finding that still has no room is deferred.
+still waiting for its repair. A multi-fault finding may also replace the
+oldest entry that waits for a diagnostic pair, and that word is diagnosed
+again on its next uncorrectable read. A finding that still has no room is
+deferred.
 It adds one to ``DEFERRED_COUNT``, writes a ``DEFERRED`` record to the error
 log and sets ``IRQ_STATUS.DEFERRED``, but it is not counted as unrepaired,
 because a spare may still take the word once it is found again (by the next
@@ -712,9 +722,10 @@ finds the queue full is lost. Each lost event adds one to
 
 Diagnosis takes one event a cycle from its sources: the eight bank event
 queues, the March (element reports and boot reads), the scrub, the eight
-remap completions and ``REMAP_ALLOC``. Uncorrectable events go first, but
-every source with an event waiting is taken within 40 cycles, whatever the
-other sources offer.
+remap completions and ``REMAP_ALLOC``. Remap completions and March reports
+go first, because they lie on the 256-cycle repair path, then uncorrectable
+bank events, then the rest. Every source with an event waiting is taken
+within 40 cycles, whatever the other sources offer.
 
 8.3 Transparent March
 =====================
@@ -818,7 +829,8 @@ decode status.
 |                  | ``SCRUB_CE_COUNT``. A verify read corrected again is a        |
 |                  | recurring error and is reported to diagnosis, which runs a    |
 |                  | diagnostic pair on the word (section 8.2). An uncorrectable   |
-|                  | verify read is reported as below.                             |
+|                  | verify read is reported as below, and a verify read corrected |
+|                  | at a known pair ends the slot without a report.               |
 +------------------+---------------------------------------------------------------+
 | known pair       | ends without a write-back, because diagnosis already holds    |
 |                  | both bits                                                     |
@@ -836,20 +848,29 @@ because a soft flip that lands between the write-back and the verify read
 looks the same. The diagnostic pair proves the hard bits, and a bit it
 proves counts as a hard fault (section 8.2).
 
-Two sources start slots, and the demand queue goes first.
+Two sources start slots. The demand queue goes first, except that a patrol
+slot that is due goes before the next demand slot, so a word read corrected
+again and again cannot hold the patrol back.
 
 * The demand queue holds up to 4 words. A host read beat or the read of a
   partial write whose decode status is corrected at one bit queues its word
   while ``SCRUB_CTRL.DEMAND_EN`` is set, in either ECC mode. A word already
   in the queue is not added again, and a word that finds the queue full is
-  dropped and counted in ``DEMAND_DROP_COUNT``.
+  dropped and counted in ``DEMAND_DROP_COUNT``. Nothing else is counted
+  there (a read with ``DEMAND_EN`` clear, a duplicate or a known pair).
 * The patrol walks the logical words in address order (word w is row w div 8
   of bank w mod 8, as for the March) while ``SCRUB_CTRL.PATROL_EN`` is set
-  and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due
-  ``SCRUB_CTRL.INTERVAL`` cycles after the previous one started, and values
-  below 16 act as 16. A due slot that finds another slot running or a word
-  in the demand queue waits, and it is not skipped. After word 32,767 the
-  walk starts again at word 0 and ``SCRUB_STATUS.PASS_COUNT`` adds one.
+  and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due once
+  ``SCRUB_CTRL.INTERVAL`` cycles have passed since the previous patrol slot
+  started, or since ``STATUS.INIT_DONE`` rose or ``PATROL_EN`` was set,
+  whichever is later. The interval in force is used, so a shorter interval
+  written while a slot is waiting can make it due at once. Values below 16
+  act as 16. The first patrol slot after reset serves word 0. A due slot
+  that finds another slot running waits, and it is not skipped. After word
+  32,767 the walk starts again at word 0, and ``SCRUB_STATUS.PASS_COUNT``
+  adds one when the slot of word 32,767 starts. When ``PATROL_EN`` is set
+  again after being cleared, the walk resumes at the word after the last one
+  it served.
 
 A report that diagnosis has not yet taken holds the scrub, which starts no
 further slot until it is taken, so no finding is lost. At the reset interval
@@ -882,7 +903,6 @@ Interrupt sources       ``UNREPAIRED`` enabled    ``IRQ_ENABLE``
 The table below lists the registers. Every register is 32 bits wide, and
 bits not listed read as zero and ignore writes.
 
-======  ================  ============  ============  ===============================================
 Offset  Name              Access        Reset         Fields
 ======  ================  ============  ============  ===============================================
 0x000   ID                RO            0x48464253    block identifier ("HFBS")
@@ -914,8 +934,8 @@ Offset  Name              Access        Reset         Fields
 0x050   SCRUB_CE_COUNT    RO, W clears  0x00000000    [31:0] scrub slots that wrote back a
                                                       corrected word
 0x054   SCRUB_UE_COUNT    RO, W clears  0x00000000    [31:0] scrub reads found uncorrectable
-0x058   DEMAND_DROP_COUNT RO, W clears  0x00000000    [31:0] corrected reads not queued for a
-                                                      demand scrub
+0x058   DEMAND_DROP_COUNT RO, W clears  0x00000000    [31:0] corrected reads dropped on a full
+                                                      demand queue
 0x05C   EVENT_DROP_COUNT  RO, W clears  0x00000000    [31:0] host read events lost by full bank
                                                       event queues
 0x060   DEFERRED_COUNT    RO, W clears  0x00000000    [31:0] findings deferred for lack of
@@ -928,6 +948,53 @@ Offset  Name              Access        Reset         Fields
 0x078   ERRLOG_DATA1      RO, R pops    0x00000000    oldest record, second word; the read
                                                       removes the record
 ======  ================  ============  ============  ===============================================
+=======
+======  ==================  ============  ============  ===============================================
+Offset  Name                Access        Reset         Fields
+======  ==================  ============  ============  ===============================================
+0x000   ID                  RO            0x48464253    block identifier ("HFBS")
+0x004   VERSION             RO            0x00020000    release of this register map
+0x008   ECC_CTRL            RW            0x00000000    [0] DETECT_ONLY
+0x00C   STATUS              RO            0x00000000    [0] INIT_DONE, set when the initialization
+                                                        sweep has finished
+0x010   HOST_CE_COUNT       RO, W clears  0x00000000    [31:0] corrected host reads
+0x014   HOST_UE_COUNT       RO, W clears  0x00000000    [31:0] uncorrectable host reads
+0x018   INIT_CTRL           RW            0x00000000    [0] GO, starts a held initialization sweep
+0x01C   REPAIR_CTRL         RW            0x00000001    [0] POLICY, 0 UE_ONLY, 1 SPARE_WHILE_LAST
+0x020   MARCH_CTRL          RW            0x00010001    [0] ENABLE, [31:8] INTERVAL in cycles
+0x024   MARCH_STATUS        RO            0x00000000    [0] BOOT_DONE, [1] BOOT_RAN,
+                                                        [31:16] PASS_COUNT
+0x028   REMAP_INDEX         RW            0x00000000    [2:0] BANK, [13:8] ENTRY
+0x02C   REMAP_ENTRY         RO            0x3F000000    [11:0] ROW, [13:12] STATE, [14] MULTI,
+                                                        [15] CANCELLABLE, [23:16] RC2F, [31:24] RC1F
+0x030   REMAP_CHANGES       RO            0x00000000    [15:0] change count of the bank
+0x034   REMAP_ALLOC         RW            0x00000000    write: [11:0] ROW, [14:12] BANK, [16] MULTI,
+                                                        read: [31] BUSY
+0x038   REPAIR_COUNT        RO, W clears  0x00000000    [31:0] completed repairs
+0x03C   UNREPAIRED_COUNT    RO, W clears  0x00000000    [31:0] multi-fault words left unrepaired
+0x040   MARCH_FAIL_COUNT    RO, W clears  0x00000000    [31:0] element reports with a failing bit
+0x044   DIAG_LAST           RO            0x00000000    [2:0] BANK, [15:4] ROW, [22:16] COUNT,
+                                                        [25:24] CLASS
+0x048   SCRUB_CTRL          RW            0x00040003    [0] PATROL_EN, [1] DEMAND_EN,
+                                                        [31:8] INTERVAL in cycles
+0x04C   SCRUB_STATUS        RO            0x00000000    [31:16] PASS_COUNT
+0x050   SCRUB_CE_COUNT      RO, W clears  0x00000000    [31:0] scrub slots that wrote back a
+                                                        corrected word
+0x054   SCRUB_UE_COUNT      RO, W clears  0x00000000    [31:0] scrub reads found uncorrectable
+0x058   DEMAND_DROP_COUNT   RO, W clears  0x00000000    [31:0] corrected reads dropped on a full
+                                                        demand queue
+0x05C   EVENT_DROP_COUNT    RO, W clears  0x00000000    [31:0] host read events lost by full bank
+                                                        event queues
+0x060   DEFERRED_COUNT      RO, W clears  0x00000000    [31:0] findings deferred for lack of
+                                                        diagnosis room
+0x064   IRQ_STATUS          RW1C          0x00000000    interrupt sources, section 9.6
+0x068   IRQ_ENABLE          RW            0x00000002    one enable per IRQ_STATUS bit
+0x06C   ERRLOG_STATUS       RO            0x00000000    [5:0] LEVEL, records held
+0x070   ERRLOG_DROP_COUNT   RO, W clears  0x00000000    [31:0] records lost on a full log
+0x074   ERRLOG_DATA0        RO            0x00000000    oldest record, first word (section 9.5)
+0x078   ERRLOG_DATA1        RO, R pops    0x00000000    oldest record, second word; the read
+                                                        removes the record
+======  ==================  ============  ============  ===============================================
 
 9.2 Counters
 ============
@@ -1017,8 +1084,17 @@ reads: ``ERRLOG_DATA0`` gives its first word and leaves it in place, and
 ``ERRLOG_DATA1`` gives its second word and removes it. Both read zero while
 the log is empty, and a read of ``ERRLOG_DATA1`` then removes nothing.
 ``ERRLOG_STATUS.LEVEL`` gives the number of records held. A record that
-finds the log full is dropped (section 7). The table below gives the fields
-of a record.
+finds the log full is dropped (section 7). The last 4 places are kept for
+the kinds HOST_UE, SCRUB_UE, UNREPAIRED and DEFERRED, so a record of any
+other kind is dropped once 28 records are held. A flood of corrected reads
+therefore never crowds out an unrepaired word.
+
+In one cycle a pop is applied before the pushes, so a full log read by
+``ERRLOG_DATA1`` takes a record in the same cycle. Of two records entering in
+one cycle, the record of the event diagnosis took goes ahead of the record of
+an outcome, and when only one place is left the first of the two enters. A
+record is visible to an ``ERRLOG_DATA0`` read whose setup phase follows the
+cycle it entered. The table below gives the fields of a record.
 
 ========  =======  ==========================================================
 Word      Bits     Field
@@ -1046,7 +1122,8 @@ KIND  Name             Written when                                         Fiel
 4     SCRUB_UE         a scrub read was uncorrectable                       SPARE, SYNDROME
 5     SCRUB_RECUR      a scrub verify read was corrected again              SPARE, BIT, SYNDROME
 6     MARCH            an element report reaches diagnosis (a transparent   SPARE, BIT, COUNT
-                       element with a failing bit, or a diagnostic element)
+                       element with a failing bit, or a diagnostic
+                       element)
 7     BOOT             a boot March read of a home row failed               BIT, COUNT
 8     REPAIRED         a migration, re-home or software allocation put the  ENTRY
                        word in a spare
@@ -1054,8 +1131,10 @@ KIND  Name             Written when                                         Fiel
 10    DEFERRED         a finding was deferred for lack of room (8.2)
 ====  ===============  ===================================================  =====================
 
-A host read event lost in its bank queue writes no record. For a known pair
-BIT is zero.
+BANK and ROW are filled for every kind. A host read event lost in its bank
+queue writes no record. For a known pair BIT is zero. A BOOT record is
+written for each failing boot read, so a row that fails in several reads
+writes several.
 
 9.6 Interrupt
 =============
@@ -1077,11 +1156,19 @@ Bit  Name             Set when
 4    LOG_PENDING      the error log holds a record (level)
 5    SCRUB_UE         a scrub read is uncorrectable
 6    REPAIRED         a repair puts a word in a spare (as ``REPAIR_COUNT``)
-7    MARCH_FAIL       an element report with a failing bit (as ``MARCH_FAIL_COUNT``)
+7    MARCH_FAIL       an element report counted in ``MARCH_FAIL_COUNT``
 8    FAULT_FULL       a fault-table entry could not be written because the bank's
-                     table held 4 other rows (section 6.4)
+                      table held 4 other rows (section 6.4)
 ===  ===============  ================================================================
 
 After reset only ``UNREPAIRED`` is enabled. A status bit is set by its event
 whether or not it is enabled, so enabling a bit whose event has already
 happened raises ``irq_o`` at once.
+
+An event sets its status bit at the same clock edge at which it adds to its
+counter of section 9.2 (``HOST_UE_COUNT``, ``UNREPAIRED_COUNT``,
+``DEFERRED_COUNT``, ``ERRLOG_DROP_COUNT``, ``SCRUB_UE_COUNT``,
+``REPAIR_COUNT`` and ``MARCH_FAIL_COUNT``), and ``LOG_PENDING`` changes at
+the same edge as ``ERRLOG_STATUS.LEVEL``. A read of one of the pair that
+follows a read showing the event in the other therefore shows it too, unless
+a write cleared it in between.

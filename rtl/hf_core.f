@@ -26,10 +26,14 @@ rtl/bank/hf_bank_pipe.sv
 rtl/bank/hf_bank.sv
 rtl/tmarch/hf_boot_march.sv
 rtl/tmarch/hf_tmarch.sv
+rtl/scrub/hf_scrub_demand.sv
+rtl/scrub/hf_scrub.sv
 rtl/diag/hf_diag_intake.sv
 rtl/diag/hf_diag_cam.sv
 rtl/diag/hf_diag_dispatch.sv
 rtl/diag/hf_diag.sv
 rtl/regs/hf_reg_counter.sv
+rtl/regs/hf_reg_log.sv
+rtl/regs/hf_reg_irq.sv
 rtl/regs/hf_regs.sv
 rtl/hf_bisr.sv

@@ -57,4 +57,5 @@ $$(BUILD)/$(1)/%.result: $$(BUILD)/test/top/built
 endef
 
 -include dv/tb/march.mk
+-include dv/tb/repair.mk
 -include dv/tb/campaign.mk
