@@ -177,7 +177,7 @@ inline uint32_t word_index(int bank, int row) {
 }
 
 // one remap entry and the bank's pointers, through REMAP_INDEX
-struct Entry {
+struct CamEntry {
   int      index = 0;
   uint32_t row   = 0;
   uint32_t state = 0;
@@ -187,11 +187,11 @@ struct Entry {
   int      rc1f  = 0;
 };
 
-inline Entry read_entry(Bench& bench, int bank, int index) {
+inline CamEntry read_cam_entry(Bench& bench, int bank, int index) {
   bench.apb_write(reg::kRemapIndex,
                   uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
   uint32_t value = bench.apb_read(reg::kRemapEntry);
-  Entry entry;
+  CamEntry entry;
   entry.index = index;
   entry.row   = (value & HF_BISR_REMAP_ENTRY_ROW_MASK) >> HF_BISR_REMAP_ENTRY_ROW_SHIFT;
   entry.state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
@@ -202,9 +202,9 @@ inline Entry read_entry(Bench& bench, int bank, int index) {
   return entry;
 }
 
-inline std::vector<Entry> read_bank_table(Bench& bench, int bank) {
-  std::vector<Entry> table;
-  for (int index = 0; index < 64; ++index) table.push_back(read_entry(bench, bank, index));
+inline std::vector<CamEntry> read_cam_table(Bench& bench, int bank) {
+  std::vector<CamEntry> table;
+  for (int index = 0; index < 64; ++index) table.push_back(read_cam_entry(bench, bank, index));
   return table;
 }
 

@@ -84,6 +84,11 @@ std::vector<Arrival> draw_arrivals(uint64_t seed, double rate, bool hard, int64_
   return list;
 }
 
+// counts in full, where metric() would round them to four digits
+void figure(const std::string& name, uint64_t value) {
+  std::printf("METRIC %s %llu\n", name.c_str(), static_cast<unsigned long long>(value));
+}
+
 int popcount(const Code72& value) {
   return __builtin_popcountll(value.data) + __builtin_popcount(uint32_t(value.check));
 }
@@ -147,7 +152,7 @@ class RemapView {
     uint32_t changes = bench_.apb_read(reg::kRemapChanges) & HF_BISR_REMAP_CHANGES_MASK;
     if (changes == changes_[size_t(bank)]) return;
     changes_[size_t(bank)] = changes;
-    tables_[size_t(bank)]  = read_bank_table(bench_, bank);
+    tables_[size_t(bank)]  = read_cam_table(bench_, bank);
   }
 
   bool mapped(int bank, int row) const {
@@ -157,12 +162,12 @@ class RemapView {
     return false;
   }
 
-  const std::vector<Entry>& table(int bank) const { return tables_[size_t(bank)]; }
+  const std::vector<CamEntry>& table(int bank) const { return tables_[size_t(bank)]; }
 
  private:
   Bench&                          bench_;
   std::vector<uint32_t>           changes_;
-  std::vector<std::vector<Entry>> tables_;
+  std::vector<std::vector<CamEntry>> tables_;
 };
 
 // ============================================================================
@@ -230,7 +235,6 @@ void Campaign::setup() {
   bench_.set_march(false, kInterval);
   bench_.apb_write(reg::kRepairCtrl, config_.policy);
   built_ = probe(bench_);
-  bench_.irq_allowed = true;
   bench_.monitor = [this](Bench& state) {
     if (!state.in_reset && state.top->irq_o) ++irq_cycles_;
   };
@@ -315,7 +319,7 @@ Campaign::Outcome Campaign::apply(const Arrival& arrival) {
   int64_t word  = -1;
   bool    serving = false;
   if (spare) {
-    Entry entry = read_entry(bench_, bank, row - kHomeRows);
+    CamEntry entry = read_cam_entry(bench_, bank, row - kHomeRows);
     if (entry.state == HF_BISR_REMAP_STATE_VALID) {
       word    = int64_t(word_index(bank, int(entry.row)));
       serving = true;
@@ -429,14 +433,14 @@ void Campaign::read_whole_memory() {
 void Campaign::report(int64_t cycles) {
   const std::string& name = config_.name;
   auto optional = [&](const std::string& label, uint32_t address) {
-    if (built_.counters[address]) metric(name + "_" + label, double(bench_.apb_read(address)));
+    if (built_.counters[address]) figure(name + "_" + label, bench_.apb_read(address));
     else std::printf("%s: %s not built\n", name.c_str(), label.c_str());
   };
 
   int valid = 0;
   int retired = 0;
   for (int bank = 0; bank < kBanks; ++bank) {
-    for (const auto& entry : read_bank_table(bench_, bank)) {
+    for (const auto& entry : read_cam_table(bench_, bank)) {
       if (entry.state == HF_BISR_REMAP_STATE_VALID) ++valid;
       if (entry.state == HF_BISR_REMAP_STATE_RETIRED) ++retired;
     }
@@ -452,40 +456,40 @@ void Campaign::report(int64_t cycles) {
               built_.scrub ? "on at interval 16" : "not built", built_.log ? "built" : "not built",
               built_.irq ? "built" : "not built");
 
-  metric(name + "_exposure_cycles", double(cycles));
-  metric(name + "_hard_arrivals", double(tally_.hard_applied));
-  metric(name + "_hard_arrivals_in_spares", double(tally_.hard_in_spares));
-  metric(name + "_hard_arrivals_skipped", double(tally_.hard_skipped));
-  metric(name + "_soft_arrivals", double(tally_.soft_applied));
-  metric(name + "_soft_arrivals_in_spares", double(tally_.soft_in_spares));
-  metric(name + "_soft_arrivals_skipped", double(tally_.soft_skipped));
-  metric(name + "_arrivals_row_busy", double(tally_.not_holding));
-  metric(name + "_silent_wrong_data", double(tally_.silent));
-  metric(name + "_flags_beyond_model", double(tally_.beyond_model));
-  metric(name + "_flagged_read_beats", double(tally_.flagged_beats));
-  metric(name + "_flagged_reads_hard_cell", double(tally_.flagged_hard));
-  metric(name + "_flagged_words", double(tally_.flagged_words.size()));
-  metric(name + "_refused_partial_writes", double(bench_.axi.b_errors));
-  metric(name + "_read_beats_checked", double(bench_.model.checked_beats));
-  metric(name + "_host_ce_count", double(bench_.apb_read(reg::kHostCeCount)));
-  metric(name + "_host_ue_count", double(bench_.apb_read(reg::kHostUeCount)));
-  metric(name + "_march_fail_count", double(bench_.apb_read(reg::kMarchFailCount)));
-  metric(name + "_repairs", double(bench_.apb_read(reg::kRepairCount)));
-  metric(name + "_spares_valid", double(valid));
-  metric(name + "_spares_retired", double(retired));
-  metric(name + "_unrepaired_count", double(unrepaired));
+  figure(name + "_exposure_cycles", cycles);
+  figure(name + "_hard_arrivals", tally_.hard_applied);
+  figure(name + "_hard_arrivals_in_spares", tally_.hard_in_spares);
+  figure(name + "_hard_arrivals_skipped", tally_.hard_skipped);
+  figure(name + "_soft_arrivals", tally_.soft_applied);
+  figure(name + "_soft_arrivals_in_spares", tally_.soft_in_spares);
+  figure(name + "_soft_arrivals_skipped", tally_.soft_skipped);
+  figure(name + "_arrivals_row_busy", tally_.not_holding);
+  figure(name + "_silent_wrong_data", tally_.silent);
+  figure(name + "_flags_beyond_model", tally_.beyond_model);
+  figure(name + "_flagged_read_beats", tally_.flagged_beats);
+  figure(name + "_flagged_reads_hard_cell", tally_.flagged_hard);
+  figure(name + "_flagged_words", tally_.flagged_words.size());
+  figure(name + "_refused_partial_writes", bench_.axi.b_errors);
+  figure(name + "_read_beats_checked", bench_.model.checked_beats);
+  figure(name + "_host_ce_count", bench_.apb_read(reg::kHostCeCount));
+  figure(name + "_host_ue_count", bench_.apb_read(reg::kHostUeCount));
+  figure(name + "_march_fail_count", bench_.apb_read(reg::kMarchFailCount));
+  figure(name + "_repairs", bench_.apb_read(reg::kRepairCount));
+  figure(name + "_spares_valid", valid);
+  figure(name + "_spares_retired", retired);
+  figure(name + "_unrepaired_count", unrepaired);
   optional("deferred_count", reg::kDeferredCount);
   optional("event_drop_count", reg::kEventDropCount);
   optional("scrub_ce_count", reg::kScrubCeCount);
   optional("scrub_ue_count", reg::kScrubUeCount);
   optional("demand_drop_count", reg::kDemandDropCount);
   if (built_.log) {
-    metric(name + "_log_unrepaired_records", tally_.log_kinds[HF_BISR_LOG_UNREPAIRED]);
-    metric(name + "_log_deferred_records", tally_.log_kinds[HF_BISR_LOG_DEFERRED]);
-    metric(name + "_log_repaired_records", tally_.log_kinds[HF_BISR_LOG_REPAIRED]);
-    metric(name + "_log_dropped_records", double(bench_.apb_read(reg::kErrlogDropCount)));
+    figure(name + "_log_unrepaired_records", uint64_t(tally_.log_kinds[HF_BISR_LOG_UNREPAIRED]));
+    figure(name + "_log_deferred_records", uint64_t(tally_.log_kinds[HF_BISR_LOG_DEFERRED]));
+    figure(name + "_log_repaired_records", uint64_t(tally_.log_kinds[HF_BISR_LOG_REPAIRED]));
+    figure(name + "_log_dropped_records", bench_.apb_read(reg::kErrlogDropCount));
   }
-  metric(name + "_irq_cycles", double(irq_cycles_));
+  figure(name + "_irq_cycles", irq_cycles_);
 
   for (const auto& item : tally_.cases) {
     std::printf("CASE cycle %lld %s\n", static_cast<long long>(item.cycle), item.text.c_str());

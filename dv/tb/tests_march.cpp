@@ -74,7 +74,7 @@ const char* state_name(uint32_t state) {
 }
 
 // remap table invariants
-void check_table(const std::vector<Entry>& table, int bank, const std::string& where) {
+void check_table(const std::vector<CamEntry>& table, int bank, const std::string& where) {
   std::set<uint32_t> rows;
   for (const auto& entry : table) {
     std::string name = where + ": bank " + std::to_string(bank) + " entry " +
@@ -502,9 +502,9 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
     }
   }
   wait_repairs(bench, uint32_t(mapped.size()), 60000, "software allocations");
-  std::vector<std::vector<Entry>> tables;
+  std::vector<std::vector<CamEntry>> tables;
   for (int bank = 0; bank < kBanks; ++bank) {
-    tables.push_back(read_bank_table(bench, bank));
+    tables.push_back(read_cam_table(bench, bank));
     check_table(tables.back(), bank, "after allocation");
   }
   std::map<uint32_t, int> spare_of;  // mapped word to entry
@@ -564,7 +564,7 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
     }
     for (int count = 0; count < plan.free_per_bank && !free_entries.empty(); ++count) {
       size_t pick = bench.random_below(free_entries.size());
-      const Entry& entry = tables[size_t(bank)][size_t(free_entries[pick])];
+      const CamEntry& entry = tables[size_t(bank)][size_t(free_entries[pick])];
       Placed fault;
       fault.family     = next_family();
       fault.region     = Region::FreeSpare;
@@ -686,7 +686,7 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   std::string untested;
   for (int bank = 0; bank < kBanks; ++bank) {
     auto before = tables[size_t(bank)];
-    tables[size_t(bank)] = read_bank_table(bench, bank);
+    tables[size_t(bank)] = read_cam_table(bench, bank);
     check_table(tables[size_t(bank)], bank, "after the pass");
     for (int entry = 0; entry < 64; ++entry) {
       bool stayed_free = before[size_t(entry)].state == HF_BISR_REMAP_STATE_FREE &&
@@ -698,7 +698,7 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
   for (auto& item : placed) {
     if (item.region != Region::FreeSpare) continue;
-    const Entry& entry = tables[size_t(item.bank)][size_t(item.entry)];
+    const CamEntry& entry = tables[size_t(item.bank)][size_t(item.entry)];
     item.detected = entry.state == HF_BISR_REMAP_STATE_RETIRED;
     if (entry.state == HF_BISR_REMAP_STATE_VALID && item.expected && !item.at_pointer) {
       item.anomaly = "free spare taken into use (row " + std::to_string(entry.row) +
@@ -1058,7 +1058,7 @@ void test_boot_repair_order(Bench& bench) {
   expect(unrepaired == 0, "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " after the boot");
 
   for (int bank = 0; bank < kBanks; ++bank) {
-    auto table = read_bank_table(bench, bank);
+    auto table = read_cam_table(bench, bank);
     check_table(table, bank, "after the boot");
     for (const auto& entry : table) {
       std::string name = "bank " + std::to_string(bank) + " entry " + std::to_string(entry.index);
@@ -1127,7 +1127,7 @@ void run_stuck_column(Bench& bench, int two_fault_words, const std::string& name
   bench.ticks(4000);
 
   // outcome of every two-fault word
-  auto table = read_bank_table(bench, multi_bank);
+  auto table = read_cam_table(bench, multi_bank);
   check_table(table, multi_bank, "two-fault bank after the boot");
   int in_spare = 0;
   int retired  = 0;
@@ -1155,7 +1155,7 @@ void run_stuck_column(Bench& bench, int two_fault_words, const std::string& name
          "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " with " +
              std::to_string(two_fault_words - in_spare) + " two-fault words left unrepaired");
 
-  auto column_table = read_bank_table(bench, column_bank);
+  auto column_table = read_cam_table(bench, column_bank);
   check_table(column_table, column_bank, "stuck-column bank after the boot");
   int column_repairs = 0;
   for (const auto& entry : column_table) {
@@ -1286,7 +1286,7 @@ void test_transition_restore(Bench& bench) {
     expect(probe.bad == 0, name + ": " + std::to_string(probe.bad) + " of " +
                                std::to_string(probe.reads) + " reads not the data with OKAY");
   }
-  for (int bank = 0; bank < kBanks; ++bank) check_table(read_bank_table(bench, bank), bank, "after the repairs");
+  for (int bank = 0; bank < kBanks; ++bank) check_table(read_cam_table(bench, bank), bank, "after the repairs");
 }
 
 // A soft flip in the base and a transition fault: the restore writes the
