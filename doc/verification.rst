@@ -329,9 +329,13 @@ source to the top-level build.
 +-----------------------------------+----------------------------------------+-------------+
 | Test                              | Case                                   | Finding     |
 +===================================+========================================+=============+
-| ``march_cov_stuck``,              | the coverage campaign of section 7     | DR-8, DR-10 |
+| ``march_cov_stuck``,              | the coverage window of section 7.1     | DR-8, DR-10 |
 | ``march_cov_transition``,         |                                        |             |
 | ``march_cov_coupling``            |                                        |             |
++-----------------------------------+----------------------------------------+-------------+
+| ``march_pass_stuck``,             | one whole pass of section 7.2, in      | 8.3         |
+| ``march_pass_transition``,        | ``make march-pass`` only               |             |
+| ``march_pass_coupling``           |                                        |             |
 +-----------------------------------+----------------------------------------+-------------+
 | ``march_coupling_idempotent``     | idempotent couplings that force the    | DR-8        |
 |                                   | victim to its base as the aggressor    |             |
@@ -433,31 +437,34 @@ The tests below are not written yet.
 | ``scrub_writeback_loses``      | host write accepted between a scrub read | scrub        |
 |                                | and its write-back                       |              |
 +--------------------------------+------------------------------------------+--------------+
-| ``reliability_campaign``       | Poisson hard and soft arrivals under     | section 10   |
-|                                | both policies, failures printed          |              |
-+--------------------------------+------------------------------------------+--------------+
 
--------------------------
-7 March coverage campaign
--------------------------
+----------------------------------
+7 Coverage and fault campaigns
+----------------------------------
 
-The campaign checks the coverage target of the interface specification,
-section 8.3. It runs as three top-level tests, ``march_cov_stuck``,
-``march_cov_transition`` and ``march_cov_coupling``, one per fault family. Each test resets the block with the March off,
-sets the policy by the seed (odd seeds SPARE_WHILE_LAST, even seeds
-UE_ONLY), maps 2 words per bank into spares through ``REMAP_ALLOC`` and
-then places faults. The table below gives the placement.
+7.1 Coverage window
+===================
+
+The coverage window checks the coverage target of the interface
+specification, section 8.3, inside ``make test``. It runs as three
+top-level tests, ``march_cov_stuck``, ``march_cov_transition`` and
+``march_cov_coupling``, one per fault family. Each test resets the block
+with the March off, sets the policy by the seed (odd seeds
+SPARE_WHILE_LAST, even seeds UE_ONLY), maps 2 words per bank into spares
+through ``REMAP_ALLOC`` and then places faults. The table below gives the
+placement.
 
 +--------------------------------------+------------------------------------------+
 | Item                                 | Value                                    |
 +======================================+==========================================+
 | words covered                        | the first 7,168 words of the pass        |
 +--------------------------------------+------------------------------------------+
-| faults                               | at most one per slot of 8 words, in 85%  |
+| faults                               | at most one per slot of 8 words, in 95%  |
 |                                      | of the slots                             |
 +--------------------------------------+------------------------------------------+
 | rows                                 | home rows in service, the spares of      |
 |                                      | mapped words, and 6 free spares per bank |
+|                                      | other than the two pointer entries       |
 +--------------------------------------+------------------------------------------+
 | March interval                       | 16 cycles, the shortest                  |
 +--------------------------------------+------------------------------------------+
@@ -479,6 +486,161 @@ A full pass at interval 16 takes about 1.05 million cycles, and the window
 keeps each test inside its cycle budget of 700,000. The window holds every
 fault kind at every bit position many times over, and the free spares are
 covered through the per-pass retest, which is paced over the whole pass.
+
+7.2 Whole pass
+==============
+
+``make -j3 march-pass`` runs the same test over one whole transparent pass,
+once per family, as ``march_pass_stuck``, ``march_pass_transition`` and
+``march_pass_coupling`` on seed 1 (SPARE_WHILE_LAST). It is not part of CI.
+The scope differs from the window as the table below gives.
+
++--------------------------------------+------------------------------------------+
+| Item                                 | Value                                    |
++======================================+==========================================+
+| words covered                        | all 32,768 words, one fault at most per  |
+|                                      | slot of 8 words as in the window         |
++--------------------------------------+------------------------------------------+
+| rows                                 | home rows in service, the spares of      |
+|                                      | mapped words, and every free spare of    |
+|                                      | all eight banks                          |
++--------------------------------------+------------------------------------------+
+| end of the pass                      | ``MARCH_STATUS.PASS_COUNT`` steps by one |
++--------------------------------------+------------------------------------------+
+
+The two pointer entries of each bank are tested ahead of need before the
+faults are placed, and the specification retests only the other free
+spares in each pass. A fault placed in a pointer entry therefore counts in
+the figures and is printed as a miss, but it is not expected to be found.
+
+The target prints every ``MISS`` line, the coverage per family and region
+as ``METRIC`` lines and one result line per test. A test fails only when a
+family is below its target, when the pass does not complete, or when a
+faulty word saw no element, so that its detection cannot be judged, or
+when a read disagrees with the reference model. Reports
+on fault-free words, wrong report classes and missed faults that the
+patterns sensitize are printed as ``FINDING`` lines and counted in
+``pass_<family>_findings``. Each test takes about 1.15 million cycles, and
+the three ran side by side in 13 minutes of wall clock on a shared
+machine. The results are given in section 10.
+
+7.3 Fault campaign
+==================
+
+``make -j3 campaign`` follows the reliability evaluation of "Reliability of
+ECC-Based Memory Architectures with Online Self-Repair Capabilities",
+section "Reliability Evaluation", at compressed time. Hard errors arrive at
+λh of 10^-10 or 10^-11 and soft errors at λs of 10^-7, per cell and time
+unit, as Poisson processes. The document names no time unit, and the
+campaign takes one unit as 16 clock cycles, so a cell sees λ/16 arrivals
+per cycle and the document's ratio of λh to λs is kept. The table below
+gives the resulting arrivals over the 2,396,160 cells of the eight banks,
+home and spare rows together.
+
+==========================  ======================  =========================
+Arrivals                    Mean interval (cycles)  Mean count per exposure
+==========================  ======================  =========================
+soft, λs = 10^-7            66.8                    15,703
+hard, λh = 10^-10           66,774                  15.7
+hard, λh = 10^-11           667,740                 1.57
+==========================  ======================  =========================
+
+Four tests run the two policies at the two hard rates, as
+``campaign_ue_only_h10``, ``campaign_spare_while_last_h10``,
+``campaign_ue_only_h11`` and ``campaign_spare_while_last_h11``. The table
+below gives the conditions, which are the same in all four.
+
++--------------------------------------+------------------------------------------+
+| Item                                 | Value                                    |
++======================================+==========================================+
+| exposure                             | 1,048,576 cycles, one transparent pass   |
+|                                      | at interval 16 (``CAMPAIGN_CYCLES``      |
+|                                      | replaces it)                             |
++--------------------------------------+------------------------------------------+
+| contents                             | every word written with random data      |
+|                                      | before the exposure                      |
++--------------------------------------+------------------------------------------+
+| hard arrival                         | a stuck-at cell of random value on a     |
+|                                      | random cell                              |
++--------------------------------------+------------------------------------------+
+| soft arrival                         | one random cell inverted                 |
++--------------------------------------+------------------------------------------+
+| March and scrub                      | March at interval 16, patrol scrub at    |
+|                                      | interval 16 and demand scrub on, where   |
+|                                      | built                                    |
++--------------------------------------+------------------------------------------+
+| host traffic                         | random INCR bursts of 1 to 8 beats, half |
+|                                      | of them writes, 10% of the write beats   |
+|                                      | with partial strobes, up to 8            |
+|                                      | outstanding                              |
++--------------------------------------+------------------------------------------+
+| end                                  | 20,000 quiet cycles, then every word is  |
+|                                      | read through the reference model         |
++--------------------------------------+------------------------------------------+
+
+The arrivals are drawn ahead of the run from generators of their own, so
+the soft arrivals are the same in all four tests of one seed and the hard
+arrivals the same under both policies. An arrival waits while the model
+has a write pending on its word. An arrival that would give a row serving
+a word a third bad cell is skipped and counted, because SEC-DED promises
+nothing past two bad bits and a miscorrection there says nothing about the
+repair policy. Faulty cells count whatever their value, together with the
+cells that differ from the word's codeword. The mapping that decides which
+row serves a word is read through ``REMAP_ENTRY`` whenever
+``REMAP_CHANGES`` has moved.
+
+The compressed time keeps the ratio of the rates, not the ratio of the
+rates to the scrub and test periods. The document scrubs every 6 minutes
+and tests every 10 days, while a patrol pass here takes 32,768 time units
+and a March pass 65,536. Two soft errors in one word between two scrubs of
+it are therefore common here and rare in the document, and the flagged
+reads are split by whether the word's home row holds a hard cell.
+
+The campaign prints its figures as ``METRIC campaign_<configuration>_<figure>``
+lines and the target collects them into one table. A figure whose register
+is not built is named on a line of its own. The test fails on any response
+with silently wrong data, on a flagged response that the faulty and
+flipped cells of the word do not explain, when ``UNREPAIRED_COUNT`` is not
+zero but ``IRQ_STATUS.UNREPAIRED`` or ``irq_o`` is low (once the interrupt
+is built), and when the run applies no soft arrival or checks fewer reads
+than the memory holds. All other figures are printed, not gated. The table
+below lists them.
+
++--------------------------------+----------------------------------------------------+
+| Figure                         | Meaning                                            |
++================================+====================================================+
+| ``hard_arrivals``,             | arrivals applied, of which in spare rows           |
+| ``hard_arrivals_in_spares``    |                                                    |
++--------------------------------+----------------------------------------------------+
+| ``soft_arrivals``,             | the same for soft arrivals                         |
+| ``soft_arrivals_in_spares``    |                                                    |
++--------------------------------+----------------------------------------------------+
+| ``*_skipped``                  | arrivals that would have made a third bad cell     |
++--------------------------------+----------------------------------------------------+
+| ``arrivals_row_busy``          | arrivals dropped after 400 cycles of waiting       |
++--------------------------------+----------------------------------------------------+
+| ``silent_wrong_data``          | responses OKAY with data the model does not allow  |
++--------------------------------+----------------------------------------------------+
+| ``flags_beyond_model``         | SLVERR responses the cells do not explain          |
++--------------------------------+----------------------------------------------------+
+| ``flagged_read_beats``,        | R beats answered SLVERR, those of words whose home |
+| ``flagged_reads_hard_cell``,   | row holds a hard cell, and the distinct words      |
+| ``flagged_words``              |                                                    |
++--------------------------------+----------------------------------------------------+
+| ``refused_partial_writes``     | write bursts answered SLVERR                       |
++--------------------------------+----------------------------------------------------+
+| ``repairs``, ``spares_valid``, | ``REPAIR_COUNT`` and the remap entries valid and   |
+| ``spares_retired``             | retired at the end, over all banks                 |
++--------------------------------+----------------------------------------------------+
+| ``unrepaired_count``,          | the counters of the same names, and the            |
+| ``deferred_count``,            | ``UNREPAIRED``, ``DEFERRED`` and ``REPAIRED``      |
+| ``log_*_records``              | records read from the error log                    |
++--------------------------------+----------------------------------------------------+
+| ``host_ce_count``,             | the host, March and scrub counters                 |
+| ``host_ue_count``,             |                                                    |
+| ``march_fail_count``,          |                                                    |
+| ``scrub_*_count``              |                                                    |
++--------------------------------+----------------------------------------------------+
 
 -------------------------------
 8 Repair latency measurement
@@ -650,12 +812,12 @@ measures it.
 | spare within 256 cycles, no      | test``                           |                        |
 | write lost                       |                                  |                        |
 +----------------------------------+----------------------------------+------------------------+
-| March pass detects 99% of        | ``march_cov_*`` in ``make test`` | written, not yet run   |
-| stuck-at and transition and 90%  |                                  |                        |
-| of coupling faults               |                                  |                        |
+| March pass detects 99% of        | ``march_pass_*`` in ``make       | measured on one whole  |
+| stuck-at and transition and 90%  | march-pass``, ``march_cov_*`` in | pass, no scrub         |
+| of coupling faults               | ``make test`` on the window      |                        |
 +----------------------------------+----------------------------------+------------------------+
-| failures under both repair       | ``reliability_campaign``,        | planned                |
-| policies                         | printed only                     |                        |
+| failures under both repair       | ``campaign_*`` in ``make         | measured, printed only |
+| policies                         | campaign``                       |                        |
 +----------------------------------+----------------------------------+------------------------+
 
 The throughput tests run uniform random full-word traffic, single beats and
@@ -704,11 +866,34 @@ tests of section 6.4 that are known failures give no figure yet.
 | ``repair_untested_target_cycles``                    | 147        |
 +------------------------------------------------------+------------+
 
-The reliability campaign will scale Poisson arrivals from the ratio of
-hard-error rates of 10^-10 and 10^-11 to a soft-error rate of 10^-7 in
-"Reliability of ECC-Based Memory Architectures with Online Self-Repair
-Capabilities", section "Reliability Evaluation", and print the failures under
-UE_ONLY and SPARE_WHILE_LAST.
+The table below gives the coverage of one whole transparent pass, from
+``make march-pass`` on seed 1 (section 7.2). Each test placed 4,209 faults:
+3,697 in home rows, 16 in the spares of mapped words and 496 in free spares.
+
++----------------------+---------------+--------+---------+-------------------------------+
+| Family               | Detected      | Target | Misses  | Missed faults                 |
++======================+===============+========+=========+===============================+
+| stuck-at             | 99.93%        | 99%    | 3       | free pointer entries          |
++----------------------+---------------+--------+---------+-------------------------------+
+| transition           | 99.93%        | 99%    | 3       | free pointer entries          |
++----------------------+---------------+--------+---------+-------------------------------+
+| coupling, all kinds  | 98.98%        | 90%    | 43      | as below                      |
++----------------------+---------------+--------+---------+-------------------------------+
+| inversion            | 99.72%        | 90%    | 4       | free pointer entries          |
++----------------------+---------------+--------+---------+-------------------------------+
+| idempotent           | 97.46%        | 90%    | 36      | 35 in free spares that the    |
+|                      |               |        |         | spare test cannot sensitize,  |
+|                      |               |        |         | 1 free pointer entry          |
++----------------------+---------------+--------+---------+-------------------------------+
+| state                | 99.78%        | 90%    | 3       | free pointer entries          |
++----------------------+---------------+--------+---------+-------------------------------+
+
+Every fault in a home row or in the spare of a mapped word was found, and
+no test printed a finding. The idempotent couplings missed in free spares
+force the victim to 1 on a transition of the aggressor that the four
+spare-test patterns only make while the victim is 1 already.
+
+CAMPAIGN_RESULTS
 
 -------------
 11 CI targets
@@ -716,42 +901,48 @@ UE_ONLY and SPARE_WHILE_LAST.
 
 The table below lists the make targets, what each runs and when it joins CI.
 
-+--------------+----------------------------------------------------+------------------+
-| Target       | Runs                                               | CI               |
-+==============+====================================================+==================+
-| ``lint``     | Verilator ``-Wall`` and slang on the synthesis and | yes              |
-|              | the simulation builds, every waiver with a reason  |                  |
-+--------------+----------------------------------------------------+------------------+
-| ``test``     | unit and top-level tests on fixed seeds,           | yes              |
-|              | assertions on, random initial state, with the      |                  |
-|              | metrics of sections 7, 8 and 10                    |                  |
-+--------------+----------------------------------------------------+------------------+
-| ``elab``     | synthesis reads the whole design and finds no      | yes              |
-|              | unintended latch, combinational loop, undriven or  |                  |
-|              | multiply driven net                                |                  |
-+--------------+----------------------------------------------------+------------------+
-| ``mutants``  | the 30 one-line mutants of the units whose own     | yes              |
-|              | tests pass, each against the test named in the     |                  |
-|              | mutant table                                       |                  |
-+--------------+----------------------------------------------------+------------------+
-| ``coverage`` | 90% of lines and branches under Verilator, every   | not yet          |
-|              | exclusion with a reason, and the cover points of   |                  |
-|              | section 9                                          |                  |
-+--------------+----------------------------------------------------+------------------+
-| ``formal``   | SymbiYosys proofs at small sizes of the remap CAM  | not yet, no      |
-|              | invariants and of the scrub race with host         | target           |
-|              | read-modify-writes, each also as concurrent SVA in |                  |
-|              | the simulator                                      |                  |
-+--------------+----------------------------------------------------+------------------+
-| ``model``    | the Murphi models of word ownership and of the     | outside CI       |
-|              | bank pipeline, with the replays of their           |                  |
-|              | counterexamples                                    |                  |
-+--------------+----------------------------------------------------+------------------+
-| ``synth``    | full-size synthesis with the macro count           | outside CI       |
-+--------------+----------------------------------------------------+------------------+
-| ``pnr``      | synthesis, place and route, equivalence of the     | release          |
-|              | routed netlist and a gate-level test               |                  |
-+--------------+----------------------------------------------------+------------------+
++----------------+----------------------------------------------------+------------------+
+| Target         | Runs                                               | CI               |
++================+====================================================+==================+
+| ``lint``       | Verilator ``-Wall`` and slang on the synthesis and | yes              |
+|                | the simulation builds, every waiver with a reason  |                  |
++----------------+----------------------------------------------------+------------------+
+| ``test``       | unit and top-level tests on fixed seeds,           | yes              |
+|                | assertions on, random initial state, with the      |                  |
+|                | metrics of sections 7, 8 and 10                    |                  |
++----------------+----------------------------------------------------+------------------+
+| ``elab``       | synthesis reads the whole design and finds no      | yes              |
+|                | unintended latch, combinational loop, undriven or  |                  |
+|                | multiply driven net                                |                  |
++----------------+----------------------------------------------------+------------------+
+| ``mutants``    | the 30 one-line mutants of the units whose own     | yes              |
+|                | tests pass, each against the test named in the     |                  |
+|                | mutant table                                       |                  |
++----------------+----------------------------------------------------+------------------+
+| ``coverage``   | 90% of lines and branches under Verilator, every   | not yet          |
+|                | exclusion with a reason, and the cover points of   |                  |
+|                | section 9                                          |                  |
++----------------+----------------------------------------------------+------------------+
+| ``formal``     | SymbiYosys proofs at small sizes of the remap CAM  | not yet, no      |
+|                | invariants and of the scrub race with host         | target           |
+|                | read-modify-writes, each also as concurrent SVA in |                  |
+|                | the simulator                                      |                  |
++----------------+----------------------------------------------------+------------------+
+| ``model``      | the Murphi models of word ownership and of the     | outside CI       |
+|                | bank pipeline, with the replays of their           |                  |
+|                | counterexamples                                    |                  |
++----------------+----------------------------------------------------+------------------+
+| ``synth``      | full-size synthesis with the macro count           | outside CI       |
++----------------+----------------------------------------------------+------------------+
+| ``pnr``        | synthesis, place and route, equivalence of the     | release          |
+|                | routed netlist and a gate-level test               |                  |
++----------------+----------------------------------------------------+------------------+
+| ``march-pass`` | one whole transparent pass per fault family        | outside CI       |
+|                | (section 7.2), 13 minutes with ``-j3``             |                  |
++----------------+----------------------------------------------------+------------------+
+| ``campaign``   | the Poisson fault campaign under both policies and | outside CI       |
+|                | both hard rates (section 7.3), printed only        |                  |
++----------------+----------------------------------------------------+------------------+
 
 -------------------
 12 Not yet covered
@@ -772,13 +963,12 @@ The limits below hold for this release.
   against the intake bound of the interface specification, section 8.2, so
   the element reports of a diagnostic pair wait for the whole flood and the
   repair of a two-fault word in another bank does not complete.
-* The tests of ``dv/tb/march.mk`` are not yet part of the top-level build,
-  so the March coverage target has not been measured.
-* The reliability campaign under both policies is not written.
 * The scrub runs in every top-level test at its reset setting, but no
   top-level test checks its reports or counters, because the registers and
   diagnosis do not read them yet. ``scrub_flip_during_rmw`` and
   ``scrub_writeback_loses`` are still planned.
+* The whole-pass coverage of section 10 was measured before the scrub,
+  the error log and the interrupt were built.
 * ``make formal`` does not exist yet. The remap CAM invariants are checked
   by concurrent assertions in every simulation only.
 * The counters cannot reach saturation in simulation. Their saturating
