@@ -105,8 +105,6 @@ module hf_bisr
   march_last_t              march_last;
   logic                     repair_done;
   logic                     unrepaired;
-  bank_t                    unrepaired_bank;
-  row_t                     unrepaired_row;
   logic      [NumBanks-1:0] event_drop;
   logic      [NumBanks-1:0] fault_full;
   logic                     deferred;
@@ -393,13 +391,6 @@ module hf_bisr
     .demand_drop_o    (demand_drop)
   );
 
-  // Temporary: every scrub report is taken until diagnosis reads them
-  assign scrub_event_ready = 1'b1;
-
-  // Temporary: the scrub reports reach diagnosis with its scrub source
-  logic unused_scrub_event;
-  assign unused_scrub_event = ^{scrub_event_valid, scrub_event};
-
   // ==========================================================================
   // Diagnosis and repair policy
   // ==========================================================================
@@ -421,6 +412,9 @@ module hf_bisr
     .alloc_valid_i       (alloc_valid),
     .alloc_i             (alloc),
     .alloc_ready_o       (alloc_ready),
+    .scrub_event_valid_i (scrub_event_valid),
+    .scrub_event_i       (scrub_event),
+    .scrub_event_ready_o (scrub_event_ready),
     .rep_valid_o         (rep_valid),
     .rep_o               (rep),
     .rep_ready_i         (rep_ready),
@@ -433,19 +427,10 @@ module hf_bisr
     .fault_set_o         (fault_set),
     .repair_done_o       (repair_done),
     .unrepaired_o        (unrepaired),
-    .unrepaired_bank_o   (unrepaired_bank),
-    .unrepaired_row_o    (unrepaired_row)
+    .deferred_o          (deferred),
+    .log_valid_o         (log_valid),
+    .log_o               (log_rec)
   );
-
-  // The unrepaired word's address goes to the error log, which joins later
-  logic unused_unrepaired;
-  assign unused_unrepaired = ^{unrepaired_bank, unrepaired_row};
-
-  // Temporary: the diagnosis log records and deferred findings join with
-  // the diagnosis changes
-  assign deferred  = 1'b0;
-  assign log_valid = '0;
-  assign log_rec   = '0;
 
   // ==========================================================================
   // Registers

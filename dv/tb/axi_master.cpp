@@ -198,6 +198,7 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
       std::string reason = model_.on_b(txn, b_resp, cycle);
       if (!reason.empty() && mismatch) mismatch(*txn, -1, b_resp, reason);
       else if (!reason.empty()) fail(cycle, reason);
+      txn->bresp = b_resp;
       if (b_resp != RespOkay) ++b_errors;
       if (b_resp != RespOkay && RefModel::supported(*txn)) model_.cover.hit("rmw_error");
       ++b_count;
@@ -253,6 +254,7 @@ void AxiMaster::sample(Vhf_bisr& top, int64_t cycle) {
       ++r_beats;
       txn->beat_cycles.push_back(cycle);
       txn->beat_data.push_back(r_data);
+      txn->beat_resp.push_back(r_resp);
       ++txn->beats_done;
       if (final_beat) {
         txn->resp_cycle = cycle;

@@ -14,6 +14,7 @@
 #include "tests_campaign.h"
 #include "tests_march.h"
 #include "tests_repair.h"
+#include "tests_scrub.h"
 
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -110,19 +111,22 @@ void Bench::tick() {
 // in a cycle after one in which every source was disabled. The enable is
 // followed from the APB writes seen on the port.
 void Bench::follow_irq_enable() {
-  if (top->irq_o && irq_enable_before_ == 0) {
-    throw std::runtime_error("cycle " + std::to_string(cycle) +
-                             ": irq_o high with every interrupt source disabled");
+  if (top->irq_o) {
+    ++irq_high_cycles;
+    if (irq_enable_before_ == 0) {
+      throw std::runtime_error("cycle " + std::to_string(cycle) +
+                               ": irq_o high with every interrupt source disabled");
+    }
   }
-  irq_enable_before_ = irq_enable_;
+  irq_enable_before_ = irq_enable;
   if (top->apb_psel_i && top->apb_penable_i && top->apb_pwrite_i && top->apb_pready_o &&
       top->apb_paddr_i == reg::kIrqEnable) {
     for (uint32_t lane = 0; lane < 4; ++lane) {
       if (!((top->apb_pstrb_i >> lane) & 1)) continue;
       uint32_t lane_bits = 0xFFu << (8 * lane);
-      irq_enable_ = (irq_enable_ & ~lane_bits) | (top->apb_pwdata_i & lane_bits);
+      irq_enable = (irq_enable & ~lane_bits) | (top->apb_pwdata_i & lane_bits);
     }
-    irq_enable_ &= HF_BISR_IRQ_ALL;
+    irq_enable &= HF_BISR_IRQ_ALL;
   }
 }
 
@@ -188,12 +192,13 @@ void Bench::release_reset(bool init_hold) {
   top->rst_ni        = 1;
   in_reset           = false;
   release_cycle      = cycle;
-  irq_enable_        = reg::kIrqEnableReset;
   irq_enable_before_ = reg::kIrqEnableReset;
   if (verbose) std::printf("cycle %lld: reset released\n", static_cast<long long>(cycle));
   model.reset_memory();
   model.set_detect_only(false);
   model.set_strict(false);
+  model.set_scrub(true);
+  irq_enable = reg::kIrqEnableReset;
 }
 
 void Bench::power_up(bool init_hold) {
@@ -254,6 +259,15 @@ void Bench::set_detect_only(bool on) {
 void Bench::set_march(bool on, uint32_t interval) {
   apb_write(reg::kMarchCtrl, (interval << HF_BISR_MARCH_CTRL_INTERVAL_SHIFT) | (on ? 1u : 0u));
   model.set_strict(!on);
+}
+
+// A word with a soft error may be written back by the scrub at any time
+// while either scrub source is on.
+void Bench::set_scrub(bool patrol, bool demand, uint32_t interval) {
+  apb_write(reg::kScrubCtrl, (interval << HF_BISR_SCRUB_CTRL_INTERVAL_SHIFT) |
+                                 (patrol ? HF_BISR_SCRUB_CTRL_PATROL_EN_MASK : 0u) |
+                                 (demand ? HF_BISR_SCRUB_CTRL_DEMAND_EN_MASK : 0u));
+  if (patrol || demand) model.set_scrub(true);
 }
 
 // ============================================================================
@@ -505,7 +519,7 @@ int main(int argc, char** argv) {
     } else {
       int status = 1;
       known = march_test(name, *bench, status) || repair_test(name, *bench, status) ||
-              campaign_test(name, *bench, status);
+              scrub_test(name, *bench, status) || campaign_test(name, *bench, status);
       if (known && status != 0) reason = "test ended with status " + std::to_string(status);
     }
   } catch (const std::exception& error) {

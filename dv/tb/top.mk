@@ -58,4 +58,5 @@ endef
 
 -include dv/tb/march.mk
 -include dv/tb/repair.mk
+-include dv/tb/scrub.mk
 -include dv/tb/campaign.mk
