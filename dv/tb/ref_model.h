@@ -162,7 +162,6 @@ class RefModel {
 
   // quiet state
   bool      idle() const { return events_.empty(); }
-  bool      pending(uint32_t word) const { return pending_.count(word) != 0; }
   WordState word(uint32_t index) const;
 
   // expected host error counters, each at least expected and at most
