@@ -1050,7 +1050,48 @@ no test printed a finding. The idempotent couplings missed in free spares
 force the victim to 1 on a transition of the aggressor that the four
 spare-test patterns only make while the victim is 1 already.
 
-CAMPAIGN_RESULTS
+The table below gives the campaign of section 7.3 on seed 1, with the
+scrub, the error log and the interrupt built, under UE_ONLY and
+SPARE_WHILE_LAST (SWL) at both hard rates.
+
+============================  ============  ============  ============  ============
+Figure                        UE_ONLY       SWL           UE_ONLY       SWL
+                              10^-10        10^-10        10^-11        10^-11
+============================  ============  ============  ============  ============
+hard arrivals applied         14            14            2             2
+of which in spare rows        1             1             0             0
+hard arrivals skipped         0             0             0             0
+soft arrivals applied         15,577        15,576        15,576        15,575
+soft arrivals skipped         34            35            35            36
+silent wrong data             0             0             0             0
+flags beyond the model        0             0             0             0
+flagged read beats            499           463           498           484
+of which with a hard cell     1             0             0             0
+words with a flagged read     266           270           271           267
+refused partial writes        33            32            44            33
+HOST_UE_COUNT                 532           495           542           517
+MARCH_FAIL_COUNT              32            24            4             2
+REPAIR_COUNT                  0             12            0             1
+entries valid                 0             12            0             1
+entries retired               1             1             0             0
+UNREPAIRED_COUNT              0             0             0             0
+UNREPAIRED records            0             0             0             0
+DEFERRED_COUNT                0             0             0             0
+SCRUB_CE_COUNT                8,204         8,199         8,241         8,223
+SCRUB_UE_COUNT                182           180           184           172
+records dropped               9,728         9,595         9,845         9,677
+============================  ============  ============  ============  ============
+
+No configuration returned silently wrong data, and every flagged response
+was explained by the cells of its word. SPARE_WHILE_LAST moved 12 words to
+spares at 10^-10 and 1 at 10^-11, as many as the March found with one hard
+cell (two element reports each). UE_ONLY moved none, because no word
+collected two hard cells. Nearly all
+flagged reads are double soft errors in words without a hard cell, which
+the compressed time produces (section 7.3) and which are the same under
+both policies. No multi-fault word was left unrepaired. The log figures
+are lower bounds, because corrected-read records fill the log between two
+readings of it and later records are dropped.
 
 -------------
 11 CI targets
