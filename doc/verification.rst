@@ -610,7 +610,9 @@ placement.
 | host traffic                         | random reads and writes during the pass  |
 +--------------------------------------+------------------------------------------+
 
-The pass then runs over the window. Each element report is read from
+The pass then runs over the window, and the window stays open until every
+faulty word has had an element, because scrub slots and held lock waits
+let the elements fall behind one per interval. Each element report is read from
 ``MARCH_FAIL_COUNT`` and ``DIAG_LAST`` and matched to the fault of its word,
 and a free spare counts as detected when its retest retires it. The test
 prints a ``MISS`` line for every fault that was not detected, marked as

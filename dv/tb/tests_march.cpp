@@ -628,8 +628,26 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
     log.poll();
   }
 
-  // Elements held back by host beats or diagnostic pairs push the end of a
-  // whole pass past the nominal time, so wait for PASS_COUNT to step.
+  // Elements held back by host beats, scrub slots or diagnostic pairs fall
+  // behind one per interval, so the window stays open until every faulty
+  // word has had an element and the whole pass until PASS_COUNT steps.
+  if (!plan.whole_pass) {
+    auto reached = [&]() {
+      for (const auto& item : placed) {
+        if (item.region != Region::FreeSpare && bases.count(item.bank, item.row) == 0) return false;
+      }
+      return true;
+    };
+    int64_t late = bench.cycle;
+    while (!reached() && bench.cycle - late < 100000) {
+      traffic.step(bench);
+      log.poll();
+    }
+    for (int64_t extra = bench.cycle + element_cycles * 4; bench.cycle < extra;) {
+      traffic.step(bench);
+      log.poll();
+    }
+  }
   if (plan.whole_pass) {
     int64_t late = bench.cycle;
     while (pass_count(bench) == passes_before) {
