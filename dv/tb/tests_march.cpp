@@ -408,7 +408,10 @@ class BaseTracker {
       int to_odd  = popcount(value ^ (seen.value ^ kOdd));
       int to_even = popcount(value ^ (seen.value ^ kEven));
       if (to_odd <= 1 && to_odd < to_even) elements[key(bank, row)].push_back({seen.cycle, false, seen.value});
-      if (to_even <= 1 && to_even < to_odd) elements[key(bank, row)].push_back({seen.cycle, true, seen.value});
+      if (to_even <= 1 && to_even < to_odd) {
+        elements[key(bank, row)].push_back({seen.cycle, true, seen.value});
+        if (row < kHomeRows) furthest_word = std::max(furthest_word, int64_t(word_index(bank, row)));
+      }
     };
   }
   ~BaseTracker() { bench_.cells.observer = nullptr; }
@@ -435,6 +438,9 @@ class BaseTracker {
   int spare_tests(int bank, int entry) const { return spare_tests_[size_t(bank * 64 + entry)]; }
 
   std::map<uint32_t, std::vector<Element>> elements;
+
+  // last home-row word whose second element was seen
+  int64_t furthest_word = -1;
 
  private:
   static uint32_t key(int bank, int row) { return uint32_t(bank) * kPhysRows + uint32_t(row); }
@@ -491,9 +497,15 @@ struct CampaignPlan {
 
 void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& name) {
   // reset with the March held off, so that the pass starts after injection
+  // The scrub is held off as well. A demand slot that finds a recurring
+  // error starts a diagnostic pair, whose reports and single-fault repair
+  // would count faults the pass never reached.
   bench.power_up();
   bench.ticks(2);
   bench.apb_write(reg::kMarchCtrl, 0);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
+  std::printf("scrub off for the pass: patrol and demand disabled before the sweep ends\n");
   bench.wait_init_done(8000);
   bench.set_march(false, plan.interval);
   bool spare_while_last = bench.seed % 2 == 1;
@@ -621,18 +633,35 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
 
   // one pass over the window at the shortest interval, with host traffic
+  uint32_t last_word = plan.window_words - 1;
+  while (spare_of.count(last_word)) --last_word;
+  for (uint32_t word = 0; word < plan.window_words; ++word) {
+    if (!spare_of.count(word)) bases.watch(RefModel::bank_of(word), RefModel::row_of(word));
+  }
   int64_t start = bench.cycle;
   bench.set_march(true, plan.interval);
-  int64_t element_cycles = 2 * int64_t(plan.interval);
   traffic.near_word = [&]() {
-    int64_t position = (bench.cycle - start) / element_cycles;
-    return uint32_t(position + 2 + int64_t(bench.random_below(4)));
+    return uint32_t(bases.furthest_word + 3 + int64_t(bench.random_below(4)));
   };
   ReportLog log(bench);
-  int64_t end = start + element_cycles * int64_t(plan.window_words) + 3000;
-  while (bench.cycle < end) {
+
+  // Elements may start later than every interval (lock age, open sequences
+  // of other sources), so the window closes on the elements seen at the
+  // array and not on a cycle count.
+  int64_t element_cycles = 2 * int64_t(plan.interval);
+  int64_t nominal        = element_cycles * int64_t(plan.window_words);
+  int64_t deadline       = start + 2 * nominal;
+  int64_t reached        = -1;
+  while (bench.cycle < deadline) {
     traffic.step(bench);
     log.poll();
+    if (reached < 0 && bases.furthest_word >= int64_t(last_word)) reached = bench.cycle;
+    if (reached >= 0 && bench.cycle - reached > 200) break;
+  }
+  int64_t end = bench.cycle;
+  if (reached >= 0) {
+    metric(name + "_window_cycles", double(reached - start));
+    metric(name + "_element_period_cycles", double(reached - start) / (2.0 * (last_word + 1)));
   }
   bench.set_march(false, plan.interval);
   for (int settle = 0; settle < 40; ++settle) log.poll();
@@ -1147,9 +1176,15 @@ void test_boot_cam_overflow(Bench& bench) { run_stuck_column(bench, 70, "cam_ove
 // Reset with the March held, so that the pass starts at word 0 once the
 // words are prepared and the elements reach word w about 32 w cycles later.
 void quiet_start(Bench& bench) {
+  // The scrub is held off as well. A demand slot that finds a recurring
+  // error starts a diagnostic pair, whose reports and single-fault repair
+  // would count faults the pass never reached.
   bench.power_up();
   bench.ticks(2);
   bench.apb_write(reg::kMarchCtrl, 0);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
+  std::printf("scrub off for the pass: patrol and demand disabled before the sweep ends\n");
   bench.wait_init_done(8000);
   bench.set_march(false, 16);
   uint32_t status = bench.apb_read(reg::kMarchStatus);
