@@ -244,6 +244,11 @@ Record decode_record(uint32_t data0, uint32_t data1) {
   return record;
 }
 
+// error-log places that only HOST_UE, SCRUB_UE, UNREPAIRED and DEFERRED
+// records may take
+constexpr uint32_t kUrgentPlaces = 4;
+constexpr uint32_t kPlainPlaces  = HF_BISR_ERRLOG_DEPTH - kUrgentPlaces;
+
 uint32_t log_level(Bench& bench) {
   return bench.apb_read(reg::kErrlogStatus) & HF_BISR_ERRLOG_STATUS_LEVEL_MASK;
 }
@@ -417,7 +422,12 @@ void wait_repairs(Bench& bench, uint32_t count, int64_t limit, const std::string
 // word is offered at every offset around the slot. The host write must win
 // and no read may be silently wrong: an OKAY partial write leaves the merged
 // data, and a failed one leaves both flips, because the write-back is
-// dropped once a host write was accepted after the slot's read.
+// dropped once the host write entered the bank after the slot's read.
+//
+// The AXI handshake of the write does not tell when it enters the bank, so
+// the order is taken from the array: the partial write enters with its own
+// read, the last read before its merged write or the read that found both
+// flips.
 void test_flip_during_rmw(Bench& bench) {
   quiet_start(bench, false, true);
   ArrayLog log(bench);
@@ -495,33 +505,58 @@ void test_flip_during_rmw(Bench& bench) {
       bench.ticks(100);
 
       // what the slot did, from the array
-      auto     reads  = log.reads(word, from);
-      auto     writes = log.writes(word, from);
-      int64_t  accept = std::max(write->addr_cycle, write->events.at(0)->cycle);
-      uint64_t merged = merge(data, xdata, strb);
-      bool slot_read_before_accept = reads.size() >= 2 && reads[1].cycle < accept &&
-                                     reads[1].cycle < flipped_at;
+      int64_t  round_end = log.accesses[last].cycle;
+      uint64_t merged    = merge(data, xdata, strb);
+      Code72   both      = flipped(start, b);
+
       // The partial write makes one clean write, and every other one is a
       // scrub write-back, the demand slot of the last read included.
-      int clean_writes = 0;
-      int early_backs  = 0;
+      int     clean_writes = 0;
+      int64_t merged_at    = -1;
+      std::vector<int64_t> old_backs;
       for (const auto& access : log.writes(word, from)) {
         if (access.value != hsiao::encode(data) && access.value != hsiao::encode(merged)) continue;
         ++clean_writes;
-        if (access.cycle < log.accesses[last].cycle && access.value == hsiao::encode(data)) ++early_backs;
+        if (access.cycle >= round_end) continue;
+        if (access.value == hsiao::encode(data)) old_backs.push_back(access.cycle);
+        if (access.value == hsiao::encode(merged) && merged_at < 0) merged_at = access.cycle;
       }
       int write_backs = clean_writes - (write->bresp == RespOkay ? 1 : 0);
-      if (slot_read_before_accept && early_backs == 0) {
+      ce_slots += uint32_t(std::max(write_backs, 0));
+
+      // bank order of the slot read and the partial write's read
+      auto    reads    = log.reads(word, from);
+      int64_t rmw_at   = -1;
+      size_t  rmw_read = 0;
+      for (size_t index = 1; index < reads.size() && reads[index].cycle < round_end; ++index) {
+        bool mine = write->bresp == RespOkay ? merged_at >= 0 && reads[index].cycle < merged_at
+                                             : reads[index].value == both && rmw_at < 0;
+        if (mine) {
+          rmw_at   = reads[index].cycle;
+          rmw_read = index;
+        }
+      }
+      int64_t slot_at = -1;
+      for (size_t index = 1; index < reads.size() && slot_at < 0; ++index) {
+        if (index != rmw_read && reads[index].cycle < round_end && reads[index].value == start) {
+          slot_at = reads[index].cycle;
+        }
+      }
+      if (slot_at >= 0 && rmw_at > slot_at && old_backs.empty()) {
         ++raced;
         bench.model.cover.hit("scrub_writeback_dropped");
       }
-      ce_slots += uint32_t(std::max(write_backs, 0));
 
       std::string name = "round " + std::to_string(rounds) + " (" + where_of(word) + ", write offered " +
                          std::to_string(delta) + " cycles from the slot read, bits " + std::to_string(a) +
                          " and " + std::to_string(b) + ")";
       expect(read->beat_resp.at(0) == RespOkay && read->beat_data.at(0) == data,
              name + ": the first read did not return the data corrected");
+      for (int64_t cycle : old_backs) {
+        expect(rmw_at < 0 || cycle < rmw_at,
+               name + ": scrub write-back in cycle " + std::to_string(cycle - issued) +
+                   " after the partial write read the word in cycle " + std::to_string(rmw_at - issued));
+      }
       if (write->bresp == RespOkay) {
         expect(after.resp == RespOkay && after.data == merged,
                name + ": partial write answered OKAY but the word reads " + hex64(after.data) + " resp " +
@@ -553,8 +588,8 @@ void test_flip_during_rmw(Bench& bench) {
   metric("flip_during_rmw_rounds", rounds);
   metric("flip_during_rmw_writeback_dropped", raced);
   metric("flip_during_rmw_failed_partial_writes", failed);
-  expect(raced >= 2, "only " + std::to_string(raced) + " rounds accepted the partial write between the "
-                     "slot read and its write-back");
+  expect(raced >= 2, "only " + std::to_string(raced) + " rounds took the partial write into the bank "
+                     "between the slot read and its write-back");
   uint32_t scrub_ue = bench.apb_read(reg::kScrubUeCount);
   expect(scrub_ue <= uint32_t(failed), "SCRUB_UE_COUNT " + std::to_string(scrub_ue) + " with " +
                                            std::to_string(failed) + " words left with two flips");
@@ -1012,19 +1047,30 @@ void test_mapped_word(Bench& bench) {
 }
 
 // With no host writes every home-row write is the March's. The word that
-// follows the one it tests now, plus the distance, is returned.
+// follows the one it tests now, plus the distance, is returned. A new
+// interval applies only from the next element start, so right after the
+// March is set to 16 the first element may still come at the reset interval
+// of 256, plus a lock age and an open sequence of another source.
 uint32_t word_ahead_of_march(Bench& bench, uint32_t distance) {
+  constexpr int64_t kWindow = 70;
+  constexpr int64_t kLimit  = 256 + 16 + 12 + kWindow;
   bench.drain();
   ArrayLog log(bench);
-  bench.ticks(70);
+  int64_t  start  = bench.cycle;
   int64_t  latest = -1;
   uint32_t word   = 0;
-  for (const auto& access : log.accesses) {
-    if (!access.write || access.row >= kHomeRows || access.cycle <= latest) continue;
-    latest = access.cycle;
-    word   = word_index(access.bank, access.row);
+  size_t   seen   = 0;
+  while (bench.cycle - start < kLimit) {
+    bench.tick();
+    for (; seen < log.accesses.size(); ++seen) {
+      const Access& access = log.accesses[seen];
+      if (!access.write || access.row >= kHomeRows || access.cycle <= latest) continue;
+      latest = access.cycle;
+      word   = word_index(access.bank, access.row);
+    }
+    if (latest >= 0 && bench.cycle - start >= kWindow) break;
   }
-  expect(latest >= 0, "no March element seen in 70 cycles");
+  expect(latest >= 0, "no March element seen in " + std::to_string(kLimit) + " cycles");
   return (word + 1 + distance) % kWords;
 }
 
@@ -1142,13 +1188,17 @@ void test_ue_in_ce_flood(Bench& bench) {
   bench.read_back(single);
 }
 
-// Boots the block with the strap high. The March is turned off during the
-// boot, so that the only failures are the boot's.
+// Boots the block with the strap high. The March and the scrub are turned
+// off during the boot, so that the only failures are the boot's. A patrol
+// slot on a stuck row would start a diagnostic pair, whose elements count
+// in MARCH_FAIL_COUNT.
 void boot(Bench& bench, int64_t limit) {
   bench.top->boot_march_en_i = 1;
   bench.power_up();
   bench.ticks(2);
   bench.apb_write(reg::kMarchCtrl, 0);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
   int64_t start = bench.cycle;
   while (!(bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK)) {
     expect(bench.cycle - start < limit, "boot March and sweep not done within " + std::to_string(limit) + " cycles");
@@ -1189,15 +1239,20 @@ void test_boot_stuck_column_log(Bench& bench) {
   uint32_t status = irq_status(bench);
   uint32_t wanted = HF_BISR_IRQ_LOG_PENDING | HF_BISR_IRQ_LOG_OVERFLOW | HF_BISR_IRQ_REPAIRED;
   expect((status & wanted) == wanted && !(status & (HF_BISR_IRQ_UNREPAIRED | HF_BISR_IRQ_MARCH_FAIL |
-                                                    HF_BISR_IRQ_HOST_UE | HF_BISR_IRQ_SCRUB_UE)),
+                                                    HF_BISR_IRQ_HOST_UE | HF_BISR_IRQ_SCRUB_UE |
+                                                    HF_BISR_IRQ_DEFERRED)),
          "IRQ_STATUS " + hex32(status) + " after the boot");
   uint32_t drops = bench.apb_read(reg::kErrlogDropCount);
   metric("boot_column_errlog_drops", drops);
   expect(drops > 0, "ERRLOG_DROP_COUNT zero after 2,049 failing home rows");
-  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL");
 
+  // Every boot finding finds an entry to replace, because the single-fault
+  // rows wait for the end of the boot. With nothing deferred the log holds
+  // plain records only and stops short of its kept places.
+  expect_count(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT after the boot");
+  expect_count(bench, reg::kErrlogStatus, kPlainPlaces, "ERRLOG_STATUS.LEVEL");
   auto records = pop_log(bench);
-  expect(records.size() == HF_BISR_ERRLOG_DEPTH, std::to_string(records.size()) + " records popped");
+  expect(records.size() == kPlainPlaces, std::to_string(records.size()) + " records popped");
   int last_column_row = -1;
   int boot_records    = 0;
   for (const auto& record : records) {
@@ -1313,6 +1368,9 @@ void test_known_pair(Bench& bench) {
   uint32_t word = word_index(bank, 20);
   std::vector<uint64_t> data;
   auto pairs = fill_and_find(bench, bank, {word}, data);
+
+  // The 64 REPAIRED records of the fill would hold every plain place.
+  pop_log(bench);
   ReadResult read = read_word(bench, word);
   expect(read.resp == RespSlvErr, "first read of the two-fault word not flagged");
   bench.ticks(600);
@@ -1486,8 +1544,58 @@ void test_irq_deferred(Bench& bench) {
 
 // Forty-two records, one at a time so that their order is known: a
 // software repair, an uncorrectable read with its diagnostic pair and
-// thirty-eight corrected reads. The first 32 are kept in order and the rest
-// are dropped and counted.
+// thirty-eight corrected reads. None of them is of an urgent kind but the
+// HOST_UE, so the log stops taking them at 28 and the rest are dropped and
+// counted. Uncorrectable reads of other words then fill the last 4 places.
+Record host_ue_record(Bench& bench, uint32_t word) {
+  Record record;
+  record.kind     = HF_BISR_LOG_HOST_UE;
+  record.bank     = RefModel::bank_of(word);
+  record.row      = RefModel::row_of(word);
+  record.syndrome = hsiao::syndrome(cells_of(bench, word));
+  return record;
+}
+
+Record host_ce_record(uint32_t word, int bit) {
+  Record record;
+  record.kind     = HF_BISR_LOG_HOST_CE;
+  record.bank     = RefModel::bank_of(word);
+  record.row      = RefModel::row_of(word);
+  record.bit      = bit;
+  record.syndrome = hsiao::column(bit);
+  return record;
+}
+
+// soft double error, read once
+uint32_t flag_word(Bench& bench, uint32_t word) {
+  write_word(bench, word, bench.random());
+  auto bits = two_bits(bench);
+  flip(bench, word, bits.first);
+  flip(bench, word, bits.second);
+  ReadResult result = read_word(bench, word);
+  expect(result.resp == RespSlvErr, "read of " + where_of(word) + " with two flips answered OKAY");
+  bench.ticks(200);
+  return word;
+}
+
+uint32_t soft_single(Bench& bench, uint32_t word, int bit) {
+  write_word(bench, word, bench.random());
+  flip(bench, word, bit);
+  read_word(bench, word);
+  bench.ticks(20);
+  return word;
+}
+
+bool same_record(const Record& got, const Record& want) {
+  if (want.kind == HF_BISR_LOG_MARCH) {
+    return got.kind == want.kind && got.bank == want.bank && got.row == want.row && !got.spare &&
+           got.count == 0 && got.syndrome == 0 && got.entry == 0;
+  }
+  return got.kind == want.kind && got.bank == want.bank && got.row == want.row && !got.spare &&
+         got.bit == want.bit && got.syndrome == want.syndrome && got.entry == want.entry &&
+         got.count == 0;
+}
+
 void test_errlog_overflow(Bench& bench) {
   quiet_start(bench, false, false);
   expect_count(bench, reg::kErrlogStatus, 0, "ERRLOG_STATUS after reset");
@@ -1505,19 +1613,8 @@ void test_errlog_overflow(Bench& bench) {
   repaired.entry = entry_of(bench, mapped);
   expected.push_back(repaired);
 
-  uint32_t flagged = word_index(2, 1111);
-  write_word(bench, flagged, bench.random());
-  auto bits = two_bits(bench);
-  flip(bench, flagged, bits.first);
-  flip(bench, flagged, bits.second);
-  read_word(bench, flagged);
-  bench.ticks(200);
-  Record host_ue;
-  host_ue.kind     = HF_BISR_LOG_HOST_UE;
-  host_ue.bank     = 2;
-  host_ue.row      = 1111;
-  host_ue.syndrome = hsiao::syndrome(cells_of(bench, flagged));
-  expected.push_back(host_ue);
+  uint32_t flagged = flag_word(bench, word_index(2, 1111));
+  expected.push_back(host_ue_record(bench, flagged));
   Record element;
   element.kind = HF_BISR_LOG_MARCH;
   element.bank = 2;
@@ -1526,38 +1623,51 @@ void test_errlog_overflow(Bench& bench) {
   expected.push_back(element);
 
   for (int index = 0; index < 38; ++index) {
-    uint32_t word = word_index(index % kBanks, 2000 + index);
-    write_word(bench, word, bench.random());
     int bit = int(bench.random_below(72));
-    flip(bench, word, bit);
-    read_word(bench, word);
-    bench.ticks(20);
-    Record host_ce;
-    host_ce.kind     = HF_BISR_LOG_HOST_CE;
-    host_ce.bank     = index % kBanks;
-    host_ce.row      = 2000 + index;
-    host_ce.bit      = bit;
-    host_ce.syndrome = hsiao::column(bit);
-    expected.push_back(host_ce);
+    uint32_t word = soft_single(bench, word_index(index % kBanks, 2000 + index), bit);
+    expected.push_back(host_ce_record(word, bit));
   }
-  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL");
-  expect_count(bench, reg::kErrlogDropCount, uint32_t(expected.size()) - HF_BISR_ERRLOG_DEPTH, "ERRLOG_DROP_COUNT");
+  uint32_t drops = uint32_t(expected.size()) - kPlainPlaces;
+  expected.resize(kPlainPlaces);
+  expect_count(bench, reg::kErrlogStatus, kPlainPlaces, "ERRLOG_STATUS.LEVEL with plain records only");
+  expect_count(bench, reg::kErrlogDropCount, drops, "ERRLOG_DROP_COUNT with plain records only");
   check_source(bench, HF_BISR_IRQ_LOG_OVERFLOW, "LOG_OVERFLOW");
 
+  // Five more uncorrectable words: the first four HOST_UE records take the
+  // kept places and the fifth finds the log full. The records of their
+  // diagnostic pairs are plain and dropped.
+  for (int index = 0; index < 5; ++index) {
+    uint32_t word = flag_word(bench, word_index(index % kBanks, 3000 + index));
+    if (index < int(kUrgentPlaces)) expected.push_back(host_ue_record(bench, word));
+    drops += index < int(kUrgentPlaces) ? 2 : 3;
+  }
+  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL after urgent records");
+  expect_count(bench, reg::kErrlogDropCount, drops, "ERRLOG_DROP_COUNT after urgent records");
+
+  // one place freed: a plain record is still dropped, an urgent one enters
+  uint32_t data0 = bench.apb_read(reg::kErrlogData0);
+  uint32_t data1 = bench.apb_read(reg::kErrlogData1);
+  Record first = decode_record(data0, data1);
+  expect(same_record(first, expected.front()),
+         "record 0 is " + describe(first) + ", expected " + describe(expected.front()));
+  expected.erase(expected.begin());
+  soft_single(bench, word_index(3, 3500), int(bench.random_below(72)));
+  ++drops;
+  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH - 1,
+               "ERRLOG_STATUS.LEVEL after a corrected read with one place free");
+  uint32_t last = flag_word(bench, word_index(4, 3600));
+  expected.push_back(host_ue_record(bench, last));
+  drops += 2;
+  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL after the last HOST_UE");
+  expect_count(bench, reg::kErrlogDropCount, drops, "ERRLOG_DROP_COUNT");
+
   auto records = pop_log(bench);
-  expect(records.size() == HF_BISR_ERRLOG_DEPTH, std::to_string(records.size()) + " records popped");
+  expect(records.size() == expected.size(), std::to_string(records.size()) + " records popped, expected " +
+                                                std::to_string(expected.size()));
   for (size_t index = 0; index < records.size(); ++index) {
-    const Record& want = expected[index];
-    const Record& got  = records[index];
-    bool same = got.kind == want.kind && got.bank == want.bank && got.row == want.row && !got.spare &&
-                got.bit == want.bit && got.syndrome == want.syndrome && got.entry == want.entry;
-    if (want.kind == HF_BISR_LOG_MARCH) {
-      same = got.kind == want.kind && got.bank == want.bank && got.row == want.row && got.count == 0 &&
-             got.syndrome == 0 && got.entry == 0;
-    } else {
-      same = same && got.count == 0;
-    }
-    expect(same, "record " + std::to_string(index) + " is " + describe(got) + ", expected " + describe(want));
+    expect(same_record(records[index], expected[index]),
+           "record " + std::to_string(index + 1) + " is " + describe(records[index]) + ", expected " +
+               describe(expected[index]));
   }
   expect_count(bench, reg::kErrlogStatus, 0, "ERRLOG_STATUS after popping every record");
   expect_count(bench, reg::kErrlogData0, 0, "ERRLOG_DATA0 of an empty log");
@@ -1566,12 +1676,8 @@ void test_errlog_overflow(Bench& bench) {
   expect(!(irq_status(bench) & HF_BISR_IRQ_LOG_PENDING), "LOG_PENDING set with the log empty");
 
   // a record enters again, and the drop count clears on a write
-  uint32_t word = word_index(1, 3333);
-  write_word(bench, word, bench.random());
   int bit = int(bench.random_below(72));
-  flip(bench, word, bit);
-  read_word(bench, word);
-  bench.ticks(20);
+  soft_single(bench, word_index(1, 3333), bit);
   records = pop_log(bench);
   expect(records.size() == 1 && records[0].kind == HF_BISR_LOG_HOST_CE && records[0].row == 3333 &&
              records[0].bit == bit,
