@@ -11,6 +11,7 @@ TOP_TESTS      += scrub_flip_during_rmw:1 scrub_rmw_race:1 scrub_rmw_race:2 scru
                   irq_sources:1 irq_deferred:1 errlog_overflow:1 save_restore:1 \
                   reset_mid_scrub:1 reset_mid_scrub:2 mode_policy_switch:1 \
                   mode_detect_only_switch:1 mode_scrub_off:1 mode_march_change:1 \
-                  mode_scrub_interval:1 scrub_throughput:1
+                  mode_scrub_interval:1 scrub_throughput:1 scrub_interval_change:1 \
+                  scrub_demand_stuck_bit:1 scrub_demand_stuck_bit:2
 
 TOP_KNOWN_FAIL +=

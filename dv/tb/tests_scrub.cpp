@@ -2131,6 +2131,265 @@ void test_scrub_interval(Bench& bench) {
   bench.drain();
 }
 
+// A shorter interval makes a waiting slot due at once, the interval in
+// force counts from the previous slot start, and a patrol set again waits a
+// whole interval and resumes at the word after the last one served. Every
+// figure is taken against the offset from due to array read measured on the
+// first slot.
+void test_interval_change(Bench& bench) {
+  quiet_start(bench, false, false, 1024);
+  ArrayLog log(bench, true);
+  auto wait_reads = [&](size_t count, int64_t limit, const std::string& what) {
+    wait_for(bench, [&]() { return patrol_reads(log).size() >= count; }, limit, what);
+  };
+
+  // first slot at interval 1,024
+  bench.set_scrub(true, false, 1024);
+  int64_t enabled = bench.cycle;
+  wait_reads(1, 1024 + 200, "first patrol read at interval 1,024");
+  auto reads = patrol_reads(log);
+  expect(reads[0].word == 0, "first patrol slot served word " + std::to_string(reads[0].word));
+  int64_t offset = reads[0].cycle - enabled - 1024;
+  metric("interval_change_read_offset_cycles", double(offset));
+  expect(offset >= 0 && offset < 16, "first patrol read " + std::to_string(offset) +
+                                         " cycles from its due time at interval 1,024");
+
+  // cut to 16 while the next slot waits
+  while (bench.cycle < reads[0].cycle + 400) bench.tick();
+  expect(patrol_reads(log).size() == 1, "patrol read within 400 cycles at interval 1,024");
+  size_t mark = log.mark();
+  bench.set_scrub(true, false, 16);
+  int64_t shortened = bench.cycle;
+  wait_reads(2, 64, "patrol read after INTERVAL was cut to 16");
+  reads = patrol_reads(log);
+  int64_t wait = reads[1].cycle - shortened;
+  metric("interval_change_due_at_once_cycles", double(wait));
+  expect(reads[1].word == 1, "slot after the cut served word " + std::to_string(reads[1].word));
+  expect(wait <= offset + 2, "waiting slot read " + std::to_string(wait) + " cycles after INTERVAL 16 was "
+                             "written, a due slot reads " + std::to_string(offset) + " cycles after it is due");
+  wait_reads(8, 16 * 10, "patrol reads at interval 16");
+  check_walk(patrol_reads(log, mark), 0, 16, true, "interval 16 after the cut");
+
+  // 1,024 and then 64 written between two slots: 64 from the last start
+  size_t count = patrol_reads(log).size();
+  wait_reads(count + 1, 32, "patrol read before the interval changes");
+  int64_t last_read = patrol_reads(log).back().cycle;
+  bench.set_scrub(true, false, 1024);
+  while (bench.cycle < last_read + 30) bench.tick();
+  expect(patrol_reads(log).size() == count + 1, "patrol read at interval 16 after 1,024 was written");
+  bench.set_scrub(true, false, 64);
+  wait_reads(count + 2, 200, "patrol read after INTERVAL 64 was written");
+  int64_t spacing = patrol_reads(log).back().cycle - last_read;
+  expect(spacing == 64, "patrol reads " + std::to_string(spacing) + " cycles apart after INTERVAL went to "
+                        "1,024 and to 64 between them, expected 64 from the previous slot");
+
+  // cleared and set again
+  wait_reads(count + 4, 200, "patrol reads at interval 64");
+  bench.set_scrub(false, false, 64);
+  int64_t cleared = bench.cycle;
+  bench.ticks(600);
+  reads = patrol_reads(log);
+  expect(reads.back().cycle <= cleared + offset + 2,
+         "patrol read " + std::to_string(reads.back().cycle - cleared) + " cycles after PATROL_EN was cleared");
+  uint32_t last_word = reads.back().word;
+  mark = log.mark();
+  bench.set_scrub(true, false, 64);
+  int64_t resumed = bench.cycle;
+  wait_reads(reads.size() + 6, 64 * 8, "patrol reads after PATROL_EN was set again");
+  auto again = patrol_reads(log, mark);
+  metric("interval_change_resume_cycles", double(again[0].cycle - resumed));
+  expect(again[0].word == (last_word + 1) % kWords, "patrol resumed at word " + std::to_string(again[0].word) +
+                                                         ", the last word served was " + std::to_string(last_word));
+  expect(again[0].cycle - resumed - 64 == offset,
+         "first patrol read " + std::to_string(again[0].cycle - resumed) + " cycles after PATROL_EN was set "
+         "again at interval 64, expected " + std::to_string(64 + offset));
+  check_walk(again, 0, 64, true, "interval 64 after PATROL_EN was set again");
+}
+
+// A word with one stuck cell is left in place, under UE_ONLY on even seeds
+// and on odd seeds under SPARE_WHILE_LAST with its bank's CAM full. It is
+// read every 50 cycles, so each read queues a demand slot whose verify read
+// recurs. Left to ECC, the word is owed a new diagnostic pair for every
+// recurring error. Meanwhile the patrol must keep its pace and write back
+// the soft flips placed ahead of it, and the pass elements must keep
+// coming. The March runs slower than the patrol, so the patrol reaches every
+// flipped word first.
+void test_demand_stuck_bit(Bench& bench) {
+  constexpr int64_t  kWindow        = 40000;
+  constexpr int64_t  kReadGap       = 50;
+  constexpr uint32_t kPatrol        = 64;
+  constexpr uint32_t kMarchInterval = 64;
+  quiet_start(bench, false, true, kPatrol);
+  bool cam_full = bench.seed % 2 == 1;
+  uint32_t stuck = word_index(3, 3000);
+  if (cam_full) {
+    std::vector<uint32_t> fill;
+    for (int index = 0; index < 64; ++index) fill.push_back(word_index(3, 500 + 3 * index));
+    allocate(bench, fill, true);
+    Entry pointers = read_entry(bench, 3, 0);
+    expect(pointers.rc2f > pointers.rc1f, "CAM not full after 64 multi-fault allocations");
+  } else {
+    bench.apb_write(reg::kRepairCtrl, HF_BISR_POLICY_UE_ONLY);
+  }
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+  uint64_t stuck_data = bench.random();
+  write_word(bench, stuck, stuck_data);
+  stick_opposite(bench, stuck, int(bench.random_below(72)));
+  bench.model.touch(stuck);
+
+  std::map<uint32_t, uint64_t> flipped;
+  uint32_t last_flipped = uint32_t(kWindow / kPatrol) - 40;
+  for (uint32_t word = 40; word < last_flipped; word += 7) {
+    flipped[word] = bench.random();
+    write_word(bench, word, flipped[word]);
+  }
+  for (const auto& item : flipped) flip(bench, item.first, int(bench.random_below(72)));
+  pop_log(bench);
+
+  // the window
+  ArrayLog log(bench);
+  bench.set_scrub(true, true, kPatrol);
+  bench.set_march(true, kMarchInterval);
+  int64_t start      = bench.cycle;
+  int64_t end        = start + kWindow;
+  int64_t next_read  = start;
+  int     host_reads = 0;
+  while (bench.cycle < end) {
+    if (bench.cycle >= next_read) {
+      bench.submit(bench.make_read(bench.address_of(stuck), 0, 3, BurstIncr, uint32_t(bench.random_below(16))));
+      next_read += kReadGap;
+      ++host_reads;
+    }
+    bench.tick();
+  }
+  bench.set_march(false, kMarchInterval);
+  bench.drain();
+
+  // Element starts: a read followed two cycles later by a write of the row
+  // with the odd or the even bits inverted, one bit of slack for the stuck
+  // cell. The reads of an element are its own, through slot 9.
+  const Code72 odd  = {0xAAAAAAAAAAAAAAAAULL, 0xAA};
+  const Code72 even = {0x5555555555555555ULL, 0x55};
+  struct Element {
+    int64_t  cycle  = 0;
+    uint32_t word   = 0;
+    bool     second = false;
+  };
+  std::vector<Element> elements;
+  std::map<uint32_t, Access> last_read;
+  std::map<uint32_t, std::vector<int64_t>> element_rows;
+  int     stuck_backs = 0;
+  int64_t stuck_write = -1000;
+  for (const auto& access : log.accesses) {
+    if (access.row >= kHomeRows) continue;
+    uint32_t word = word_index(access.bank, access.row);
+    if (!access.write) {
+      last_read[word] = access;
+      continue;
+    }
+    // a demand write-back, not the restore of a diagnostic element
+    if (word == stuck) {
+      if (access.value == hsiao::encode(stuck_data) && access.cycle - stuck_write > 8) ++stuck_backs;
+      stuck_write = access.cycle;
+      continue;
+    }
+    auto found = last_read.find(word);
+    if (found == last_read.end() || access.cycle - found->second.cycle != 2) continue;
+    Code72 base = found->second.value;
+    if (popcount(access.value ^ base ^ odd) <= 1) elements.push_back({found->second.cycle, word, false});
+    if (popcount(access.value ^ base ^ even) <= 1) elements.push_back({found->second.cycle, word, true});
+    element_rows[word].push_back(found->second.cycle);
+  }
+
+  // Patrol slot reads: the first read of a row in 16 cycles that belongs to
+  // no element, off the stuck word, which the host and the demand slots read.
+  std::vector<PatrolRead> patrol;
+  std::map<uint32_t, int64_t> last_access;
+  for (const auto& access : log.accesses) {
+    if (access.row >= kHomeRows) continue;
+    uint32_t word = word_index(access.bank, access.row);
+    int64_t  previous = last_access.count(word) ? last_access[word] : -1000;
+    last_access[word] = access.cycle;
+    if (access.write || word == stuck || access.cycle - previous < 16) continue;
+    bool in_element = false;
+    for (int64_t begin : element_rows[word]) in_element |= access.cycle >= begin && access.cycle <= begin + 9;
+    if (!in_element) patrol.push_back({access.cycle, word});
+  }
+  metric("demand_stuck_bit_host_reads", host_reads);
+  metric("demand_stuck_bit_patrol_slots", double(patrol.size()));
+  uint32_t reports = bench.apb_read(reg::kMarchFailCount);
+  metric("demand_stuck_bit_stuck_write_backs", stuck_backs);
+  metric("demand_stuck_bit_element_reports", reports);
+  expect(!patrol.empty() && patrol.front().cycle <= start + 2 * kPatrol + 16,
+         "no patrol read within two intervals of PATROL_EN");
+  expect(patrol.back().cycle >= end - 2 * kPatrol,
+         "last patrol read " + std::to_string(end - patrol.back().cycle) + " cycles before the window closed");
+  check_walk(patrol, 0, kPatrol, false, "patrol beside a recurring demand word");
+  if (patrol.size() > 1) {
+    metric("demand_stuck_bit_patrol_spacing_cycles",
+           double(patrol.back().cycle - patrol.front().cycle) / double(patrol.size() - 1));
+  }
+  expect(stuck_backs >= 10, "only " + std::to_string(stuck_backs) + " demand write-backs of the stuck word in " +
+                                std::to_string(host_reads) + " corrected reads");
+
+  // every soft flip written back by its patrol slot
+  std::map<uint32_t, int64_t> patrol_of;
+  for (const auto& read : patrol) patrol_of.emplace(read.word, read.cycle);
+  int written_back = 0;
+  for (const auto& item : flipped) {
+    auto slot = patrol_of.find(item.first);
+    expect(slot != patrol_of.end(), "no patrol slot on flipped " + where_of(item.first));
+    bool found = false;
+    for (const auto& access : log.writes(item.first)) {
+      found |= access.cycle > slot->second && access.cycle <= slot->second + 16 &&
+               access.value == hsiao::encode(item.second);
+    }
+    expect(found, "patrol slot at cycle " + std::to_string(slot->second) + " did not write back the flip of " +
+                      where_of(item.first));
+    expect(cells_of(bench, item.first) == hsiao::encode(item.second), where_of(item.first) + " not clean");
+    ++written_back;
+  }
+  expect_count(bench, reg::kScrubCeCount, uint32_t(written_back), "SCRUB_CE_COUNT");
+  expect_count(bench, reg::kScrubUeCount, 0, "SCRUB_UE_COUNT");
+  expect_count(bench, reg::kDemandDropCount, 0, "DEMAND_DROP_COUNT with one corrected word");
+
+  // pass elements in word order, none held back for long
+  expect(elements.size() >= 4, std::to_string(elements.size()) + " pass elements in the window");
+  int64_t worst_gap = 0;
+  for (size_t index = 1; index < elements.size(); ++index) {
+    const Element& before = elements[index - 1];
+    const Element& now    = elements[index];
+    bool in_order = before.second ? !now.second && now.word == (before.word + 1) % kWords
+                                  : now.second && now.word == before.word;
+    expect(in_order, "pass element " + std::to_string(int(now.second)) + " of word " + std::to_string(now.word) +
+                         " after element " + std::to_string(int(before.second)) + " of word " +
+                         std::to_string(before.word));
+    worst_gap = std::max(worst_gap, now.cycle - before.cycle);
+  }
+  metric("demand_stuck_bit_element_gap_cycles", double(worst_gap));
+  expect(worst_gap <= 2 * int64_t(kMarchInterval) && elements.back().cycle >= end - 2 * int64_t(kMarchInterval),
+         "pass elements stalled: longest gap " + std::to_string(worst_gap) + " cycles, last start " +
+             std::to_string(end - elements.back().cycle) + " cycles before the window closed");
+
+  // A recurring error starts a pair unless one is under way, and a pair
+  // takes far less than the 50 cycles between reads. Both elements of a
+  // pair fail on the stuck cell and count.
+  if (cam_full) {
+    expect(reports >= uint32_t(stuck_backs) / 2,
+           std::to_string(reports) + " element reports for " + std::to_string(stuck_backs) +
+               " recurring errors of a word left to ECC");
+  } else {
+    expect(reports >= 2, "no diagnostic pair on the recurring word");
+  }
+  expect_count(bench, reg::kRepairCount, repairs, "REPAIR_COUNT after the window");
+  expect(entry_of(bench, stuck) < 0, "stuck word moved to a spare");
+  bench.check_counts("after the window");
+  std::vector<uint32_t> words = {stuck};
+  for (const auto& item : flipped) words.push_back(item.first);
+  bench.read_back(words);
+}
+
 // ============================================================================
 // Throughput
 // ============================================================================
@@ -2195,6 +2454,8 @@ const ScrubCase kCases[] = {
     {"mode_scrub_off",             100000, test_scrub_off},
     {"mode_march_change",          100000, test_march_change},
     {"mode_scrub_interval",        100000, test_scrub_interval},
+    {"scrub_interval_change",      100000, test_interval_change},
+    {"scrub_demand_stuck_bit",     200000, test_demand_stuck_bit},
     {"scrub_throughput",           100000, test_scrub_throughput},
 };
 
