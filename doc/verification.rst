@@ -408,7 +408,7 @@ source to the top-level build.
 +-----------------------------------+----------------------------------------+-------------+
 
 6.4 Bound tests
-========
+===============
 
 The tests below are listed in ``dv/tb/repair.mk``. They drive the host
 traffic that the bounds of the interface specification are stated against
@@ -465,7 +465,7 @@ and 8 cycles for the report register, the counter and the APB read, which
 the interface specification leaves open. Every flood word must get its
 diagnostic pair during the flood, since an event of a word that keeps being
 read can only be lost while two others wait.
-=======
+
 6.5 Scrub, error log, interrupt and mode tests
 ==============================================
 
@@ -473,7 +473,13 @@ The tests below are listed in ``dv/tb/scrub.mk``, which adds them and their
 source to the top-level build. Each test finds the slots it checks in the
 SRAM access log. With the March off and no host traffic every home-row read
 is a patrol read, and a demand slot is the read, write-back and verify read
-of its row that follow a corrected host read.
+of its row that follow a corrected host read. Where the March runs too, an
+element is told apart by its first write, which is the word it read with
+the odd or the even bits inverted, two cycles after the read.
+
+The order of a host write and a slot is taken at the bank, from the array
+read of the partial write, and not from its AXI handshakes, because a beat
+may wait in the port after its handshakes.
 
 +-------------------------------+--------------------------------------------------+------------+
 | Test                          | Checks                                           | Spec       |
@@ -483,7 +489,10 @@ of its row that follow a corrected host read.
 |                               | offered at every offset around the slot. An OKAY |            |
 |                               | write leaves the merged data, a failed one       |            |
 |                               | leaves both flips in the cells, so the           |            |
-|                               | write-back lost. ``HOST_UE_COUNT`` equals the    |            |
+|                               | write-back lost. No write-back follows the array |            |
+|                               | read of the partial write, and at least two      |            |
+|                               | rounds take that read between the slot read and  |            |
+|                               | the write-back. ``HOST_UE_COUNT`` equals the     |            |
 |                               | SLVERR responses.                                |            |
 +-------------------------------+--------------------------------------------------+------------+
 | ``scrub_rmw_race``            | random reads, full and partial writes on 12      | 7, 8.6     |
@@ -529,9 +538,11 @@ of its row that follow a corrected host read.
 |                               | reads logged as ``HOST_UE`` and repaired, every  |            |
 |                               | host event a record, a log drop or an event drop |            |
 +-------------------------------+--------------------------------------------------+------------+
-| ``log_boot_stuck_column``     | boot records of a stuck column fill the log and  | DR-6, 9.5  |
-|                               | count their drops, the two-fault word of another |            |
-|                               | bank is repaired and ``irq_o`` stays low         |            |
+| ``log_boot_stuck_column``     | boot records of a stuck column fill the 28 plain | DR-6, 9.5  |
+|                               | places of the log and count their drops, nothing |            |
+|                               | is deferred, the two-fault word of another bank  |            |
+|                               | is repaired and ``irq_o`` stays low. The scrub   |            |
+|                               | is off, so no element is counted.                |            |
 +-------------------------------+--------------------------------------------------+------------+
 | ``log_cam_full_unrepaired``   | multi-fault words with the CAM full and no       | 8.1, 9.6   |
 |                               | victim, one ``UNREPAIRED`` record and count      |            |
@@ -543,9 +554,12 @@ of its row that follow a corrected host read.
 |                               | on its byte lane, ``LOG_PENDING`` as a level, a  |            |
 |                               | clear at every offset around an event            |            |
 +-------------------------------+--------------------------------------------------+------------+
-| ``errlog_overflow``           | 42 records of known order, the first 32 kept     | 9.5        |
-|                               | with their fields, DATA0 left in place, DATA1    |            |
-|                               | popping, the empty log reading zero              |            |
+| ``errlog_overflow``           | 42 records of known order, the first 28 kept     | 9.5        |
+|                               | with their fields, ``HOST_UE`` records filling   |            |
+|                               | the last 4 places, a corrected read dropped and  |            |
+|                               | an uncorrectable one taken with one place free,  |            |
+|                               | DATA0 left in place, DATA1 popping, the empty    |            |
+|                               | log reading zero                                 |            |
 +-------------------------------+--------------------------------------------------+------------+
 | ``save_restore``              | table saved between equal ``REMAP_CHANGES``,     | 8.5, 3.4   |
 |                               | reset with the sweep held, restored through      |            |
@@ -573,6 +587,21 @@ of its row that follow a corrected host read.
 | ``scrub_throughput``          | beats per cycle with the patrol and the March at | 5.3        |
 |                               | their reset settings                             |            |
 +-------------------------------+--------------------------------------------------+------------+
+| ``scrub_interval_change``     | a slot waiting at interval 1,024 due at once     | 8.6        |
+|                               | when 16 is written, 1,024 then 64 written        |            |
+|                               | between two slots giving 64 from the previous    |            |
+|                               | start, ``PATROL_EN`` set again waiting a whole   |            |
+|                               | interval and resuming at the next word           |            |
++-------------------------------+--------------------------------------------------+------------+
+| ``scrub_demand_stuck_bit``    | a stuck word left to ECC (UE_ONLY on even seeds, | 8.2, 8.3,  |
+|                               | a full CAM on odd seeds) read every 50 cycles    | 8.6        |
+|                               | for 40,000 cycles, the patrol at interval 64 in  |            |
+|                               | word order at its pace, every soft flip ahead of |            |
+|                               | it written back by its slot, pass elements in    |            |
+|                               | order at most two intervals apart, a new         |            |
+|                               | diagnostic pair for recurring errors of a word   |            |
+|                               | left to ECC                                      |            |
++-------------------------------+--------------------------------------------------+------------+
 
 6.6 Planned tests
 =================
@@ -592,10 +621,19 @@ The test below is not written yet.
 
 The campaign checks the coverage target of the interface specification,
 section 8.3. It runs as three top-level tests, ``march_cov_stuck``,
-``march_cov_transition`` and ``march_cov_coupling``, one per fault family. Each test resets the block with the March off,
-sets the policy by the seed (odd seeds SPARE_WHILE_LAST, even seeds
-UE_ONLY), maps 2 words per bank into spares through ``REMAP_ALLOC`` and
-then places faults. The table below gives the placement.
+``march_cov_transition`` and ``march_cov_coupling``, one per fault family.
+Each test resets the block with the March and both scrub sources off, sets
+the policy by the seed (odd seeds SPARE_WHILE_LAST, even seeds UE_ONLY),
+maps 2 words per bank into spares through ``REMAP_ALLOC`` and then places
+faults. The table below gives the placement.
+
+The scrub stays off because the target is what one transparent pass
+detects. With the scrub at its reset setting, a demand slot on a faulty word
+that the host reads finds a recurring error and starts a diagnostic pair,
+whose reports count the fault before its pass element, and under
+SPARE_WHILE_LAST the single-fault repair that follows moves the word out of
+its faulty home row. The pairs also run ahead of the pass and hold its
+elements back.
 
 +--------------------------------------+------------------------------------------+
 | Item                                 | Value                                    |
@@ -610,7 +648,11 @@ then places faults. The table below gives the placement.
 +--------------------------------------+------------------------------------------+
 | March interval                       | 16 cycles, the shortest                  |
 +--------------------------------------+------------------------------------------+
-| host traffic                         | random reads and writes during the pass  |
+| host traffic                         | random reads and writes during the pass, |
+|                                      | a fifth of them just ahead of the March  |
++--------------------------------------+------------------------------------------+
+| scrub                                | off (``SCRUB_CTRL`` written before the   |
+|                                      | sweep ends)                              |
 +--------------------------------------+------------------------------------------+
 
 The pass then runs over the window. Each element report is read from
@@ -623,6 +665,14 @@ stuck-at and transition, 90% for the three coupling kinds together and for
 each), when a fault-free word is reported, when a report has the wrong count
 or class, or when a sensitized fault is missed. The contents of every word
 are checked after the pass.
+
+The window closes 200 cycles after the second element of its last word not
+mapped to a spare is seen at the array, and at the latest after twice the
+nominal 229,376 cycles (two elements of 16 cycles for each of 7,168 words),
+because an element may start later than its interval (lock age, open
+sequences of other sources). A fault on a word that saw no element then
+fails the test. The window cycles and the mean element period are printed
+as metrics.
 
 A full pass at interval 16 takes about 1.05 million cycles, and the window
 keeps each test inside its cycle budget of 700,000. The window holds every
@@ -753,8 +803,9 @@ with ``+cover``. Each one must be hit at least once in ``make coverage``.
 +--------------------------------+--------------------------------------------------+
 | ``remap_alloc_refused``        | a ``REMAP_ALLOC`` write refused while busy       |
 +--------------------------------+--------------------------------------------------+
-| ``scrub_writeback_dropped``    | a partial write accepted between a slot's read   |
-|                                | and its write-back, the write-back dropped       |
+| ``scrub_writeback_dropped``    | a partial write read by the bank between a       |
+|                                | slot's read and its write-back, the write-back   |
+|                                | dropped                                          |
 +--------------------------------+--------------------------------------------------+
 | ``demand_duplicate``,          | a word already queued, a full demand queue and a |
 | ``demand_drop``,               | demand slot ahead of the patrol                  |
@@ -818,7 +869,7 @@ measures it.
 | spare within 256 cycles, no      | test``                           |                        |
 | write lost                       |                                  |                        |
 +----------------------------------+----------------------------------+------------------------+
-| March pass detects 99% of        | ``march_cov_*`` in ``make test`` | written, not yet run   |
+| March pass detects 99% of        | ``march_cov_*`` in ``make test`` | measured, scrub off    |
 | stuck-at and transition and 90%  |                                  |                        |
 | of coupling faults               |                                  |                        |
 +----------------------------------+----------------------------------+------------------------+
@@ -833,8 +884,11 @@ only, writes only, and reads and writes together. ``axi_rready_i`` and
 handshakes divided by the cycles, and every mix must reach 0.9.
 
 The table below gives the figures measured on seed 1 of each test, with the
-simulator. The March tests of section 6.3 were not run, and the bound
-tests of section 6.4 that are known failures give no figure yet.
+simulator. Of the March tests of section 6.3 only the coverage campaign was
+run for this release, on every seed of ``dv/tb/march.mk``, and the other
+March tests keep their earlier results. Every test of ``dv/tb/repair.mk``
+and ``dv/tb/scrub.mk`` was run. The bound tests of section 6.4 that are
+known failures give no figure yet.
 
 +------------------------------------------------------+------------+
 | Metric                                               | Value      |
@@ -870,6 +924,24 @@ tests of section 6.4 that are known failures give no figure yet.
 | ``host_hold_back_to_back_cycles``                    | 10         |
 +------------------------------------------------------+------------+
 | ``repair_untested_target_cycles``                    | 147        |
++------------------------------------------------------+------------+
+| ``march_coverage_stuck_at_pct``                      | 100        |
++------------------------------------------------------+------------+
+| ``march_coverage_transition_pct``                    | 100        |
++------------------------------------------------------+------------+
+| ``march_coverage_coupling_pct``                      | 99.08      |
++------------------------------------------------------+------------+
+| ``march_coverage_coupling_idempotent_pct``           | 97.38      |
++------------------------------------------------------+------------+
+| ``cov_stuck_element_period_cycles``                  | 16         |
++------------------------------------------------------+------------+
+| ``flip_during_rmw_writeback_dropped``                | 6          |
++------------------------------------------------------+------------+
+| ``interval_change_due_at_once_cycles``               | 1          |
++------------------------------------------------------+------------+
+| ``demand_stuck_bit_patrol_spacing_cycles``           | 65.9       |
++------------------------------------------------------+------------+
+| ``demand_stuck_bit_element_gap_cycles``              | 93         |
 +------------------------------------------------------+------------+
 
 The reliability campaign will scale Poisson arrivals from the ratio of
@@ -930,13 +1002,20 @@ The limits below hold for this release.
 * ``model_spare_failed_after_test`` fails and is listed as a known failure
   of ``dv/tb/top.mk``. A migration still copies an uncorrectable word raw
   into a spare, against the interface specification, section 7.
-* ``intake_flood`` fails and is listed as a known failure. Uncorrectable
-  bank events starve the other intake sources for as long as they arrive,
-  against the intake bound of the interface specification, section 8.2, so
-  the element reports of a diagnostic pair wait for the whole flood and the
-  repair of a two-fault word in another bank does not complete.
-* The tests of ``dv/tb/march.mk`` are not yet part of the top-level build,
-  so the March coverage target has not been measured.
+* ``intake_flood`` fails and is listed as a known failure of
+  ``dv/tb/repair.mk``. The uncorrectable read of the two-fault word in bank 2
+  gets no diagnostic pair while the pairs of the flood words in banks 6 and
+  7 run back to back, so the word is not served from a spare within 256
+  cycles of its read, against the interface specification, sections 8.1 and
+  8.2.
+* The March coverage is measured with the scrub off, so it is the coverage
+  of the transparent pass alone. Faults that a scrub slot finds first are
+  not counted for the pass.
+* A recurring scrub error of a single-fault word that waits for its repair
+  under UE_ONLY starts no new diagnostic pair in this release. The
+  interface specification, section 8.2, does not say whether such a waiting
+  repair counts as under way, so ``scrub_demand_stuck_bit`` requires new
+  pairs only for a word left to ECC with a full CAM.
 * The reliability campaign under both policies is not written.
 * The set of an ``IRQ_STATUS`` bit in the cycle of its clear is checked by
   sweeping the clear over the event of one read. The testbench cannot see
