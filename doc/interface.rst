@@ -699,7 +699,10 @@ how each finding is handled.
 |                                | multi-fault. With one it is a single-fault word, which   |
 |                                | is repaired under SPARE_WHILE_LAST because it reads      |
 |                                | correctable. With none nothing is done. A repair of the  |
-|                                | word held until it reads correctable goes ahead.         |
+|                                | word held until it reads correctable goes ahead. A       |
+|                                | single-fault repair that waits for dispatch counts as    |
+|                                | under way, also under UE_ONLY, which never dispatches    |
+|                                | it, so such a word gets no further pair.                 |
 +--------------------------------+----------------------------------------------------------+
 | Scrub write-back with a clean  | Logged only.                                             |
 | verify read                    |                                                          |
@@ -800,9 +803,9 @@ counted from R1.
 The restore value is the corrected codeword when R1 was corrected (single
 bit or known pair) and B otherwise, so an uncorrectable word keeps its error.
 A bit that reads wrong is a hard fault in the polarity that was expected.
-Each element with at least one failing bit is reported to diagnosis, adds
-one to ``MARCH_FAIL_COUNT`` and updates ``DIAG_LAST``, and so does every
-diagnostic element.
+Each element with at least one failing bit adds one to
+``MARCH_FAIL_COUNT``. It is reported to diagnosis and updates ``DIAG_LAST``,
+and so is every diagnostic element, with or without a failing bit.
 
 One pass must detect at least 99% of single-cell stuck-at and transition
 faults and at least 90% of intra-word coupling faults (inversion,
@@ -874,7 +877,8 @@ decode status.
 +------------------+---------------------------------------------------------------+
 
 The write-back is dropped, and the slot ends without its verify read, when
-a host write to the word was accepted after the slot's read. The host write
+a host write to the word entered the bank's pipeline after the slot's read.
+The host write
 always wins, and the scrub never writes data older than the host's. A slot
 never takes the word lock, and host beats to the word pass between its
 accesses. A recurring error is not counted as a hard fault by itself,
