@@ -207,7 +207,7 @@ define cov_run_rule
 $(BUILD)/cov/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).dat: $(BUILD)/cov/$(1)/built
 	@test -f $(BUILD)/cov/$(1)/built || { echo "no coverage build of $(1)"; exit 1; }
 	@timeout $(TEST_TIMEOUT) $$(call SIM_BINARY,$(BUILD)/cov/$(1)/obj) \
-	  +test=$(call test_name,$(2)) +seed=$(call test_seed,$(2)) \
+	  +test=$(call test_name,$(2)) +seed=$(call test_seed,$(2)) +cover \
 	  $$(call sim_seed_args,$(call test_seed,$(2))) $$(call cov_file_args,$$@) \
 	  > $$(basename $$@).log 2>&1 || echo "coverage run $(1) $(2) failed"
 
@@ -232,6 +232,15 @@ coverage: $(COVERAGE_DATA)
 	    exit (line_share < minimum || branch_share < minimum) \
 	  }' $(BUILD)/cov/coverage.info > $(BUILD)/cov/summary.txt; \
 	status=$$?; cat $(BUILD)/cov/summary.txt; exit $$status
+	@cat $(BUILD)/cov/top/*.log | awk ' \
+	  /^COVER / { seen = 1; count[$$2] += $$3 } \
+	  END { \
+	    if (!seen) { print "no cover points printed by the top-level runs"; exit 1 } \
+	    for (name in count) { points++; if (count[name] == 0) { missed++; print "cover point never hit: " name } } \
+	    printf "cover points %d, missed %d\n", points, missed; \
+	    exit (missed > 0) \
+	  }' > $(BUILD)/cov/cover_points.txt; \
+	status=$$?; cat $(BUILD)/cov/cover_points.txt; exit $$status
 
 # ============================================================================
 # Structural check
