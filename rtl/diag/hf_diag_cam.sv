@@ -303,6 +303,7 @@ module hf_diag_cam
   assign creates     = creates_entry(update_event_q.kind, update_event_q.mask);
 
   logic        update_write;
+  logic        requeue;
   entry_ctl_t  next_ctl;
   entry_data_t next_data;
   logic        repaired;
@@ -339,6 +340,7 @@ module hf_diag_cam
 
   always_comb begin
     update_write  = 1'b0;
+    requeue       = 1'b0;
     allocate      = 1'b0;
     release_entry = 1'b0;
     next_ctl      = old_ctl;
@@ -358,6 +360,7 @@ module hf_diag_cam
         next_ctl.forced     = 1'b0;
         next_ctl.sent_multi = 1'b0;
         next_ctl.counted    = 1'b0;
+        next_ctl.flagged    = 1'b0;
         next_data.bank      = update_event_q.bank;
         next_data.row       = update_event_q.row;
         next_data.phys      = update_event_q.phys;
@@ -386,12 +389,14 @@ module hf_diag_cam
       unique case (update_event_q.kind)
 
         // Read uncorrectable: diagnose again unless a diagnosis or a
-        // multi-fault repair is under way
+        // multi-fault repair is under way, or a pair found no bit and the
+        // word has not read correctable since
         EvUncorr: begin
-          if ((old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired)
+          if ((old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired && !old_ctl.flagged)
               || (old_ctl.state == StPending && old_ctl.cls == DiagHardSingle
                   && !old_ctl.forced)) begin
             update_write   = 1'b1;
+            requeue        = 1'b1;
             next_ctl.state = StDiagWant;
             next_ctl.cls   = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
             next_data.phys = update_event_q.phys;
@@ -399,11 +404,24 @@ module hf_diag_cam
           end
         end
 
-        // The word reads correctable again: a held repair can go
+        // The word reads correctable again: a held repair can go, and a
+        // flagged word has been rewritten
         EvReadable: begin
           if (old_ctl.state == StHeld && update_event_q.readable) begin
             update_write   = 1'b1;
             next_ctl.state = StPending;
+          end
+          if (old_ctl.flagged && update_event_q.readable) begin
+            update_write = 1'b1;
+            next_ctl.flagged = 1'b0;
+          end
+        end
+
+        // A verified scrub write-back: a flagged word has been rewritten
+        EvLogOnly: begin
+          if (old_ctl.flagged) begin
+            update_write     = 1'b1;
+            next_ctl.flagged = 1'b0;
           end
         end
 
@@ -412,11 +430,13 @@ module hf_diag_cam
         // under way already covers it
         EvRecur: begin
           if (old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired) begin
-            update_write   = 1'b1;
-            next_ctl.state = StDiagWant;
-            next_ctl.cls   = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
-            next_data.phys = update_event_q.phys;
-            next_data.mask = base_mask;
+            update_write     = 1'b1;
+            requeue          = 1'b1;
+            next_ctl.flagged = 1'b0;
+            next_ctl.state   = StDiagWant;
+            next_ctl.cls     = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
+            next_data.phys   = update_event_q.phys;
+            next_data.mask   = base_mask;
           end else if (old_ctl.state == StHeld) begin
             update_write   = 1'b1;
             next_ctl.state = StPending;
@@ -432,6 +452,9 @@ module hf_diag_cam
           if (old_ctl.cls != DiagUnrepaired) begin
             next_ctl.cls = report_cls;
           end
+          if (merged_any) begin
+            next_ctl.flagged = 1'b0;
+          end
           unique case (old_ctl.state)
             StIdle: begin
               if (old_ctl.cls != DiagUnrepaired && new_bits) begin
@@ -445,7 +468,8 @@ module hf_diag_cam
             end
             StDiagWait: begin
               if (update_event_q.kind == EvDiagLast) begin
-                next_ctl.state = merged_any ? need_state : StIdle;
+                next_ctl.state   = merged_any ? need_state : StIdle;
+                next_ctl.flagged = !merged_any;
               end
             end
             StHeld: begin
@@ -500,9 +524,10 @@ module hf_diag_cam
         // Software allocation
         EvAlloc: begin
           if (old_ctl.state == StIdle || old_ctl.state == StPending) begin
-            update_write    = 1'b1;
-            next_ctl.forced = 1'b1;
-            next_ctl.state  = StPending;
+            update_write     = 1'b1;
+            next_ctl.forced  = 1'b1;
+            next_ctl.flagged = 1'b0;
+            next_ctl.state   = StPending;
             if (update_event_q.multi) begin
               next_ctl.cls = DiagHardMulti;
             end else if (old_ctl.cls != DiagHardMulti) begin
@@ -574,15 +599,20 @@ module hf_diag_cam
     end
   end
 
-  // A new entry becomes the youngest
+  // A new entry, or one that asks for a pair again, becomes the youngest,
+  // so that requests for pairs are served in the order they were made
+  logic renew;
+
+  assign renew = allocate || requeue;
+
   for (genvar i = 0; i < DiagEntries; i++) begin : g_age_row
     for (genvar j = i + 1; j < DiagEntries; j++) begin : g_age_col
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           age_q[pair_index(i, j)] <= 1'b0;
-        end else if (allocate && update_slot_q[j]) begin
+        end else if (renew && update_slot_q[j]) begin
           age_q[pair_index(i, j)] <= 1'b1;
-        end else if (allocate && update_slot_q[i]) begin
+        end else if (renew && update_slot_q[i]) begin
           age_q[pair_index(i, j)] <= 1'b0;
         end
       end

@@ -225,6 +225,28 @@ module hf_diag_dispatch
   `HF_ASSERT(MultiFirst_A, |(candidate & multi_i & ~choice_q) |-> |(choice & multi_i))
   `HF_ASSERT(DiagPickOneHot_A, $onehot0(diag_pick))
 
+  // Pairs are served in request order, so an entry that wants one is picked
+  // before PairWaitBound pairs of other entries. The count is the
+  // testbench's own.
+  typedef logic [PairWaitW-1:0] pair_wait_t;
+
+  pair_wait_t [DiagEntries-1:0] pairs_passed_q;
+
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_pair_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pairs_passed_q[i] <= '0;
+      end else if (!diag_want_i[i]) begin
+        pairs_passed_q[i] <= '0;
+      end else if (|diag_pick && !diag_pick[i]
+                   && (pairs_passed_q[i] != pair_wait_t'(PairWaitBound))) begin
+        pairs_passed_q[i] <= pairs_passed_q[i] + pair_wait_t'(1);
+      end
+    end
+
+    `HF_ASSERT(PairWaitBounded_A, pairs_passed_q[i] < pair_wait_t'(PairWaitBound))
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_rep_held
     `HF_ASSERT(RepHeld_A, rep_valid_o[b] && !rep_ready_i[b] |=> rep_valid_o[b] && $stable(rep_o[b]))
   end

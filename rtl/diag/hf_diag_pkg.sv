@@ -30,6 +30,11 @@ package hf_diag_pkg;
   // Unrepaired entries are replaced only while this many are held
   localparam int unsigned RecordsKept = 16;
 
+  // Pair wait bound: a request for a diagnostic pair is picked before this
+  // many pairs of other entries
+  localparam int unsigned PairWaitBound = DiagEntries;
+  localparam int unsigned PairWaitW = $clog2(PairWaitBound + 1);
+
   typedef logic [DiagEntries-1:0] entry_vec_t;
 
   // ==========================================================================
@@ -89,6 +94,7 @@ package hf_diag_pkg;
     logic        forced;      // software allocation, dispatched whatever the policy
     logic        sent_multi;  // class of the request that is out
     logic        counted;     // already counted unrepaired
+    logic        flagged;     // last pair proved no bit
   } entry_ctl_t;
 
   // Data part, written on allocation
