@@ -226,11 +226,21 @@ module hf_diag_dispatch
   `HF_ASSERT(DiagPickOneHot_A, $onehot0(diag_pick))
 
   // Pairs are served in request order, so an entry that wants one is picked
-  // before PairWaitBound pairs of other entries. The count is the
-  // testbench's own.
+  // before PairWaitBound pairs of other entries. A pick chosen while the
+  // entry was under update passed it over and is not counted. The count is
+  // the testbench's own.
   typedef logic [PairWaitW-1:0] pair_wait_t;
 
   pair_wait_t [DiagEntries-1:0] pairs_passed_q;
+  entry_vec_t                   passed_over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_over_q <= '0;
+    end else begin
+      passed_over_q <= hold_i;
+    end
+  end
 
   for (genvar i = 0; i < DiagEntries; i++) begin : g_pair_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,7 +248,7 @@ module hf_diag_dispatch
         pairs_passed_q[i] <= '0;
       end else if (!diag_want_i[i]) begin
         pairs_passed_q[i] <= '0;
-      end else if (|diag_pick && !diag_pick[i]
+      end else if (|diag_pick && !diag_pick[i] && !passed_over_q[i]
                    && (pairs_passed_q[i] != pair_wait_t'(PairWaitBound))) begin
         pairs_passed_q[i] <= pairs_passed_q[i] + pair_wait_t'(1);
       end
@@ -257,6 +267,7 @@ module hf_diag_dispatch
   `HF_ASSERT_KNOWN(DiagValidKnown_A, diag_req_valid_o)
 
   `HF_COVER(AllBanksBusy_C, &busy_q)
+  `HF_COVER(PairPassedOver_C, |(diag_want_i & passed_over_q & ~diag_pick) && |diag_pick)
   `HF_COVER(SingleHeldByPolicy_C, |(pending_i & ~multi_i & ~forced_i) && !single_allowed)
 
 endmodule : hf_diag_dispatch
