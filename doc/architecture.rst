@@ -889,6 +889,13 @@ runs on the spare, and proven bits make a re-home. A completion that reports
 a word not copied sends the entry to the held state until a clean or
 corrected read or a host write of the word arrives.
 
+A pair that proves no bit leaves the entry idle with its ``flagged`` bit set.
+An uncorrectable read of a flagged entry changes nothing, so a word read
+uncorrectable again and again gets one pair, not one per read. A corrected
+read, a verified scrub write-back, a recurring error or a report with a
+failing bit clears the flag. A full write of the word raises no event, which
+is why the flag is cleared only by these.
+
 Findings (element and boot reports with a failing bit, uncorrectable reads,
 recurring errors) and software allocations need an entry when their word has
 none. The lookup stage takes, in this order, a free entry, the oldest idle
@@ -939,6 +946,16 @@ This keeps the age compare and the command multiplexer, which together made
 the longest path of the design, in separate cycles, at the cost of one cycle
 against the 256-cycle repair bound. Diagnostic pair requests are chosen a cycle ahead in
 the same way.
+
+Pair requests go to the oldest entry that wants a pair and is not under
+update. An entry that asks for a pair again after its allocation becomes the
+youngest in the same cycle, as a new entry does, so the age order is the
+order of the requests and an entry is picked before 31 others. An entry
+under update in the cycle of the choice is passed over for that choice,
+because its state may change at the same edge. ``PairWaitBounded_A`` counts,
+for every entry that wants a pair, the pairs of other entries picked while
+it waits, leaving out those that passed it over, and fails when the count
+reaches ``PairWaitBound`` (32).
 
 9.4 Error-log records
 =====================
@@ -1184,6 +1201,10 @@ repair sequences and their starts) is 110 cycles. With the lock count on
 every locked start, as first built, the four starts of the repair added
 another 64 cycles (design review, R-2).
 
+Pairs that other words asked for earlier come on top of the table, at most 31
+of them (section 9.3). A word flooded with uncorrectable reads asks for one
+pair only, because a pair that proves no bit flags the word.
+
 ----------------------------------------
 13 Rules changed since the plan
 ----------------------------------------
@@ -1260,4 +1281,9 @@ the section that now holds it.
 +--------------------------------+--------------------------------+------------------------+
 | Dispatch in the cycle of the   | choice registered, dispatch    | synthesis, longest     |
 | choice (9.3)                   | one cycle later (9.3)          | path                   |
++--------------------------------+--------------------------------+------------------------+
+| Every uncorrectable read of an | a word whose pair proved no    | a flood of soft double |
+| idle word asks for a pair, the | bit asks again only once seen  | errors took every pair |
+| oldest entry first (9.2)       | readable, pairs in request     | from a two-fault word  |
+|                                | order (9.2, 9.3)               |                        |
 +--------------------------------+--------------------------------+------------------------+

@@ -721,6 +721,25 @@ mapped word whose home row is later proven multi-fault loses its
 cancellable flag. Each bank runs one repair at a time, and multi-fault words
 go before single-fault ones.
 
+Diagnostic pairs run one at a time and are requested in the order in which
+words asked for them. A word that asks for a pair therefore waits for at most
+31 pairs of other words. Not counted are pairs chosen in a cycle in which an
+event of the word itself was being merged into its entry, because the word is
+passed over for that one choice. The age of an entry, which also orders the
+replacement below, runs from its allocation or from its latest request for a
+pair.
+
+A word whose pair proved no hard bit is flagged. Its later uncorrectable
+reads (host, partial-write or scrub) ask for no further pair, because the
+word reads uncorrectable until it is rewritten and a partial write that
+answers SLVERR does not rewrite it. The flag is cleared when the word is seen
+readable (a corrected host or partial-write read, a verified scrub write-back
+or a recurring scrub error) or when an element proves a bit in it. A full
+write raises no event, so a flagged word that is rewritten and later reads
+uncorrectable with no corrected read in between is diagnosed by the
+transparent pass, or by a later uncorrectable read once its entry has been
+replaced.
+
 When a finding needs a diagnosis entry and all 32 are taken, the oldest entry
 that needs no further action and does not hold an unrepaired word is
 replaced, then the oldest single-fault entry still waiting for its repair

@@ -213,6 +213,10 @@ interface specification, section 8.2, and the error-log rules of section
 | ``RecordReplacedMany_A`` | an unrepaired entry is replaced only while 16 or more are  |
 |                          | held                                                       |
 +--------------------------+------------------------------------------------------------+
+| ``PairWaitBounded_A``    | every word that wants a diagnostic pair gets it before 32  |
+|                          | pairs of other words, not counting those chosen while an   |
+|                          | event of the word was being merged                         |
++--------------------------+------------------------------------------------------------+
 | ``KeyOnce_A``,           | one entry a word, one repair a bank                        |
 | ``OneRepairPerBank_A``   |                                                            |
 +--------------------------+------------------------------------------------------------+
@@ -1078,6 +1082,12 @@ known failures give no figure yet.
 +------------------------------------------------------+------------+
 | ``repair_untested_target_cycles``                    | 147        |
 +------------------------------------------------------+------------+
+| ``intake_flood_first_repair_cycles``                 | 61         |
++------------------------------------------------------+------------+
+| ``intake_flood_second_repair_cycles``                | 57         |
++------------------------------------------------------+------------+
+| ``intake_flood_report_cycles``                       | 21         |
++------------------------------------------------------+------------+
 | ``march_coverage_stuck_at_pct``                      | 100        |
 +------------------------------------------------------+------------+
 | ``march_coverage_transition_pct``                    | 100        |
@@ -1225,12 +1235,6 @@ The limits below hold for this release.
 * ``model_spare_failed_after_test`` fails and is listed as a known failure
   of ``dv/tb/top.mk``. A migration still copies an uncorrectable word raw
   into a spare, against the interface specification, section 7.
-* ``intake_flood`` fails and is listed as a known failure of
-  ``dv/tb/repair.mk``. The uncorrectable read of the two-fault word in bank 2
-  gets no diagnostic pair while the pairs of the flood words in banks 6 and
-  7 run back to back, so the word is not served from a spare within 256
-  cycles of its read, against the interface specification, sections 8.1 and
-  8.2.
 * The March coverage is measured with the scrub off, so it is the coverage
   of the transparent pass alone. Faults that a scrub slot finds first are
   not counted for the pass.
