@@ -699,7 +699,10 @@ how each finding is handled.
 |                                | multi-fault. With one it is a single-fault word, which   |
 |                                | is repaired under SPARE_WHILE_LAST because it reads      |
 |                                | correctable. With none nothing is done. A repair of the  |
-|                                | word held until it reads correctable goes ahead.         |
+|                                | word held until it reads correctable goes ahead. A       |
+|                                | single-fault repair that waits for dispatch counts as    |
+|                                | under way, also under UE_ONLY, which never dispatches    |
+|                                | it, so such a word gets no further pair.                 |
 +--------------------------------+----------------------------------------------------------+
 | Scrub write-back with a clean  | Logged only.                                             |
 | verify read                    |                                                          |
@@ -717,6 +720,25 @@ has a free entry, and a multi-fault word may cancel a single-fault one. A
 mapped word whose home row is later proven multi-fault loses its
 cancellable flag. Each bank runs one repair at a time, and multi-fault words
 go before single-fault ones.
+
+Diagnostic pairs run one at a time and are requested in the order in which
+words asked for them. A word that asks for a pair therefore waits for at most
+31 pairs of other words. Not counted are pairs chosen in a cycle in which an
+event of the word itself was being merged into its entry, because the word is
+passed over for that one choice. The age of an entry, which also orders the
+replacement below, runs from its allocation or from its latest request for a
+pair.
+
+A word whose pair proved no hard bit is flagged. Its later uncorrectable
+reads (host, partial-write or scrub) ask for no further pair, because the
+word reads uncorrectable until it is rewritten and a partial write that
+answers SLVERR does not rewrite it. The flag is cleared when the word is seen
+readable (a corrected host or partial-write read, a verified scrub write-back
+or a recurring scrub error) or when an element proves a bit in it. A full
+write raises no event, so a flagged word that is rewritten and later reads
+uncorrectable with no corrected read in between is diagnosed by the
+transparent pass, or by a later uncorrectable read once its entry has been
+replaced.
 
 When a finding needs a diagnosis entry and all 32 are taken, the oldest entry
 that needs no further action and does not hold an unrepaired word is
@@ -800,9 +822,9 @@ counted from R1.
 The restore value is the corrected codeword when R1 was corrected (single
 bit or known pair) and B otherwise, so an uncorrectable word keeps its error.
 A bit that reads wrong is a hard fault in the polarity that was expected.
-Each element with at least one failing bit is reported to diagnosis, adds
-one to ``MARCH_FAIL_COUNT`` and updates ``DIAG_LAST``, and so does every
-diagnostic element.
+Each element with at least one failing bit adds one to
+``MARCH_FAIL_COUNT``. It is reported to diagnosis and updates ``DIAG_LAST``,
+and so is every diagnostic element, with or without a failing bit.
 
 One pass must detect at least 99% of single-cell stuck-at and transition
 faults and at least 90% of intra-word coupling faults (inversion,
@@ -874,7 +896,8 @@ decode status.
 +------------------+---------------------------------------------------------------+
 
 The write-back is dropped, and the slot ends without its verify read, when
-a host write to the word was accepted after the slot's read. The host write
+a host write to the word entered the bank's pipeline after the slot's read.
+The host write
 always wins, and the scrub never writes data older than the host's. A slot
 never takes the word lock, and host beats to the word pass between its
 accesses. A recurring error is not counted as a hard fault by itself,

@@ -64,37 +64,6 @@ DiagLast read_diag_last(Bench& bench) {
   return last;
 }
 
-struct Entry {
-  int      index = 0;
-  uint32_t row   = 0;
-  uint32_t state = 0;
-  bool     multi = false;
-  bool     cancellable = false;
-  int      rc2f  = 0;
-  int      rc1f  = 0;
-};
-
-Entry read_entry(Bench& bench, int bank, int index) {
-  bench.apb_write(reg::kRemapIndex,
-                  uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
-  uint32_t value = bench.apb_read(reg::kRemapEntry);
-  Entry entry;
-  entry.index = index;
-  entry.row   = (value & HF_BISR_REMAP_ENTRY_ROW_MASK) >> HF_BISR_REMAP_ENTRY_ROW_SHIFT;
-  entry.state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
-  entry.multi = (value & HF_BISR_REMAP_ENTRY_MULTI_MASK) != 0;
-  entry.cancellable = (value & HF_BISR_REMAP_ENTRY_CANCEL_MASK) != 0;
-  entry.rc2f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT));
-  entry.rc1f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT));
-  return entry;
-}
-
-std::vector<Entry> read_bank_table(Bench& bench, int bank) {
-  std::vector<Entry> table;
-  for (int index = 0; index < 64; ++index) table.push_back(read_entry(bench, bank, index));
-  return table;
-}
-
 const char* state_name(uint32_t state) {
   switch (state) {
     case HF_BISR_REMAP_STATE_FREE: return "free";
@@ -105,7 +74,7 @@ const char* state_name(uint32_t state) {
 }
 
 // remap table invariants
-void check_table(const std::vector<Entry>& table, int bank, const std::string& where) {
+void check_table(const std::vector<CamEntry>& table, int bank, const std::string& where) {
   std::set<uint32_t> rows;
   for (const auto& entry : table) {
     std::string name = where + ": bank " + std::to_string(bank) + " entry " +
@@ -408,7 +377,10 @@ class BaseTracker {
       int to_odd  = popcount(value ^ (seen.value ^ kOdd));
       int to_even = popcount(value ^ (seen.value ^ kEven));
       if (to_odd <= 1 && to_odd < to_even) elements[key(bank, row)].push_back({seen.cycle, false, seen.value});
-      if (to_even <= 1 && to_even < to_odd) elements[key(bank, row)].push_back({seen.cycle, true, seen.value});
+      if (to_even <= 1 && to_even < to_odd) {
+        elements[key(bank, row)].push_back({seen.cycle, true, seen.value});
+        if (row < kHomeRows) furthest_word = std::max(furthest_word, int64_t(word_index(bank, row)));
+      }
     };
   }
   ~BaseTracker() { bench_.cells.observer = nullptr; }
@@ -435,6 +407,9 @@ class BaseTracker {
   int spare_tests(int bank, int entry) const { return spare_tests_[size_t(bank * 64 + entry)]; }
 
   std::map<uint32_t, std::vector<Element>> elements;
+
+  // last home-row word whose second element was seen
+  int64_t furthest_word = -1;
 
  private:
   static uint32_t key(int bank, int row) { return uint32_t(bank) * kPhysRows + uint32_t(row); }
@@ -473,6 +448,7 @@ struct Placed {
   int       entry     = -1;  // spare entry
   bool      expected  = true;   // sensitized by the elements or spare test that ran
   bool      any_base  = true;   // sensitized by an element pair on one base
+  bool      at_pointer = false; // free entry at RC1F or RC2F, tested before the fault
   bool      detected  = false;
   int64_t   found_cycle = -1;
   int       reports   = 0;
@@ -487,13 +463,38 @@ struct CampaignPlan {
   int      mapped_per_bank = 2;
   int      free_per_bank   = 6;
   uint32_t interval      = 16;
+
+  // Whole pass: every free spare gets a fault, the pass must complete, and
+  // only the coverage figures and checks that could not run fail the test.
+  bool     whole_pass    = false;
 };
+
+// the scope of one whole transparent pass
+CampaignPlan whole_pass_plan(std::vector<Family> families) {
+  CampaignPlan plan;
+  plan.families      = std::move(families);
+  plan.window_words  = kWords;
+  plan.free_per_bank = 64;
+  plan.whole_pass    = true;
+  return plan;
+}
+
+uint32_t pass_count(Bench& bench) {
+  return (bench.apb_read(reg::kMarchStatus) & HF_BISR_MARCH_STATUS_PASSES_MASK) >>
+         HF_BISR_MARCH_STATUS_PASSES_SHIFT;
+}
 
 void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& name) {
   // reset with the March held off, so that the pass starts after injection
+  // The scrub is held off as well. A demand slot that finds a recurring
+  // error starts a diagnostic pair, whose reports and single-fault repair
+  // would count faults the pass never reached.
   bench.power_up();
   bench.ticks(2);
   bench.apb_write(reg::kMarchCtrl, 0);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
+  std::printf("scrub off for the pass: patrol and demand disabled before the sweep ends\n");
   bench.wait_init_done(8000);
   bench.set_march(false, plan.interval);
   bool spare_while_last = bench.seed % 2 == 1;
@@ -513,9 +514,9 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
     }
   }
   wait_repairs(bench, uint32_t(mapped.size()), 60000, "software allocations");
-  std::vector<std::vector<Entry>> tables;
+  std::vector<std::vector<CamEntry>> tables;
   for (int bank = 0; bank < kBanks; ++bank) {
-    tables.push_back(read_bank_table(bench, bank));
+    tables.push_back(read_cam_table(bench, bank));
     check_table(tables.back(), bank, "after allocation");
   }
   std::map<uint32_t, int> spare_of;  // mapped word to entry
@@ -563,23 +564,26 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
   // The entries at the two pointers were tested ahead of need before the
   // injection, so a fault there is a spare failing after its test. It is
-  // found once the spare serves a word, as in the mapped spares.
+  // found once the spare serves a word, as in the mapped spares. The window
+  // leaves them out, and the whole pass counts them as free spares.
   for (int bank = 0; bank < kBanks; ++bank) {
     std::vector<int> free_entries;
     for (const auto& entry : tables[size_t(bank)]) {
-      if (entry.state == HF_BISR_REMAP_STATE_FREE && entry.index != entry.rc1f &&
-          entry.index != entry.rc2f) {
+      bool pointer = entry.index == entry.rc1f || entry.index == entry.rc2f;
+      if (entry.state == HF_BISR_REMAP_STATE_FREE && (plan.whole_pass || !pointer)) {
         free_entries.push_back(entry.index);
       }
     }
     for (int count = 0; count < plan.free_per_bank && !free_entries.empty(); ++count) {
       size_t pick = bench.random_below(free_entries.size());
+      const CamEntry& entry = tables[size_t(bank)][size_t(free_entries[pick])];
       Placed fault;
-      fault.family = next_family();
-      fault.region = Region::FreeSpare;
-      fault.bank   = bank;
-      fault.entry  = free_entries[pick];
-      fault.row    = kHomeRows + fault.entry;
+      fault.family     = next_family();
+      fault.region     = Region::FreeSpare;
+      fault.bank       = bank;
+      fault.entry      = entry.index;
+      fault.row        = kHomeRows + fault.entry;
+      fault.at_pointer = entry.index == entry.rc1f || entry.index == entry.rc2f;
       placed.push_back(fault);
       free_entries.erase(free_entries.begin() + long(pick));
     }
@@ -609,7 +613,7 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
     Code72 stored = bench.cells.peek(item.bank, item.row);
     item.any_base = item.region == Region::FreeSpare ? spare_test_detects(item.fault, stored)
                                                      : element_pair_detects(item.fault, stored);
-    item.expected = item.any_base;
+    item.expected = item.any_base && !item.at_pointer;
     if (item.region != Region::FreeSpare) bases.watch(item.bank, item.row);
     bench.cells.inject(item.bank, item.row, item.fault);
     if (item.region == Region::Home) {
@@ -621,18 +625,66 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
 
   // one pass over the window at the shortest interval, with host traffic
+  uint32_t passes_before = pass_count(bench);
+  uint32_t last_word = plan.window_words - 1;
+  while (spare_of.count(last_word)) --last_word;
+  for (uint32_t word = 0; word < plan.window_words; ++word) {
+    if (!spare_of.count(word)) bases.watch(RefModel::bank_of(word), RefModel::row_of(word));
+  }
   int64_t start = bench.cycle;
   bench.set_march(true, plan.interval);
-  int64_t element_cycles = 2 * int64_t(plan.interval);
   traffic.near_word = [&]() {
-    int64_t position = (bench.cycle - start) / element_cycles;
-    return uint32_t(position + 2 + int64_t(bench.random_below(4)));
+    return uint32_t(bases.furthest_word + 3 + int64_t(bench.random_below(4)));
   };
   ReportLog log(bench);
-  int64_t end = start + element_cycles * int64_t(plan.window_words) + 3000;
-  while (bench.cycle < end) {
+
+  // Elements may start later than every interval (lock age, open sequences
+  // of other sources), so the window closes on the elements seen at the
+  // array and not on a cycle count.
+  int64_t element_cycles = 2 * int64_t(plan.interval);
+  int64_t nominal        = element_cycles * int64_t(plan.window_words);
+  int64_t deadline       = start + 2 * nominal;
+  int64_t reached        = -1;
+  while (bench.cycle < deadline) {
     traffic.step(bench);
     log.poll();
+    if (reached < 0 && bases.furthest_word >= int64_t(last_word)) reached = bench.cycle;
+    if (reached >= 0 && bench.cycle - reached > 200) break;
+  }
+  int64_t end = bench.cycle;
+  if (reached >= 0) {
+    metric(name + "_window_cycles", double(reached - start));
+    metric(name + "_element_period_cycles", double(reached - start) / (2.0 * (last_word + 1)));
+  }
+
+  // Elements held back by host beats, scrub slots or diagnostic pairs fall
+  // behind one per interval, so the window stays open until every faulty
+  // word has had an element and the whole pass until PASS_COUNT steps.
+  if (!plan.whole_pass) {
+    auto reached = [&]() {
+      for (const auto& item : placed) {
+        if (item.region != Region::FreeSpare && bases.count(item.bank, item.row) == 0) return false;
+      }
+      return true;
+    };
+    int64_t late = bench.cycle;
+    while (!reached() && bench.cycle - late < 100000) {
+      traffic.step(bench);
+      log.poll();
+    }
+    for (int64_t extra = bench.cycle + element_cycles * 4; bench.cycle < extra;) {
+      traffic.step(bench);
+      log.poll();
+    }
+  }
+  if (plan.whole_pass) {
+    int64_t late = bench.cycle;
+    while (pass_count(bench) == passes_before) {
+      expect(bench.cycle - late < 200000, "the transparent pass did not complete");
+      traffic.step(bench);
+      log.poll();
+    }
+    metric(name + "_pass_cycles", double(bench.cycle - start));
   }
   bench.set_march(false, plan.interval);
   for (int settle = 0; settle < 40; ++settle) log.poll();
@@ -681,7 +733,7 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   std::string untested;
   for (int bank = 0; bank < kBanks; ++bank) {
     auto before = tables[size_t(bank)];
-    tables[size_t(bank)] = read_bank_table(bench, bank);
+    tables[size_t(bank)] = read_cam_table(bench, bank);
     check_table(tables[size_t(bank)], bank, "after the pass");
     for (int entry = 0; entry < 64; ++entry) {
       bool stayed_free = before[size_t(entry)].state == HF_BISR_REMAP_STATE_FREE &&
@@ -693,9 +745,9 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
   for (auto& item : placed) {
     if (item.region != Region::FreeSpare) continue;
-    const Entry& entry = tables[size_t(item.bank)][size_t(item.entry)];
+    const CamEntry& entry = tables[size_t(item.bank)][size_t(item.entry)];
     item.detected = entry.state == HF_BISR_REMAP_STATE_RETIRED;
-    if (entry.state == HF_BISR_REMAP_STATE_VALID && item.expected) {
+    if (entry.state == HF_BISR_REMAP_STATE_VALID && item.expected && !item.at_pointer) {
       item.anomaly = "free spare taken into use (row " + std::to_string(entry.row) +
                      ") although its test sensitizes the fault";
     }
@@ -766,9 +818,10 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
       ++region.second;
     } else {
       if (item.expected) ++unexpected_misses;
-      const char* reason = item.expected   ? "the patterns sensitize it"
-                           : item.any_base ? "a host write changed the base between the elements"
-                                           : "the patterns cannot sensitize it";
+      const char* reason = item.expected     ? "the patterns sensitize it"
+                           : item.at_pointer ? "pointer entry, tested ahead of need before the fault"
+                           : item.any_base   ? "a host write changed the base between the elements"
+                                             : "the patterns cannot sensitize it";
       std::printf("MISS %s bank %d row %d%s %s (%s), %s\n", family_name(item.family), item.bank,
                   item.row, item.region == Region::Home ? "" : (" entry " + std::to_string(item.entry)).c_str(),
                   describe(item.fault).c_str(), region_name(item.region), reason);
@@ -789,12 +842,13 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
            100.0 * item.second.second / std::max(1, item.second.first));
   }
   std::string shortfall;
+  std::string figure = plan.whole_pass ? "march_pass_" : "march_";
   int coupling_total = 0;
   int coupling_found = 0;
   for (const auto& item : tally) {
     double coverage = 100.0 * item.second.second / std::max(1, item.second.first);
-    metric(std::string("march_coverage_") + family_name(item.first) + "_pct", coverage);
-    metric(std::string("march_faults_") + family_name(item.first), item.second.first);
+    metric(figure + "coverage_" + family_name(item.first) + "_pct", coverage);
+    metric(figure + "faults_" + family_name(item.first), item.second.first);
     bool coupling = item.first != Family::StuckAt && item.first != Family::Transition;
     if (coupling) {
       coupling_total += item.second.first;
@@ -807,19 +861,32 @@ void run_campaign(Bench& bench, const CampaignPlan& plan, const std::string& nam
   }
   if (coupling_total > 0) {
     double coverage = 100.0 * coupling_found / coupling_total;
-    metric("march_coverage_coupling_pct", coverage);
+    metric(figure + "coverage_coupling_pct", coverage);
     if (coverage < 90.0) shortfall += " coupling " + std::to_string(coverage) + "%";
   }
   expect(shortfall.empty(), "coverage below target:" + shortfall);
-  expect(false_alarms == 0, std::to_string(false_alarms) + " reports on fault-free words");
   expect(without_element == 0, std::to_string(without_element) + " faulty words saw no element");
-  expect(untested.empty(), "free spares not tested in the pass (bank/entry):" + untested);
-  expect(anomalies == 0, std::to_string(anomalies) + " faults with a wrong report or spare use");
-  expect(unexpected_misses == 0,
-         std::to_string(unexpected_misses) + " faults missed that the element patterns sensitize");
-  expect(unrepaired_banks.empty(),
-         "SPARE_WHILE_LAST, but single-fault words were left to ECC with spares free in" +
-             unrepaired_banks);
+
+  // The window fails on any of these. The whole pass prints them, so that
+  // its figures stand on their own.
+  std::vector<std::string> findings;
+  if (false_alarms > 0) findings.push_back(std::to_string(false_alarms) + " reports on fault-free words");
+  if (!untested.empty()) findings.push_back("free spares not tested in the pass (bank/entry):" + untested);
+  if (anomalies > 0) findings.push_back(std::to_string(anomalies) + " faults with a wrong report or spare use");
+  if (unexpected_misses > 0) {
+    findings.push_back(std::to_string(unexpected_misses) +
+                       " faults missed that the element patterns sensitize");
+  }
+  if (!unrepaired_banks.empty()) {
+    findings.push_back("SPARE_WHILE_LAST, but single-fault words were left to ECC with spares free in" +
+                       unrepaired_banks);
+  }
+  if (plan.whole_pass) {
+    metric(name + "_findings", double(findings.size()));
+    for (const auto& finding : findings) std::printf("FINDING %s\n", finding.c_str());
+  } else if (!findings.empty()) {
+    fail(findings.front());
+  }
 }
 
 void test_cov_stuck(Bench& bench) {
@@ -838,6 +905,19 @@ void test_cov_coupling(Bench& bench) {
   CampaignPlan plan;
   plan.families = {Family::Inversion, Family::Idempotent, Family::State};
   run_campaign(bench, plan, "cov_coupling");
+}
+
+void test_pass_stuck(Bench& bench) {
+  run_campaign(bench, whole_pass_plan({Family::StuckAt}), "pass_stuck");
+}
+
+void test_pass_transition(Bench& bench) {
+  run_campaign(bench, whole_pass_plan({Family::Transition}), "pass_transition");
+}
+
+void test_pass_coupling(Bench& bench) {
+  run_campaign(bench, whole_pass_plan({Family::Inversion, Family::Idempotent, Family::State}),
+               "pass_coupling");
 }
 
 // ============================================================================
@@ -1025,7 +1105,7 @@ void test_boot_repair_order(Bench& bench) {
   expect(unrepaired == 0, "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " after the boot");
 
   for (int bank = 0; bank < kBanks; ++bank) {
-    auto table = read_bank_table(bench, bank);
+    auto table = read_cam_table(bench, bank);
     check_table(table, bank, "after the boot");
     for (const auto& entry : table) {
       std::string name = "bank " + std::to_string(bank) + " entry " + std::to_string(entry.index);
@@ -1094,7 +1174,7 @@ void run_stuck_column(Bench& bench, int two_fault_words, const std::string& name
   bench.ticks(4000);
 
   // outcome of every two-fault word
-  auto table = read_bank_table(bench, multi_bank);
+  auto table = read_cam_table(bench, multi_bank);
   check_table(table, multi_bank, "two-fault bank after the boot");
   int in_spare = 0;
   int retired  = 0;
@@ -1122,7 +1202,7 @@ void run_stuck_column(Bench& bench, int two_fault_words, const std::string& name
          "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " with " +
              std::to_string(two_fault_words - in_spare) + " two-fault words left unrepaired");
 
-  auto column_table = read_bank_table(bench, column_bank);
+  auto column_table = read_cam_table(bench, column_bank);
   check_table(column_table, column_bank, "stuck-column bank after the boot");
   int column_repairs = 0;
   for (const auto& entry : column_table) {
@@ -1147,9 +1227,15 @@ void test_boot_cam_overflow(Bench& bench) { run_stuck_column(bench, 70, "cam_ove
 // Reset with the March held, so that the pass starts at word 0 once the
 // words are prepared and the elements reach word w about 32 w cycles later.
 void quiet_start(Bench& bench) {
+  // The scrub is held off as well. A demand slot that finds a recurring
+  // error starts a diagnostic pair, whose reports and single-fault repair
+  // would count faults the pass never reached.
   bench.power_up();
   bench.ticks(2);
   bench.apb_write(reg::kMarchCtrl, 0);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
+  std::printf("scrub off for the pass: patrol and demand disabled before the sweep ends\n");
   bench.wait_init_done(8000);
   bench.set_march(false, 16);
   uint32_t status = bench.apb_read(reg::kMarchStatus);
@@ -1253,7 +1339,7 @@ void test_transition_restore(Bench& bench) {
     expect(probe.bad == 0, name + ": " + std::to_string(probe.bad) + " of " +
                                std::to_string(probe.reads) + " reads not the data with OKAY");
   }
-  for (int bank = 0; bank < kBanks; ++bank) check_table(read_bank_table(bench, bank), bank, "after the repairs");
+  for (int bank = 0; bank < kBanks; ++bank) check_table(read_cam_table(bench, bank), bank, "after the repairs");
 }
 
 // A soft flip in the base and a transition fault: the restore writes the
@@ -1558,6 +1644,9 @@ const MarchCase kCases[] = {
     {"march_cov_stuck",      700000, test_cov_stuck},
     {"march_cov_transition", 700000, test_cov_transition},
     {"march_cov_coupling",   700000, test_cov_coupling},
+    {"march_pass_stuck",      1600000, test_pass_stuck},
+    {"march_pass_transition", 1600000, test_pass_transition},
+    {"march_pass_coupling",   1600000, test_pass_coupling},
     {"boot_march_repair_order", 600000, test_boot_repair_order},
     {"boot_march_stuck_column", 800000, test_boot_stuck_column},
     {"boot_march_cam_overflow", 800000, test_boot_cam_overflow},

@@ -244,6 +244,11 @@ Record decode_record(uint32_t data0, uint32_t data1) {
   return record;
 }
 
+// error-log places that only HOST_UE, SCRUB_UE, UNREPAIRED and DEFERRED
+// records may take
+constexpr uint32_t kUrgentPlaces = 4;
+constexpr uint32_t kPlainPlaces  = HF_BISR_ERRLOG_DEPTH - kUrgentPlaces;
+
 uint32_t log_level(Bench& bench) {
   return bench.apb_read(reg::kErrlogStatus) & HF_BISR_ERRLOG_STATUS_LEVEL_MASK;
 }
@@ -417,7 +422,12 @@ void wait_repairs(Bench& bench, uint32_t count, int64_t limit, const std::string
 // word is offered at every offset around the slot. The host write must win
 // and no read may be silently wrong: an OKAY partial write leaves the merged
 // data, and a failed one leaves both flips, because the write-back is
-// dropped once a host write was accepted after the slot's read.
+// dropped once the host write entered the bank after the slot's read.
+//
+// The AXI handshake of the write does not tell when it enters the bank, so
+// the order is taken from the array: the partial write enters with its own
+// read, the last read before its merged write or the read that found both
+// flips.
 void test_flip_during_rmw(Bench& bench) {
   quiet_start(bench, false, true);
   ArrayLog log(bench);
@@ -495,33 +505,58 @@ void test_flip_during_rmw(Bench& bench) {
       bench.ticks(100);
 
       // what the slot did, from the array
-      auto     reads  = log.reads(word, from);
-      auto     writes = log.writes(word, from);
-      int64_t  accept = std::max(write->addr_cycle, write->events.at(0)->cycle);
-      uint64_t merged = merge(data, xdata, strb);
-      bool slot_read_before_accept = reads.size() >= 2 && reads[1].cycle < accept &&
-                                     reads[1].cycle < flipped_at;
+      int64_t  round_end = log.accesses[last].cycle;
+      uint64_t merged    = merge(data, xdata, strb);
+      Code72   both      = flipped(start, b);
+
       // The partial write makes one clean write, and every other one is a
       // scrub write-back, the demand slot of the last read included.
-      int clean_writes = 0;
-      int early_backs  = 0;
+      int     clean_writes = 0;
+      int64_t merged_at    = -1;
+      std::vector<int64_t> old_backs;
       for (const auto& access : log.writes(word, from)) {
         if (access.value != hsiao::encode(data) && access.value != hsiao::encode(merged)) continue;
         ++clean_writes;
-        if (access.cycle < log.accesses[last].cycle && access.value == hsiao::encode(data)) ++early_backs;
+        if (access.cycle >= round_end) continue;
+        if (access.value == hsiao::encode(data)) old_backs.push_back(access.cycle);
+        if (access.value == hsiao::encode(merged) && merged_at < 0) merged_at = access.cycle;
       }
       int write_backs = clean_writes - (write->bresp == RespOkay ? 1 : 0);
-      if (slot_read_before_accept && early_backs == 0) {
+      ce_slots += uint32_t(std::max(write_backs, 0));
+
+      // bank order of the slot read and the partial write's read
+      auto    reads    = log.reads(word, from);
+      int64_t rmw_at   = -1;
+      size_t  rmw_read = 0;
+      for (size_t index = 1; index < reads.size() && reads[index].cycle < round_end; ++index) {
+        bool mine = write->bresp == RespOkay ? merged_at >= 0 && reads[index].cycle < merged_at
+                                             : reads[index].value == both && rmw_at < 0;
+        if (mine) {
+          rmw_at   = reads[index].cycle;
+          rmw_read = index;
+        }
+      }
+      int64_t slot_at = -1;
+      for (size_t index = 1; index < reads.size() && slot_at < 0; ++index) {
+        if (index != rmw_read && reads[index].cycle < round_end && reads[index].value == start) {
+          slot_at = reads[index].cycle;
+        }
+      }
+      if (slot_at >= 0 && rmw_at > slot_at && old_backs.empty()) {
         ++raced;
         bench.model.cover.hit("scrub_writeback_dropped");
       }
-      ce_slots += uint32_t(std::max(write_backs, 0));
 
       std::string name = "round " + std::to_string(rounds) + " (" + where_of(word) + ", write offered " +
                          std::to_string(delta) + " cycles from the slot read, bits " + std::to_string(a) +
                          " and " + std::to_string(b) + ")";
       expect(read->beat_resp.at(0) == RespOkay && read->beat_data.at(0) == data,
              name + ": the first read did not return the data corrected");
+      for (int64_t cycle : old_backs) {
+        expect(rmw_at < 0 || cycle < rmw_at,
+               name + ": scrub write-back in cycle " + std::to_string(cycle - issued) +
+                   " after the partial write read the word in cycle " + std::to_string(rmw_at - issued));
+      }
       if (write->bresp == RespOkay) {
         expect(after.resp == RespOkay && after.data == merged,
                name + ": partial write answered OKAY but the word reads " + hex64(after.data) + " resp " +
@@ -553,8 +588,8 @@ void test_flip_during_rmw(Bench& bench) {
   metric("flip_during_rmw_rounds", rounds);
   metric("flip_during_rmw_writeback_dropped", raced);
   metric("flip_during_rmw_failed_partial_writes", failed);
-  expect(raced >= 2, "only " + std::to_string(raced) + " rounds accepted the partial write between the "
-                     "slot read and its write-back");
+  expect(raced >= 2, "only " + std::to_string(raced) + " rounds took the partial write into the bank "
+                     "between the slot read and its write-back");
   uint32_t scrub_ue = bench.apb_read(reg::kScrubUeCount);
   expect(scrub_ue <= uint32_t(failed), "SCRUB_UE_COUNT " + std::to_string(scrub_ue) + " with " +
                                            std::to_string(failed) + " words left with two flips");
@@ -1012,19 +1047,30 @@ void test_mapped_word(Bench& bench) {
 }
 
 // With no host writes every home-row write is the March's. The word that
-// follows the one it tests now, plus the distance, is returned.
+// follows the one it tests now, plus the distance, is returned. A new
+// interval applies only from the next element start, so right after the
+// March is set to 16 the first element may still come at the reset interval
+// of 256, plus a lock age and an open sequence of another source.
 uint32_t word_ahead_of_march(Bench& bench, uint32_t distance) {
+  constexpr int64_t kWindow = 70;
+  constexpr int64_t kLimit  = 256 + 16 + 12 + kWindow;
   bench.drain();
   ArrayLog log(bench);
-  bench.ticks(70);
+  int64_t  start  = bench.cycle;
   int64_t  latest = -1;
   uint32_t word   = 0;
-  for (const auto& access : log.accesses) {
-    if (!access.write || access.row >= kHomeRows || access.cycle <= latest) continue;
-    latest = access.cycle;
-    word   = word_index(access.bank, access.row);
+  size_t   seen   = 0;
+  while (bench.cycle - start < kLimit) {
+    bench.tick();
+    for (; seen < log.accesses.size(); ++seen) {
+      const Access& access = log.accesses[seen];
+      if (!access.write || access.row >= kHomeRows || access.cycle <= latest) continue;
+      latest = access.cycle;
+      word   = word_index(access.bank, access.row);
+    }
+    if (latest >= 0 && bench.cycle - start >= kWindow) break;
   }
-  expect(latest >= 0, "no March element seen in 70 cycles");
+  expect(latest >= 0, "no March element seen in " + std::to_string(kLimit) + " cycles");
   return (word + 1 + distance) % kWords;
 }
 
@@ -1142,13 +1188,17 @@ void test_ue_in_ce_flood(Bench& bench) {
   bench.read_back(single);
 }
 
-// Boots the block with the strap high. The March is turned off during the
-// boot, so that the only failures are the boot's.
+// Boots the block with the strap high. The March and the scrub are turned
+// off during the boot, so that the only failures are the boot's. A patrol
+// slot on a stuck row would start a diagnostic pair, whose elements count
+// in MARCH_FAIL_COUNT.
 void boot(Bench& bench, int64_t limit) {
   bench.top->boot_march_en_i = 1;
   bench.power_up();
   bench.ticks(2);
   bench.apb_write(reg::kMarchCtrl, 0);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
   int64_t start = bench.cycle;
   while (!(bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK)) {
     expect(bench.cycle - start < limit, "boot March and sweep not done within " + std::to_string(limit) + " cycles");
@@ -1189,15 +1239,20 @@ void test_boot_stuck_column_log(Bench& bench) {
   uint32_t status = irq_status(bench);
   uint32_t wanted = HF_BISR_IRQ_LOG_PENDING | HF_BISR_IRQ_LOG_OVERFLOW | HF_BISR_IRQ_REPAIRED;
   expect((status & wanted) == wanted && !(status & (HF_BISR_IRQ_UNREPAIRED | HF_BISR_IRQ_MARCH_FAIL |
-                                                    HF_BISR_IRQ_HOST_UE | HF_BISR_IRQ_SCRUB_UE)),
+                                                    HF_BISR_IRQ_HOST_UE | HF_BISR_IRQ_SCRUB_UE |
+                                                    HF_BISR_IRQ_DEFERRED)),
          "IRQ_STATUS " + hex32(status) + " after the boot");
   uint32_t drops = bench.apb_read(reg::kErrlogDropCount);
   metric("boot_column_errlog_drops", drops);
   expect(drops > 0, "ERRLOG_DROP_COUNT zero after 2,049 failing home rows");
-  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL");
 
+  // Every boot finding finds an entry to replace, because the single-fault
+  // rows wait for the end of the boot. With nothing deferred the log holds
+  // plain records only and stops short of its kept places.
+  expect_count(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT after the boot");
+  expect_count(bench, reg::kErrlogStatus, kPlainPlaces, "ERRLOG_STATUS.LEVEL");
   auto records = pop_log(bench);
-  expect(records.size() == HF_BISR_ERRLOG_DEPTH, std::to_string(records.size()) + " records popped");
+  expect(records.size() == kPlainPlaces, std::to_string(records.size()) + " records popped");
   int last_column_row = -1;
   int boot_records    = 0;
   for (const auto& record : records) {
@@ -1313,6 +1368,9 @@ void test_known_pair(Bench& bench) {
   uint32_t word = word_index(bank, 20);
   std::vector<uint64_t> data;
   auto pairs = fill_and_find(bench, bank, {word}, data);
+
+  // The 64 REPAIRED records of the fill would hold every plain place.
+  pop_log(bench);
   ReadResult read = read_word(bench, word);
   expect(read.resp == RespSlvErr, "first read of the two-fault word not flagged");
   bench.ticks(600);
@@ -1486,8 +1544,58 @@ void test_irq_deferred(Bench& bench) {
 
 // Forty-two records, one at a time so that their order is known: a
 // software repair, an uncorrectable read with its diagnostic pair and
-// thirty-eight corrected reads. The first 32 are kept in order and the rest
-// are dropped and counted.
+// thirty-eight corrected reads. None of them is of an urgent kind but the
+// HOST_UE, so the log stops taking them at 28 and the rest are dropped and
+// counted. Uncorrectable reads of other words then fill the last 4 places.
+Record host_ue_record(Bench& bench, uint32_t word) {
+  Record record;
+  record.kind     = HF_BISR_LOG_HOST_UE;
+  record.bank     = RefModel::bank_of(word);
+  record.row      = RefModel::row_of(word);
+  record.syndrome = hsiao::syndrome(cells_of(bench, word));
+  return record;
+}
+
+Record host_ce_record(uint32_t word, int bit) {
+  Record record;
+  record.kind     = HF_BISR_LOG_HOST_CE;
+  record.bank     = RefModel::bank_of(word);
+  record.row      = RefModel::row_of(word);
+  record.bit      = bit;
+  record.syndrome = hsiao::column(bit);
+  return record;
+}
+
+// soft double error, read once
+uint32_t flag_word(Bench& bench, uint32_t word) {
+  write_word(bench, word, bench.random());
+  auto bits = two_bits(bench);
+  flip(bench, word, bits.first);
+  flip(bench, word, bits.second);
+  ReadResult result = read_word(bench, word);
+  expect(result.resp == RespSlvErr, "read of " + where_of(word) + " with two flips answered OKAY");
+  bench.ticks(200);
+  return word;
+}
+
+uint32_t soft_single(Bench& bench, uint32_t word, int bit) {
+  write_word(bench, word, bench.random());
+  flip(bench, word, bit);
+  read_word(bench, word);
+  bench.ticks(20);
+  return word;
+}
+
+bool same_record(const Record& got, const Record& want) {
+  if (want.kind == HF_BISR_LOG_MARCH) {
+    return got.kind == want.kind && got.bank == want.bank && got.row == want.row && !got.spare &&
+           got.count == 0 && got.syndrome == 0 && got.entry == 0;
+  }
+  return got.kind == want.kind && got.bank == want.bank && got.row == want.row && !got.spare &&
+         got.bit == want.bit && got.syndrome == want.syndrome && got.entry == want.entry &&
+         got.count == 0;
+}
+
 void test_errlog_overflow(Bench& bench) {
   quiet_start(bench, false, false);
   expect_count(bench, reg::kErrlogStatus, 0, "ERRLOG_STATUS after reset");
@@ -1505,19 +1613,8 @@ void test_errlog_overflow(Bench& bench) {
   repaired.entry = entry_of(bench, mapped);
   expected.push_back(repaired);
 
-  uint32_t flagged = word_index(2, 1111);
-  write_word(bench, flagged, bench.random());
-  auto bits = two_bits(bench);
-  flip(bench, flagged, bits.first);
-  flip(bench, flagged, bits.second);
-  read_word(bench, flagged);
-  bench.ticks(200);
-  Record host_ue;
-  host_ue.kind     = HF_BISR_LOG_HOST_UE;
-  host_ue.bank     = 2;
-  host_ue.row      = 1111;
-  host_ue.syndrome = hsiao::syndrome(cells_of(bench, flagged));
-  expected.push_back(host_ue);
+  uint32_t flagged = flag_word(bench, word_index(2, 1111));
+  expected.push_back(host_ue_record(bench, flagged));
   Record element;
   element.kind = HF_BISR_LOG_MARCH;
   element.bank = 2;
@@ -1526,38 +1623,51 @@ void test_errlog_overflow(Bench& bench) {
   expected.push_back(element);
 
   for (int index = 0; index < 38; ++index) {
-    uint32_t word = word_index(index % kBanks, 2000 + index);
-    write_word(bench, word, bench.random());
     int bit = int(bench.random_below(72));
-    flip(bench, word, bit);
-    read_word(bench, word);
-    bench.ticks(20);
-    Record host_ce;
-    host_ce.kind     = HF_BISR_LOG_HOST_CE;
-    host_ce.bank     = index % kBanks;
-    host_ce.row      = 2000 + index;
-    host_ce.bit      = bit;
-    host_ce.syndrome = hsiao::column(bit);
-    expected.push_back(host_ce);
+    uint32_t word = soft_single(bench, word_index(index % kBanks, 2000 + index), bit);
+    expected.push_back(host_ce_record(word, bit));
   }
-  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL");
-  expect_count(bench, reg::kErrlogDropCount, uint32_t(expected.size()) - HF_BISR_ERRLOG_DEPTH, "ERRLOG_DROP_COUNT");
+  uint32_t drops = uint32_t(expected.size()) - kPlainPlaces;
+  expected.resize(kPlainPlaces);
+  expect_count(bench, reg::kErrlogStatus, kPlainPlaces, "ERRLOG_STATUS.LEVEL with plain records only");
+  expect_count(bench, reg::kErrlogDropCount, drops, "ERRLOG_DROP_COUNT with plain records only");
   check_source(bench, HF_BISR_IRQ_LOG_OVERFLOW, "LOG_OVERFLOW");
 
+  // Five more uncorrectable words: the first four HOST_UE records take the
+  // kept places and the fifth finds the log full. The records of their
+  // diagnostic pairs are plain and dropped.
+  for (int index = 0; index < 5; ++index) {
+    uint32_t word = flag_word(bench, word_index(index % kBanks, 3000 + index));
+    if (index < int(kUrgentPlaces)) expected.push_back(host_ue_record(bench, word));
+    drops += index < int(kUrgentPlaces) ? 2 : 3;
+  }
+  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL after urgent records");
+  expect_count(bench, reg::kErrlogDropCount, drops, "ERRLOG_DROP_COUNT after urgent records");
+
+  // one place freed: a plain record is still dropped, an urgent one enters
+  uint32_t data0 = bench.apb_read(reg::kErrlogData0);
+  uint32_t data1 = bench.apb_read(reg::kErrlogData1);
+  Record first = decode_record(data0, data1);
+  expect(same_record(first, expected.front()),
+         "record 0 is " + describe(first) + ", expected " + describe(expected.front()));
+  expected.erase(expected.begin());
+  soft_single(bench, word_index(3, 3500), int(bench.random_below(72)));
+  ++drops;
+  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH - 1,
+               "ERRLOG_STATUS.LEVEL after a corrected read with one place free");
+  uint32_t last = flag_word(bench, word_index(4, 3600));
+  expected.push_back(host_ue_record(bench, last));
+  drops += 2;
+  expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL after the last HOST_UE");
+  expect_count(bench, reg::kErrlogDropCount, drops, "ERRLOG_DROP_COUNT");
+
   auto records = pop_log(bench);
-  expect(records.size() == HF_BISR_ERRLOG_DEPTH, std::to_string(records.size()) + " records popped");
+  expect(records.size() == expected.size(), std::to_string(records.size()) + " records popped, expected " +
+                                                std::to_string(expected.size()));
   for (size_t index = 0; index < records.size(); ++index) {
-    const Record& want = expected[index];
-    const Record& got  = records[index];
-    bool same = got.kind == want.kind && got.bank == want.bank && got.row == want.row && !got.spare &&
-                got.bit == want.bit && got.syndrome == want.syndrome && got.entry == want.entry;
-    if (want.kind == HF_BISR_LOG_MARCH) {
-      same = got.kind == want.kind && got.bank == want.bank && got.row == want.row && got.count == 0 &&
-             got.syndrome == 0 && got.entry == 0;
-    } else {
-      same = same && got.count == 0;
-    }
-    expect(same, "record " + std::to_string(index) + " is " + describe(got) + ", expected " + describe(want));
+    expect(same_record(records[index], expected[index]),
+           "record " + std::to_string(index + 1) + " is " + describe(records[index]) + ", expected " +
+               describe(expected[index]));
   }
   expect_count(bench, reg::kErrlogStatus, 0, "ERRLOG_STATUS after popping every record");
   expect_count(bench, reg::kErrlogData0, 0, "ERRLOG_DATA0 of an empty log");
@@ -1566,12 +1676,8 @@ void test_errlog_overflow(Bench& bench) {
   expect(!(irq_status(bench) & HF_BISR_IRQ_LOG_PENDING), "LOG_PENDING set with the log empty");
 
   // a record enters again, and the drop count clears on a write
-  uint32_t word = word_index(1, 3333);
-  write_word(bench, word, bench.random());
   int bit = int(bench.random_below(72));
-  flip(bench, word, bit);
-  read_word(bench, word);
-  bench.ticks(20);
+  soft_single(bench, word_index(1, 3333), bit);
   records = pop_log(bench);
   expect(records.size() == 1 && records[0].kind == HF_BISR_LOG_HOST_CE && records[0].row == 3333 &&
              records[0].bit == bit,
@@ -2025,6 +2131,265 @@ void test_scrub_interval(Bench& bench) {
   bench.drain();
 }
 
+// A shorter interval makes a waiting slot due at once, the interval in
+// force counts from the previous slot start, and a patrol set again waits a
+// whole interval and resumes at the word after the last one served. Every
+// figure is taken against the offset from due to array read measured on the
+// first slot.
+void test_interval_change(Bench& bench) {
+  quiet_start(bench, false, false, 1024);
+  ArrayLog log(bench, true);
+  auto wait_reads = [&](size_t count, int64_t limit, const std::string& what) {
+    wait_for(bench, [&]() { return patrol_reads(log).size() >= count; }, limit, what);
+  };
+
+  // first slot at interval 1,024
+  bench.set_scrub(true, false, 1024);
+  int64_t enabled = bench.cycle;
+  wait_reads(1, 1024 + 200, "first patrol read at interval 1,024");
+  auto reads = patrol_reads(log);
+  expect(reads[0].word == 0, "first patrol slot served word " + std::to_string(reads[0].word));
+  int64_t offset = reads[0].cycle - enabled - 1024;
+  metric("interval_change_read_offset_cycles", double(offset));
+  expect(offset >= 0 && offset < 16, "first patrol read " + std::to_string(offset) +
+                                         " cycles from its due time at interval 1,024");
+
+  // cut to 16 while the next slot waits
+  while (bench.cycle < reads[0].cycle + 400) bench.tick();
+  expect(patrol_reads(log).size() == 1, "patrol read within 400 cycles at interval 1,024");
+  size_t mark = log.mark();
+  bench.set_scrub(true, false, 16);
+  int64_t shortened = bench.cycle;
+  wait_reads(2, 64, "patrol read after INTERVAL was cut to 16");
+  reads = patrol_reads(log);
+  int64_t wait = reads[1].cycle - shortened;
+  metric("interval_change_due_at_once_cycles", double(wait));
+  expect(reads[1].word == 1, "slot after the cut served word " + std::to_string(reads[1].word));
+  expect(wait <= offset + 2, "waiting slot read " + std::to_string(wait) + " cycles after INTERVAL 16 was "
+                             "written, a due slot reads " + std::to_string(offset) + " cycles after it is due");
+  wait_reads(8, 16 * 10, "patrol reads at interval 16");
+  check_walk(patrol_reads(log, mark), 0, 16, true, "interval 16 after the cut");
+
+  // 1,024 and then 64 written between two slots: 64 from the last start
+  size_t count = patrol_reads(log).size();
+  wait_reads(count + 1, 32, "patrol read before the interval changes");
+  int64_t last_read = patrol_reads(log).back().cycle;
+  bench.set_scrub(true, false, 1024);
+  while (bench.cycle < last_read + 30) bench.tick();
+  expect(patrol_reads(log).size() == count + 1, "patrol read at interval 16 after 1,024 was written");
+  bench.set_scrub(true, false, 64);
+  wait_reads(count + 2, 200, "patrol read after INTERVAL 64 was written");
+  int64_t spacing = patrol_reads(log).back().cycle - last_read;
+  expect(spacing == 64, "patrol reads " + std::to_string(spacing) + " cycles apart after INTERVAL went to "
+                        "1,024 and to 64 between them, expected 64 from the previous slot");
+
+  // cleared and set again
+  wait_reads(count + 4, 200, "patrol reads at interval 64");
+  bench.set_scrub(false, false, 64);
+  int64_t cleared = bench.cycle;
+  bench.ticks(600);
+  reads = patrol_reads(log);
+  expect(reads.back().cycle <= cleared + offset + 2,
+         "patrol read " + std::to_string(reads.back().cycle - cleared) + " cycles after PATROL_EN was cleared");
+  uint32_t last_word = reads.back().word;
+  mark = log.mark();
+  bench.set_scrub(true, false, 64);
+  int64_t resumed = bench.cycle;
+  wait_reads(reads.size() + 6, 64 * 8, "patrol reads after PATROL_EN was set again");
+  auto again = patrol_reads(log, mark);
+  metric("interval_change_resume_cycles", double(again[0].cycle - resumed));
+  expect(again[0].word == (last_word + 1) % kWords, "patrol resumed at word " + std::to_string(again[0].word) +
+                                                         ", the last word served was " + std::to_string(last_word));
+  expect(again[0].cycle - resumed - 64 == offset,
+         "first patrol read " + std::to_string(again[0].cycle - resumed) + " cycles after PATROL_EN was set "
+         "again at interval 64, expected " + std::to_string(64 + offset));
+  check_walk(again, 0, 64, true, "interval 64 after PATROL_EN was set again");
+}
+
+// A word with one stuck cell is left in place, under UE_ONLY on even seeds
+// and on odd seeds under SPARE_WHILE_LAST with its bank's CAM full. It is
+// read every 50 cycles, so each read queues a demand slot whose verify read
+// recurs. Left to ECC, the word is owed a new diagnostic pair for every
+// recurring error. Meanwhile the patrol must keep its pace and write back
+// the soft flips placed ahead of it, and the pass elements must keep
+// coming. The March runs slower than the patrol, so the patrol reaches every
+// flipped word first.
+void test_demand_stuck_bit(Bench& bench) {
+  constexpr int64_t  kWindow        = 40000;
+  constexpr int64_t  kReadGap       = 50;
+  constexpr uint32_t kPatrol        = 64;
+  constexpr uint32_t kMarchInterval = 64;
+  quiet_start(bench, false, true, kPatrol);
+  bool cam_full = bench.seed % 2 == 1;
+  uint32_t stuck = word_index(3, 3000);
+  if (cam_full) {
+    std::vector<uint32_t> fill;
+    for (int index = 0; index < 64; ++index) fill.push_back(word_index(3, 500 + 3 * index));
+    allocate(bench, fill, true);
+    Entry pointers = read_entry(bench, 3, 0);
+    expect(pointers.rc2f > pointers.rc1f, "CAM not full after 64 multi-fault allocations");
+  } else {
+    bench.apb_write(reg::kRepairCtrl, HF_BISR_POLICY_UE_ONLY);
+  }
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+  uint64_t stuck_data = bench.random();
+  write_word(bench, stuck, stuck_data);
+  stick_opposite(bench, stuck, int(bench.random_below(72)));
+  bench.model.touch(stuck);
+
+  std::map<uint32_t, uint64_t> flipped;
+  uint32_t last_flipped = uint32_t(kWindow / kPatrol) - 40;
+  for (uint32_t word = 40; word < last_flipped; word += 7) {
+    flipped[word] = bench.random();
+    write_word(bench, word, flipped[word]);
+  }
+  for (const auto& item : flipped) flip(bench, item.first, int(bench.random_below(72)));
+  pop_log(bench);
+
+  // the window
+  ArrayLog log(bench);
+  bench.set_scrub(true, true, kPatrol);
+  bench.set_march(true, kMarchInterval);
+  int64_t start      = bench.cycle;
+  int64_t end        = start + kWindow;
+  int64_t next_read  = start;
+  int     host_reads = 0;
+  while (bench.cycle < end) {
+    if (bench.cycle >= next_read) {
+      bench.submit(bench.make_read(bench.address_of(stuck), 0, 3, BurstIncr, uint32_t(bench.random_below(16))));
+      next_read += kReadGap;
+      ++host_reads;
+    }
+    bench.tick();
+  }
+  bench.set_march(false, kMarchInterval);
+  bench.drain();
+
+  // Element starts: a read followed two cycles later by a write of the row
+  // with the odd or the even bits inverted, one bit of slack for the stuck
+  // cell. The reads of an element are its own, through slot 9.
+  const Code72 odd  = {0xAAAAAAAAAAAAAAAAULL, 0xAA};
+  const Code72 even = {0x5555555555555555ULL, 0x55};
+  struct Element {
+    int64_t  cycle  = 0;
+    uint32_t word   = 0;
+    bool     second = false;
+  };
+  std::vector<Element> elements;
+  std::map<uint32_t, Access> last_read;
+  std::map<uint32_t, std::vector<int64_t>> element_rows;
+  int     stuck_backs = 0;
+  int64_t stuck_write = -1000;
+  for (const auto& access : log.accesses) {
+    if (access.row >= kHomeRows) continue;
+    uint32_t word = word_index(access.bank, access.row);
+    if (!access.write) {
+      last_read[word] = access;
+      continue;
+    }
+    // a demand write-back, not the restore of a diagnostic element
+    if (word == stuck) {
+      if (access.value == hsiao::encode(stuck_data) && access.cycle - stuck_write > 8) ++stuck_backs;
+      stuck_write = access.cycle;
+      continue;
+    }
+    auto found = last_read.find(word);
+    if (found == last_read.end() || access.cycle - found->second.cycle != 2) continue;
+    Code72 base = found->second.value;
+    if (popcount(access.value ^ base ^ odd) <= 1) elements.push_back({found->second.cycle, word, false});
+    if (popcount(access.value ^ base ^ even) <= 1) elements.push_back({found->second.cycle, word, true});
+    element_rows[word].push_back(found->second.cycle);
+  }
+
+  // Patrol slot reads: the first read of a row in 16 cycles that belongs to
+  // no element, off the stuck word, which the host and the demand slots read.
+  std::vector<PatrolRead> patrol;
+  std::map<uint32_t, int64_t> last_access;
+  for (const auto& access : log.accesses) {
+    if (access.row >= kHomeRows) continue;
+    uint32_t word = word_index(access.bank, access.row);
+    int64_t  previous = last_access.count(word) ? last_access[word] : -1000;
+    last_access[word] = access.cycle;
+    if (access.write || word == stuck || access.cycle - previous < 16) continue;
+    bool in_element = false;
+    for (int64_t begin : element_rows[word]) in_element |= access.cycle >= begin && access.cycle <= begin + 9;
+    if (!in_element) patrol.push_back({access.cycle, word});
+  }
+  metric("demand_stuck_bit_host_reads", host_reads);
+  metric("demand_stuck_bit_patrol_slots", double(patrol.size()));
+  uint32_t reports = bench.apb_read(reg::kMarchFailCount);
+  metric("demand_stuck_bit_stuck_write_backs", stuck_backs);
+  metric("demand_stuck_bit_element_reports", reports);
+  expect(!patrol.empty() && patrol.front().cycle <= start + 2 * kPatrol + 16,
+         "no patrol read within two intervals of PATROL_EN");
+  expect(patrol.back().cycle >= end - 2 * kPatrol,
+         "last patrol read " + std::to_string(end - patrol.back().cycle) + " cycles before the window closed");
+  check_walk(patrol, 0, kPatrol, false, "patrol beside a recurring demand word");
+  if (patrol.size() > 1) {
+    metric("demand_stuck_bit_patrol_spacing_cycles",
+           double(patrol.back().cycle - patrol.front().cycle) / double(patrol.size() - 1));
+  }
+  expect(stuck_backs >= 10, "only " + std::to_string(stuck_backs) + " demand write-backs of the stuck word in " +
+                                std::to_string(host_reads) + " corrected reads");
+
+  // every soft flip written back by its patrol slot
+  std::map<uint32_t, int64_t> patrol_of;
+  for (const auto& read : patrol) patrol_of.emplace(read.word, read.cycle);
+  int written_back = 0;
+  for (const auto& item : flipped) {
+    auto slot = patrol_of.find(item.first);
+    expect(slot != patrol_of.end(), "no patrol slot on flipped " + where_of(item.first));
+    bool found = false;
+    for (const auto& access : log.writes(item.first)) {
+      found |= access.cycle > slot->second && access.cycle <= slot->second + 16 &&
+               access.value == hsiao::encode(item.second);
+    }
+    expect(found, "patrol slot at cycle " + std::to_string(slot->second) + " did not write back the flip of " +
+                      where_of(item.first));
+    expect(cells_of(bench, item.first) == hsiao::encode(item.second), where_of(item.first) + " not clean");
+    ++written_back;
+  }
+  expect_count(bench, reg::kScrubCeCount, uint32_t(written_back), "SCRUB_CE_COUNT");
+  expect_count(bench, reg::kScrubUeCount, 0, "SCRUB_UE_COUNT");
+  expect_count(bench, reg::kDemandDropCount, 0, "DEMAND_DROP_COUNT with one corrected word");
+
+  // pass elements in word order, none held back for long
+  expect(elements.size() >= 4, std::to_string(elements.size()) + " pass elements in the window");
+  int64_t worst_gap = 0;
+  for (size_t index = 1; index < elements.size(); ++index) {
+    const Element& before = elements[index - 1];
+    const Element& now    = elements[index];
+    bool in_order = before.second ? !now.second && now.word == (before.word + 1) % kWords
+                                  : now.second && now.word == before.word;
+    expect(in_order, "pass element " + std::to_string(int(now.second)) + " of word " + std::to_string(now.word) +
+                         " after element " + std::to_string(int(before.second)) + " of word " +
+                         std::to_string(before.word));
+    worst_gap = std::max(worst_gap, now.cycle - before.cycle);
+  }
+  metric("demand_stuck_bit_element_gap_cycles", double(worst_gap));
+  expect(worst_gap <= 2 * int64_t(kMarchInterval) && elements.back().cycle >= end - 2 * int64_t(kMarchInterval),
+         "pass elements stalled: longest gap " + std::to_string(worst_gap) + " cycles, last start " +
+             std::to_string(end - elements.back().cycle) + " cycles before the window closed");
+
+  // A recurring error starts a pair unless one is under way, and a pair
+  // takes far less than the 50 cycles between reads. Both elements of a
+  // pair fail on the stuck cell and count.
+  if (cam_full) {
+    expect(reports >= uint32_t(stuck_backs) / 2,
+           std::to_string(reports) + " element reports for " + std::to_string(stuck_backs) +
+               " recurring errors of a word left to ECC");
+  } else {
+    expect(reports >= 2, "no diagnostic pair on the recurring word");
+  }
+  expect_count(bench, reg::kRepairCount, repairs, "REPAIR_COUNT after the window");
+  expect(entry_of(bench, stuck) < 0, "stuck word moved to a spare");
+  bench.check_counts("after the window");
+  std::vector<uint32_t> words = {stuck};
+  for (const auto& item : flipped) words.push_back(item.first);
+  bench.read_back(words);
+}
+
 // ============================================================================
 // Throughput
 // ============================================================================
@@ -2089,6 +2454,8 @@ const ScrubCase kCases[] = {
     {"mode_scrub_off",             100000, test_scrub_off},
     {"mode_march_change",          100000, test_march_change},
     {"mode_scrub_interval",        100000, test_scrub_interval},
+    {"scrub_interval_change",      100000, test_interval_change},
+    {"scrub_demand_stuck_bit",     200000, test_demand_stuck_bit},
     {"scrub_throughput",           100000, test_scrub_throughput},
 };
 
