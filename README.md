@@ -103,7 +103,7 @@ make lint test elab mutants
 
 `.ci/run` installs what it needs and runs these targets. Other targets are
 `make synth` (full-size synthesis and timing), `make model` (protocol
-models, outside CI), `make formal` (proofs at small sizes, about 20 s),
+models, outside CI), `make formal` (proofs at small sizes, under 4 minutes),
 `make coverage` and `make pnr` (outside CI), and `make clean`. The tools behind each target and their versions are listed in
 tools/README.rst.
 
@@ -134,7 +134,7 @@ tools/README.rst.
 - The March coverage tests cover part of a pass (see above), not a whole
   pass.
 - Coverage and formal proofs are not in CI yet. `make formal` proves the
-  remap CAM rules, the scrub race, the write table, the word lock and the
+  remap CAM rules and control, the scrub race, the write table, the word lock and the
   held-read bound, but not the held-write bound, which a cover exceeds by
   one cycle with a source pattern the built sources are not known to offer
   (doc/verification.rst, section 11.4).
