@@ -66,8 +66,6 @@ The table below lists the instances of the top level and what each holds.
 | hf_scrub       | 1       | patrol timer and pointer, demand queue, one slot   | built      |
 |                |         | in flight                                          |            |
 +----------------+---------+----------------------------------------------------+------------+
-|                |         | error-log FIFO and interrupt sources in hf_regs    | not built  |
-+----------------+---------+----------------------------------------------------+------------+
 
 The element engine and the remap sequencer are placed in each bank because
 their data paths (base word, masked write data, compare) must meet the array
@@ -773,10 +771,7 @@ logical row and the physical row that was read.
 8.5 Connections
 ===============
 
-The table below gives the nets of hf_scrub at the top level. In this build
-the register file does not yet hold ``SCRUB_CTRL`` and diagnosis does not
-yet take scrub reports, so the controls are tied to their reset values
-(patrol and demand on, interval 1,024) and every report is taken at once.
+The table below gives the nets of hf_scrub at the top level.
 
 +-----------------------------------+-----------------------------------------------+
 | Net                               | Connects                                      |

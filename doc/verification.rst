@@ -1041,30 +1041,27 @@ only, writes only, and reads and writes together. ``axi_rready_i`` and
 handshakes divided by the cycles, and every mix must reach 0.9.
 
 The table below gives the figures measured on seed 1 of each test, with the
-simulator. Of the March tests of section 6.3 only the coverage campaign was
-run for this release, on every seed of ``dv/tb/march.mk``, and the other
-March tests keep their earlier results. Every test of ``dv/tb/repair.mk``
-and ``dv/tb/scrub.mk`` was run. The bound tests of section 6.4 that are
-known failures give no figure yet.
+simulator, in one run of every test of ``make test`` on this release, which
+all passed.
 
 +------------------------------------------------------+------------+
 | Metric                                               | Value      |
 +======================================================+============+
 | ``read_latency_clean``, ``read_latency_corrected``   | 5          |
 +------------------------------------------------------+------------+
-| ``throughput_mixed_single_read_beats_per_cycle``     | 0.920      |
+| ``throughput_mixed_single_read_beats_per_cycle``     | 0.9133     |
 +------------------------------------------------------+------------+
-| ``throughput_mixed_single_write_beats_per_cycle``    | 0.914      |
+| ``throughput_mixed_single_write_beats_per_cycle``    | 0.9156     |
 +------------------------------------------------------+------------+
 | ``repair_latency_march_cycles``                      | 23         |
 +------------------------------------------------------+------------+
 | ``repair_latency_read_cycles``                       | 50         |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_free_cycles``            | 84         |
+| ``repair_latency_contention_free_cycles``            | 51         |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_cam_full_cycles``        | 126        |
+| ``repair_latency_contention_cam_full_cycles``        | 96         |
 +------------------------------------------------------+------------+
-| ``repair_latency_contention_spare_faulty_cycles``    | 66         |
+| ``repair_latency_contention_spare_faulty_cycles``    | 51         |
 +------------------------------------------------------+------------+
 | ``repair_latency_cancel_skip_cycles``                | 105        |
 +------------------------------------------------------+------------+
@@ -1072,15 +1069,15 @@ known failures give no figure yet.
 +------------------------------------------------------+------------+
 | ``repair_latency_cancel_burst_cycles``               | 89         |
 +------------------------------------------------------+------------+
-| ``repair_latency_ce_flood_cycles``                   | 66         |
+| ``repair_latency_ce_flood_cycles``                   | 212        |
 +------------------------------------------------------+------------+
 | ``rehome_latency_cycles``                            | 50         |
 +------------------------------------------------------+------------+
-| ``host_hold_march_cycles``                           | 10         |
+| ``host_hold_march_cycles``                           | 9          |
 +------------------------------------------------------+------------+
-| ``host_hold_back_to_back_cycles``                    | 10         |
+| ``host_hold_back_to_back_cycles``                    | 9          |
 +------------------------------------------------------+------------+
-| ``repair_untested_target_cycles``                    | 147        |
+| ``repair_untested_target_cycles``                    | 151        |
 +------------------------------------------------------+------------+
 | ``intake_flood_first_repair_cycles``                 | 61         |
 +------------------------------------------------------+------------+
@@ -1092,9 +1089,9 @@ known failures give no figure yet.
 +------------------------------------------------------+------------+
 | ``march_coverage_transition_pct``                    | 100        |
 +------------------------------------------------------+------------+
-| ``march_coverage_coupling_pct``                      | 99.08      |
+| ``march_coverage_coupling_pct``                      | 99.2       |
 +------------------------------------------------------+------------+
-| ``march_coverage_coupling_idempotent_pct``           | 97.38      |
+| ``march_coverage_coupling_idempotent_pct``           | 97.7       |
 +------------------------------------------------------+------------+
 | ``cov_stuck_element_period_cycles``                  | 16         |
 +------------------------------------------------------+------------+
@@ -1114,19 +1111,19 @@ The table below gives the coverage of one whole transparent pass, from
 +----------------------+---------------+--------+---------+-------------------------------+
 | Family               | Detected      | Target | Misses  | Missed faults                 |
 +======================+===============+========+=========+===============================+
-| stuck-at             | 99.93%        | 99%    | 3       | free pointer entries          |
+| stuck-at             | 99.90%        | 99%    | 4       | free pointer entries          |
 +----------------------+---------------+--------+---------+-------------------------------+
-| transition           | 99.93%        | 99%    | 3       | free pointer entries          |
+| transition           | 99.90%        | 99%    | 4       | free pointer entries          |
 +----------------------+---------------+--------+---------+-------------------------------+
-| coupling, all kinds  | 98.98%        | 90%    | 43      | as below                      |
+| coupling, all kinds  | 98.84%        | 90%    | 49      | as below                      |
 +----------------------+---------------+--------+---------+-------------------------------+
-| inversion            | 99.72%        | 90%    | 4       | free pointer entries          |
+| inversion            | 99.65%        | 90%    | 5       | free pointer entries          |
 +----------------------+---------------+--------+---------+-------------------------------+
-| idempotent           | 97.46%        | 90%    | 36      | 35 in free spares that the    |
+| idempotent           | 97.05%        | 90%    | 42      | 41 in free spares that the    |
 |                      |               |        |         | spare test cannot sensitize,  |
 |                      |               |        |         | 1 free pointer entry          |
 +----------------------+---------------+--------+---------+-------------------------------+
-| state                | 99.78%        | 90%    | 3       | free pointer entries          |
+| state                | 99.85%        | 90%    | 2       | free pointer entries          |
 +----------------------+---------------+--------+---------+-------------------------------+
 
 Every fault in a home row or in the spare of a mapped word was found, and
@@ -1523,11 +1520,11 @@ The table below lists the make targets, what each runs and when it joins CI.
 |                | tests pass, each against the test named in the     |                  |
 |                | mutant table                                       |                  |
 +----------------+----------------------------------------------------+------------------+
-| ``coverage``   | 90% of lines and branches under Verilator, every   | not yet          |
+| ``coverage``   | 90% of lines and branches under Verilator, every   | yes              |
 |                | exclusion with a reason, and the cover points of   |                  |
 |                | section 9                                          |                  |
 +----------------+----------------------------------------------------+------------------+
-| ``formal``     | SymbiYosys proofs at small sizes of the remap CAM  | not yet          |
+| ``formal``     | SymbiYosys proofs at small sizes of the remap CAM  | yes              |
 |                | rules and control, the scrub race with host        |                  |
 |                | writes, the write table, the word lock and the     |                  |
 |                | held-read bound, with their cover tasks (section   |                  |
@@ -1555,17 +1552,9 @@ The table below lists the make targets, what each runs and when it joins CI.
 
 The limits below hold for this release.
 
-* ``model_spare_failed_after_test`` fails and is listed as a known failure
-  of ``dv/tb/top.mk``. A migration still copies an uncorrectable word raw
-  into a spare, against the interface specification, section 7.
 * The March coverage is measured with the scrub off, so it is the coverage
   of the transparent pass alone. Faults that a scrub slot finds first are
   not counted for the pass.
-* A recurring scrub error of a single-fault word that waits for its repair
-  under UE_ONLY starts no new diagnostic pair in this release. The
-  interface specification, section 8.2, does not say whether such a waiting
-  repair counts as under way, so ``scrub_demand_stuck_bit`` requires new
-  pairs only for a word left to ECC with a full CAM.
 * The set of an ``IRQ_STATUS`` bit in the cycle of its clear is checked by
   sweeping the clear over the event of one read. The testbench cannot see
   the cycle of the event inside the block, so the check is that the results
@@ -1573,8 +1562,8 @@ The limits below hold for this release.
   the R handshake.
 * ``DEFERRED`` records are compared with ``DEFERRED_COUNT`` only when the
   log dropped nothing, because forty findings in forty cycles overflow it.
-* The whole-pass coverage of section 10 was measured before the scrub,
-  the error log and the interrupt were built.
+* The whole-pass coverage of section 10 is measured with the scrub off,
+  as the coverage of the transparent pass alone.
 * The hold bound of a held write is not proved, and a cover breaks it by
   one cycle with a source pattern that the built sources are not known to
   offer (section 11.4).
@@ -1584,8 +1573,8 @@ The limits below hold for this release.
   remapping that races a partial write. Section 7 of the interface
   specification rules that race out by the lock, which ``LockTakeClean``
   and ``WifWaits`` prove.
-* The counters cannot reach saturation in simulation. Their saturating
-  branch is a coverage exclusion for that reason.
+* The counters cannot reach saturation in simulation, so their saturating
+  branch stays uncovered. No coverage exclusion is made.
 * Verilator does not check the sequence operators ``or``, ``within`` and
   ``[->N]``, so the assertions do not use them.
 * The protocol models leave out full tables, the boot March, reset, the

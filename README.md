@@ -54,12 +54,12 @@ from the top-level tests on seed 1 unless stated.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
-| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | @@THROUGHPUT@@ | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
-| One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 3 misses) | `make march-pass` |
-| One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 3 misses) | `make march-pass` |
-| One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults; inversion 99.7%, idempotent 97.1%, state 99.9%) | `make march-pass` |
-| Two-fault word served from a spare | within 256 cycles, no write lost | @@REPAIR@@ | `make test` (`repair_latency*`, `repair_word_traffic`, `ue_in_ce_flood`, `intake_flood`) |
-| Host held on a locked word | at most 12 cycles | @@HOLD@@ | `make test` (`march_host_hold`, `repair_word_traffic`, `march_word_traffic`) |
+| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.84 beats per cycle with single-beat bursts (0.91 read and 0.92 write), 1.92 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
+| One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses) | `make march-pass` |
+| One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses) | `make march-pass` |
+| One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%) | `make march-pass` |
+| Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 50 found by a read, 51 under saturating partial writes, 96 with the CAM full, 137 under back-to-back beats to the word, 61 during a flood of uncorrectable reads on two other banks, 212 worst seen (a read found among corrected-read floods) | `make test` (`repair_latency*`, `repair_word_traffic`, `ue_in_ce_flood`, `intake_flood`) |
+| Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word | `make test` (`march_host_hold`, `repair_word_traffic`, `march_word_traffic`) |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | @@SLACK@@ | `make synth` |
 | Cells and macros | 56 macros | @@CELLS@@ | `make synth` |
 
@@ -128,4 +128,41 @@ tools/README.rst.
 
 ## Known issues
 
-@@KNOWN@@
+- The 256-cycle repair bound is met in every test (212 cycles at worst) but
+  not proven. The sum of the worst case of every step in
+  doc/architecture.rst, section 12, comes to 318 cycles, because the
+  diagnosis intake, the pass elements ahead of a diagnostic pair and the
+  delays of the sequence starts are all counted at their worst at once.
+- The 12-cycle hold of a held host read is proven at small sizes, and the
+  hold of a held write is asserted in every simulation but not proven. A
+  formal cover reaches a write held 13 cycles with a pattern of maintenance
+  requests (an owner stepping in every slot up to slot 10 while a
+  write-back waits, then a request in its close cycle) that the built
+  sources are not known to offer (doc/verification.rst, section 11).
+- A multi-fault finding that finds all 32 diagnosis entries busy is
+  deferred, counted in DEFERRED_COUNT and logged, and found again on the
+  next pass. It is not reported as unrepaired even when no spare of its
+  bank could take it (design review, R-6).
+- An unrepaired word can be counted twice in UNREPAIRED_COUNT when its
+  diagnosis entry was replaced, which happens only while 16 or more
+  unrepaired words are held (interface specification, section 8.2).
+- Diagnosis does not see full host writes. A word whose diagnostic pair
+  proved no bit stays flagged, and if it is rewritten and then gains two
+  hard faults with no corrected read in between, it is found by the next
+  transparent pass, outside the 256-cycle bound (interface specification,
+  section 8.2).
+- The spare test does not sensitize idempotent coupling faults in free
+  spares that force the victim to 1, and a free spare at the RC1F pointer,
+  tested ahead of need, is not tested again within the pass. These are the
+  misses of `make march-pass`.
+- The protocol models of `make model` predate the lock count, the held-beat
+  rules and the scrub slot, which they do not model.
+- The campaign figures above were recorded before the last changes to the
+  diagnostic-pair order and the lock rules, and `make campaign` has not been
+  run since.
+- @@SYNTHISSUE@@
+- The full design has not been placed and routed, and no equivalence check
+  or gate-level test of its netlist has been run.
+- Only the testbench's cover points gate `make coverage`. The cover
+  properties of the RTL are counted in the coverage data but not checked.
+- @@CITIME@@
