@@ -212,6 +212,36 @@ inline std::vector<CamEntry> read_cam_table(Bench& bench, int bank) {
   return table;
 }
 
+// The valid entry that maps the word, or -1
+inline int mapped_entry_of(Bench& bench, uint32_t word) {
+  for (const auto& entry : read_cam_table(bench, RefModel::bank_of(word))) {
+    if (entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(RefModel::row_of(word))) {
+      return entry.index;
+    }
+  }
+  return -1;
+}
+
+// One test of a test file's table, and the lookup that runs it by name
+struct NamedCase {
+  const char* name;
+  int64_t     budget;
+  void (*body)(Bench&);
+};
+
+template <size_t N>
+bool run_named_case(const NamedCase (&cases)[N], const std::string& name, Bench& bench,
+                    int& status) {
+  for (const auto& test : cases) {
+    if (name != test.name) continue;
+    bench.set_budget(test.budget);
+    test.body(bench);
+    status = 0;
+    return true;
+  }
+  return false;
+}
+
 // Keeps up to 24 reads and 24 writes outstanding for a warm-up and then a
 // measured window, and returns the R and W beats per cycle of the window.
 struct BeatRates {

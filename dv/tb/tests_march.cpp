@@ -1634,13 +1634,7 @@ void test_throughput(Bench& bench) {
 // Test table
 // ============================================================================
 
-struct MarchCase {
-  const char* name;
-  int64_t     budget;
-  void (*body)(Bench&);
-};
-
-const MarchCase kCases[] = {
+const NamedCase kCases[] = {
     {"march_cov_stuck",      700000, test_cov_stuck},
     {"march_cov_transition", 700000, test_cov_transition},
     {"march_cov_coupling",   700000, test_cov_coupling},
@@ -1660,12 +1654,5 @@ const MarchCase kCases[] = {
 }  // namespace
 
 bool march_test(const std::string& name, Bench& bench, int& status) {
-  for (const auto& test : kCases) {
-    if (name != test.name) continue;
-    bench.set_budget(test.budget);
-    test.body(bench);
-    status = 0;
-    return true;
-  }
-  return false;
+  return run_named_case(kCases, name, bench, status);
 }

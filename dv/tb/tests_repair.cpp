@@ -205,44 +205,16 @@ struct Sequence {
 // Remap table and diagnosis registers
 // ============================================================================
 
-struct Entry {
-  int      index = 0;
-  uint32_t row   = 0;
-  uint32_t state = 0;
-  bool     multi = false;
-  int      rc2f  = 0;
-  int      rc1f  = 0;
-};
-
-Entry read_entry(Bench& bench, int bank, int index) {
-  bench.apb_write(reg::kRemapIndex, uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
-  uint32_t value = bench.apb_read(reg::kRemapEntry);
-  Entry entry;
-  entry.index = index;
-  entry.row   = (value & HF_BISR_REMAP_ENTRY_ROW_MASK) >> HF_BISR_REMAP_ENTRY_ROW_SHIFT;
-  entry.state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
-  entry.multi = (value & HF_BISR_REMAP_ENTRY_MULTI_MASK) != 0;
-  entry.rc2f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT));
-  entry.rc1f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT));
-  return entry;
-}
-
 // valid entries of a bank by logical row
 std::map<uint32_t, int> mapped_rows(Bench& bench, int bank) {
   std::map<uint32_t, int> rows;
   for (int index = 0; index < 64; ++index) {
-    Entry entry = read_entry(bench, bank, index);
+    CamEntry entry = read_cam_entry(bench, bank, index);
     if (entry.state == HF_BISR_REMAP_STATE_VALID) rows[entry.row] = index;
   }
   return rows;
 }
 
-// entry index that maps the word, or -1
-int entry_of(Bench& bench, uint32_t word) {
-  auto rows  = mapped_rows(bench, RefModel::bank_of(word));
-  auto found = rows.find(uint32_t(RefModel::row_of(word)));
-  return found == rows.end() ? -1 : found->second;
-}
 
 int count_unmapped(Bench& bench, int bank, const std::vector<uint32_t>& words) {
   auto rows  = mapped_rows(bench, bank);
@@ -716,7 +688,7 @@ RoundResult repair_under_traffic(Bench& bench, uint32_t word, const Timing& timi
   expect(result.latency <= kRepairBound, where + ": two-fault word served from a spare " +
                                              std::to_string(result.latency) + " cycles after it was found");
   check_hold(result.hold, where);
-  expect(entry_of(bench, word) >= 0, where + ": word has no valid remap entry after its repair");
+  expect(mapped_entry_of(bench, word) >= 0, where + ": word has no valid remap entry after its repair");
   bench.read_back({word});
   return result;
 }
@@ -761,7 +733,7 @@ void test_repair_word_traffic(Bench& bench) {
     expect_register(bench, reg::kRepairCount, repairs + 2, name + ": REPAIR_COUNT");
     expect_register(bench, reg::kUnrepairCount, 0, name + ": UNREPAIRED_COUNT");
     if (phase != 0) {
-      Entry first = read_entry(bench, bank, 0);
+      CamEntry first = read_cam_entry(bench, bank, 0);
       expect(first.state == HF_BISR_REMAP_STATE_RETIRED, name + ": faulty spare 0 not retired");
       if (phase == 2) bench.model.cover.hit("freed_spare_retired");
     }
@@ -878,7 +850,7 @@ void test_march_word_traffic(Bench& bench) {
         expect(fails >= low && fails <= 2, where + ": MARCH_FAIL_COUNT rose by " + std::to_string(fails) +
                                                ", expected " + (low == 2 ? "2" : "1 or 2"));
         expect_register(bench, reg::kDiagLast, diag_last_value(word, 1, 1), where + ": DIAG_LAST");
-        int entry = entry_of(bench, word);
+        int entry = mapped_entry_of(bench, word);
         if (phase == 0) {
           expect(entry < 0, where + ": single-fault word mapped although the CAM was full");
         } else {
@@ -893,7 +865,7 @@ void test_march_word_traffic(Bench& bench) {
                                                                                  ": REPAIR_COUNT");
     expect_register(bench, reg::kUnrepairCount, 0, std::string(names[phase]) + ": UNREPAIRED_COUNT");
     if (phase == 1) {
-      Entry last = read_entry(bench, bank, 63);
+      CamEntry last = read_cam_entry(bench, bank, 63);
       expect(last.state == HF_BISR_REMAP_STATE_RETIRED, "faulty spare 63 not retired");
     }
   }
@@ -1106,7 +1078,7 @@ void test_intake_flood(Bench& bench) {
   int64_t dropped = optional_register(bench, HF_BISR_EVENT_DROP_COUNT);
   metric("intake_flood_event_drops", double(dropped));
   bench.check_counts("after the flood");
-  expect(entry_of(bench, first) >= 0 && entry_of(bench, second) >= 0, "repaired words not mapped");
+  expect(mapped_entry_of(bench, first) >= 0 && mapped_entry_of(bench, second) >= 0, "repaired words not mapped");
   bench.set_march(false, kMarchInterval);
   bench.read_back({first, second, marched});
 }
@@ -1190,7 +1162,7 @@ void test_march_reports_busy(Bench& bench) {
   expect(elements == int(2 * count), std::to_string(elements) + " elements ran on the " + std::to_string(count) +
                                          " single-fault words, expected " + std::to_string(2 * count));
   for (size_t index = 0; index < pairs.size(); ++index) {
-    expect(entry_of(bench, pairs[index]) >= 0, "two-fault word " + word_name(pairs[index]) + " not repaired");
+    expect(mapped_entry_of(bench, pairs[index]) >= 0, "two-fault word " + word_name(pairs[index]) + " not repaired");
   }
   for (int bank = 0; bank < kBanks; ++bank) {
     std::vector<uint32_t> own;
@@ -1257,7 +1229,7 @@ void back_to_back_free(Bench& bench, const Timing& timing, std::vector<int64_t>&
   }
   saturate = false;
   bench.drain();
-  for (uint32_t target : targets) expect(entry_of(bench, target) >= 0, word_name(target) + " not mapped");
+  for (uint32_t target : targets) expect(mapped_entry_of(bench, target) >= 0, word_name(target) + " not mapped");
   bench.read_back(targets);
   bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
 }
@@ -1309,7 +1281,7 @@ void test_repair_untested_target(Bench& bench) {
   for (size_t index = 0; index < targets.size(); ++index) {
     if (index == 1) {
       // the next victim's spare fails its test once freed
-      Entry victim = read_entry(bench, bank, 1);
+      CamEntry victim = read_cam_entry(bench, bank, 1);
       expect(victim.state == HF_BISR_REMAP_STATE_VALID, "entry 1 not valid before the second repair");
       Code72 spare = bench.cells.peek(bank, kHomeRows + 1);
       stick(bench, bank, kHomeRows + 1, 33, spare.bit(33));
@@ -1337,10 +1309,10 @@ void test_repair_untested_target(Bench& bench) {
   bench.set_march(false, kMarchInterval);
   expect_register(bench, reg::kRepairCount, repairs + uint32_t(targets.size()), "REPAIR_COUNT");
   expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
-  expect(read_entry(bench, bank, 1).state == HF_BISR_REMAP_STATE_RETIRED, "failing freed spare 1 not retired");
+  expect(read_cam_entry(bench, bank, 1).state == HF_BISR_REMAP_STATE_RETIRED, "failing freed spare 1 not retired");
   int cancelled = count_unmapped(bench, bank, singles);
   expect(cancelled == 4, std::to_string(cancelled) + " single-fault entries cancelled, expected 4");
-  for (uint32_t target : targets) expect(entry_of(bench, target) >= 0, word_name(target) + " not mapped");
+  for (uint32_t target : targets) expect(mapped_entry_of(bench, target) >= 0, word_name(target) + " not mapped");
   bench.read_back(targets);
   bench.read_back(singles);
   bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
@@ -1350,13 +1322,7 @@ void test_repair_untested_target(Bench& bench) {
 // Test table
 // ============================================================================
 
-struct RepairCase {
-  const char* name;
-  int64_t     budget;
-  void (*body)(Bench&);
-};
-
-const RepairCase kCases[] = {
+const NamedCase kCases[] = {
     {"repair_word_traffic",     400000, test_repair_word_traffic},
     {"march_word_traffic",      200000, test_march_word_traffic},
     {"intake_flood",            100000, test_intake_flood},
@@ -1367,12 +1333,5 @@ const RepairCase kCases[] = {
 }  // namespace
 
 bool repair_test(const std::string& name, Bench& bench, int& status) {
-  for (const auto& test : kCases) {
-    if (name != test.name) continue;
-    bench.set_budget(test.budget);
-    test.body(bench);
-    status = 0;
-    return true;
-  }
-  return false;
+  return run_named_case(kCases, name, bench, status);
 }

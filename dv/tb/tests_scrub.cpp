@@ -337,43 +337,6 @@ void clear_irq(Bench& bench) { bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_ALL)
 // Remap table
 // ============================================================================
 
-struct Entry {
-  int      index = 0;
-  uint32_t row   = 0;
-  uint32_t state = 0;
-  bool     multi = false;
-  int      rc2f  = 0;
-  int      rc1f  = 0;
-};
-
-Entry read_entry(Bench& bench, int bank, int index) {
-  bench.apb_write(reg::kRemapIndex, uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
-  uint32_t value = bench.apb_read(reg::kRemapEntry);
-  Entry entry;
-  entry.index = index;
-  entry.row   = (value & HF_BISR_REMAP_ENTRY_ROW_MASK) >> HF_BISR_REMAP_ENTRY_ROW_SHIFT;
-  entry.state = (value & HF_BISR_REMAP_ENTRY_STATE_MASK) >> HF_BISR_REMAP_ENTRY_STATE_SHIFT;
-  entry.multi = (value & HF_BISR_REMAP_ENTRY_MULTI_MASK) != 0;
-  entry.rc2f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC2F_MASK) >> HF_BISR_REMAP_ENTRY_RC2F_SHIFT));
-  entry.rc1f  = int(int8_t((value & HF_BISR_REMAP_ENTRY_RC1F_MASK) >> HF_BISR_REMAP_ENTRY_RC1F_SHIFT));
-  return entry;
-}
-
-std::vector<Entry> read_table(Bench& bench, int bank) {
-  std::vector<Entry> table;
-  for (int index = 0; index < 64; ++index) table.push_back(read_entry(bench, bank, index));
-  return table;
-}
-
-// The valid entry that maps the word, or -1
-int entry_of(Bench& bench, uint32_t word) {
-  for (const auto& entry : read_table(bench, RefModel::bank_of(word))) {
-    if (entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(RefModel::row_of(word))) {
-      return entry.index;
-    }
-  }
-  return -1;
-}
 
 uint32_t alloc_value(uint32_t word, bool multi) {
   return (uint32_t(RefModel::row_of(word)) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
@@ -921,9 +884,9 @@ void test_recur(Bench& bench) {
   wait_repairs(bench, 1, 3000, "single-fault word found by the scrub");
   bench.ticks(50);
 
-  int entry = entry_of(bench, word);
+  int entry = mapped_entry_of(bench, word);
   expect(entry >= 0, "recurring word not mapped after its repair");
-  Entry mapped = read_entry(bench, 3, entry);
+  CamEntry mapped = read_cam_entry(bench, 3, entry);
   expect(!mapped.multi, "recurring word mapped as multi-fault");
   expect_count(bench, reg::kScrubCeCount, 0, "SCRUB_CE_COUNT after a recurring error");
   uint32_t fails = bench.apb_read(reg::kMarchFailCount);
@@ -1018,7 +981,7 @@ void test_mapped_word(Bench& bench) {
   ArrayLog log(bench);
   uint32_t word = word_index(5, 3001);
   allocate(bench, {word}, false);
-  int entry = entry_of(bench, word);
+  int entry = mapped_entry_of(bench, word);
   expect(entry >= 0, "allocated word has no entry");
   uint64_t data = bench.random();
   write_word(bench, word, data);
@@ -1180,8 +1143,8 @@ void test_ue_in_ce_flood(Bench& bench) {
   auto found = records_of(records, HF_BISR_LOG_HOST_UE, bank, 3500);
   expect(found.size() == 1 && found[0].syndrome == syndrome && !found[0].spare,
          "HOST_UE record of the word with syndrome " + hex32(syndrome) + " expected:" + listing(records));
-  int entry = entry_of(bench, word);
-  expect(entry >= 0 && read_entry(bench, bank, entry).multi, "word of the flood not mapped as multi-fault");
+  int entry = mapped_entry_of(bench, word);
+  expect(entry >= 0 && read_cam_entry(bench, bank, entry).multi, "word of the flood not mapped as multi-fault");
   ReadResult read = read_word(bench, word);
   expect(read.resp == RespOkay && read.data == data, "repaired word read " + hex64(read.data));
   expect(irq_status(bench) & HF_BISR_IRQ_HOST_UE, "HOST_UE not set by the flood's uncorrectable read");
@@ -1274,8 +1237,8 @@ void test_boot_stuck_column_log(Bench& bench) {
     }
   }
   expect(boot_records > 0, "no BOOT record among the first 32:" + listing(records));
-  int entry = entry_of(bench, word_index(multi_bank, multi_row));
-  expect(entry >= 0 && read_entry(bench, multi_bank, entry).multi, "two-fault boot row not mapped as multi-fault");
+  int entry = mapped_entry_of(bench, word_index(multi_bank, multi_row));
+  expect(entry >= 0 && read_cam_entry(bench, multi_bank, entry).multi, "two-fault boot row not mapped as multi-fault");
   ReadResult read = read_word(bench, word_index(multi_bank, multi_row));
   expect(read.resp == RespOkay && read.data == 0, "two-fault boot row does not read zero");
 }
@@ -1287,7 +1250,7 @@ std::vector<std::pair<int, int>> fill_and_find(Bench& bench, int bank, const std
   std::vector<uint32_t> fill;
   for (int index = 0; index < 64; ++index) fill.push_back(word_index(bank, 500 + 3 * index));
   allocate(bench, fill, true);
-  Entry pointers = read_entry(bench, bank, 0);
+  CamEntry pointers = read_cam_entry(bench, bank, 0);
   expect(pointers.rc2f > pointers.rc1f, "CAM not full after 64 multi-fault allocations");
   std::vector<std::pair<int, int>> pairs;
   for (uint32_t word : words) {
@@ -1610,7 +1573,7 @@ void test_errlog_overflow(Bench& bench) {
   repaired.kind  = HF_BISR_LOG_REPAIRED;
   repaired.bank  = 7;
   repaired.row   = 4000;
-  repaired.entry = entry_of(bench, mapped);
+  repaired.entry = mapped_entry_of(bench, mapped);
   expected.push_back(repaired);
 
   uint32_t flagged = flag_word(bench, word_index(2, 1111));
@@ -1723,7 +1686,7 @@ void test_save_restore(Bench& bench) {
   std::vector<Saved> table;
   for (int bank = 0; bank < kBanks; ++bank) {
     uint32_t before  = changes_of(bench, bank);
-    auto     entries = read_table(bench, bank);
+    auto     entries = read_cam_table(bench, bank);
     uint32_t after   = changes_of(bench, bank);
     expect(before == after, "REMAP_CHANGES of bank " + std::to_string(bank) + " went from " +
                                 std::to_string(before) + " to " + std::to_string(after) + " in a quiet save");
@@ -1746,7 +1709,7 @@ void test_save_restore(Bench& bench) {
   bench.ticks(20);
   for (int bank = 0; bank < 5; ++bank) {
     expect(changes_of(bench, bank) == 0, "REMAP_CHANGES not zero after reset");
-    expect(entry_of(bench, word_index(bank, 100 * (bank + 1))) < 0, "an entry survived the reset");
+    expect(mapped_entry_of(bench, word_index(bank, 100 * (bank + 1))) < 0, "an entry survived the reset");
   }
 
   // restore, one request at a time
@@ -1760,8 +1723,8 @@ void test_save_restore(Bench& bench) {
                                                                                     std::to_string(saved.bank));
   }
   for (const auto& saved : table) {
-    int entry = entry_of(bench, word_index(saved.bank, saved.row));
-    expect(entry >= 0 && read_entry(bench, saved.bank, entry).multi == saved.multi,
+    int entry = mapped_entry_of(bench, word_index(saved.bank, saved.row));
+    expect(entry >= 0 && read_cam_entry(bench, saved.bank, entry).multi == saved.multi,
            "restored " + where_of(word_index(saved.bank, saved.row)) + " has no entry of its class");
   }
   bench.apb_write(reg::kInitCtrl, 1);
@@ -1867,7 +1830,7 @@ TrafficMix upper_mix(Bench& bench) {
 
 int count_mapped(Bench& bench, const std::vector<uint32_t>& words) {
   int mapped = 0;
-  for (uint32_t word : words) mapped += entry_of(bench, word) >= 0 ? 1 : 0;
+  for (uint32_t word : words) mapped += mapped_entry_of(bench, word) >= 0 ? 1 : 0;
   return mapped;
 }
 
@@ -1909,7 +1872,7 @@ void test_policy_switch(Bench& bench) {
     int mapped = count_mapped(bench, singles);
     expect(mapped == (policy ? 3 : 0), "phase " + std::to_string(phase) + ": " + std::to_string(mapped) +
                                            " single-fault words mapped under policy " + std::to_string(policy));
-    expect(entry_of(bench, pair) >= 0, "phase " + std::to_string(phase) + ": two-fault word not mapped");
+    expect(mapped_entry_of(bench, pair) >= 0, "phase " + std::to_string(phase) + ": two-fault word not mapped");
     if (policy) {
       expected_repairs += 3;
       repaired.insert(repaired.end(), singles.begin(), singles.end());
@@ -1926,7 +1889,7 @@ void test_policy_switch(Bench& bench) {
     upper_traffic(bench, mix, 400);
     bench.drain();
     bench.ticks(600);
-    if (entry_of(bench, racer) >= 0) {
+    if (mapped_entry_of(bench, racer) >= 0) {
       ++expected_repairs;
       repaired.push_back(racer);
       bench.model.cover.hit("policy_switch_repaired");
@@ -2226,7 +2189,7 @@ void test_demand_stuck_bit(Bench& bench) {
     std::vector<uint32_t> fill;
     for (int index = 0; index < 64; ++index) fill.push_back(word_index(3, 500 + 3 * index));
     allocate(bench, fill, true);
-    Entry pointers = read_entry(bench, 3, 0);
+    CamEntry pointers = read_cam_entry(bench, 3, 0);
     expect(pointers.rc2f > pointers.rc1f, "CAM not full after 64 multi-fault allocations");
   } else {
     bench.apb_write(reg::kRepairCtrl, HF_BISR_POLICY_UE_ONLY);
@@ -2383,7 +2346,7 @@ void test_demand_stuck_bit(Bench& bench) {
     expect(reports >= 2, "no diagnostic pair on the recurring word");
   }
   expect_count(bench, reg::kRepairCount, repairs, "REPAIR_COUNT after the window");
-  expect(entry_of(bench, stuck) < 0, "stuck word moved to a spare");
+  expect(mapped_entry_of(bench, stuck) < 0, "stuck word moved to a spare");
   bench.check_counts("after the window");
   std::vector<uint32_t> words = {stuck};
   for (const auto& item : flipped) words.push_back(item.first);
@@ -2424,13 +2387,7 @@ void test_scrub_throughput(Bench& bench) {
 // Test table
 // ============================================================================
 
-struct ScrubCase {
-  const char* name;
-  int64_t     budget;
-  void (*body)(Bench&);
-};
-
-const ScrubCase kCases[] = {
+const NamedCase kCases[] = {
     {"scrub_flip_during_rmw",      200000, test_flip_during_rmw},
     {"scrub_rmw_race",             100000, test_rmw_race},
     {"scrub_patrol_order",         600000, test_patrol_order},
@@ -2462,12 +2419,5 @@ const ScrubCase kCases[] = {
 }  // namespace
 
 bool scrub_test(const std::string& name, Bench& bench, int& status) {
-  for (const auto& test : kCases) {
-    if (name != test.name) continue;
-    bench.set_budget(test.budget);
-    test.body(bench);
-    status = 0;
-    return true;
-  }
-  return false;
+  return run_named_case(kCases, name, bench, status);
 }
