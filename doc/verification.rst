@@ -1562,6 +1562,10 @@ The limits below hold for this release.
   the R handshake.
 * ``DEFERRED`` records are compared with ``DEFERRED_COUNT`` only when the
   log dropped nothing, because forty findings in forty cycles overflow it.
+* ``scrub_rmw_race`` flips and finally compares the home row of each of its
+  words. A word that a repair moves into a spare during the test would be
+  checked against the wrong row, so the test would fail without a design
+  fault. No word moves on seeds 1 to 16 of this release.
 * The whole-pass coverage of section 10 is measured with the scrub off,
   as the coverage of the transparent pass alone.
 * The hold bound of a held write is not proved, and a cover breaks it by

@@ -60,8 +60,8 @@ from the top-level tests on seed 1 unless stated.
 | One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%) | `make march-pass` |
 | Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 50 found by a read, 51 under saturating partial writes, 96 with the CAM full, 137 under back-to-back beats to the word, 61 during a flood of uncorrectable reads on two other banks, 212 worst seen (a read found among corrected-read floods) | `make test` (`repair_latency*`, `repair_word_traffic`, `ue_in_ce_flood`, `intake_flood`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word | `make test` (`march_host_hold`, `repair_word_traffic`, `march_word_traffic`) |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | @@SLACK@@ | `make synth` |
-| Cells and macros | 56 macros | @@CELLS@@ | `make synth` |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +5 ps estimated after buffering and clock tree, -160 ps before buffering | `make synth` |
+| Cells and macros | 56 macros | 264,932 cells, 56 macros | `make synth` |
 
 The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 over
 every row in service and every free spare of all eight banks, with the
@@ -75,7 +75,16 @@ measurement on the first 7,168 words of a pass (`march_cov_*`).
 The table below gives the cells of each unit from the same synthesis run. A
 gate counts toward the unit whose registers or macros it feeds.
 
-@@UNITS@@
+| Unit | Cells |
+|---|---|
+| hf_axi_port | 14,124 |
+| hf_bank, each of 8 | 25,135 to 25,613 |
+| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, glue | 11,496, 9,964, 2,324, 446, 717, 666 |
+| hf_tmarch | 7,556 |
+| hf_scrub | 6,747 |
+| hf_diag | 24,882 |
+| hf_regs (with the 32-record error log) | 7,088 |
+| top-level glue and port logic | 1,899 |
 
 The fault campaign of `make campaign` is printed and not gated. It places
 Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
@@ -157,10 +166,18 @@ tools/README.rst.
   misses of `make march-pass`.
 - The protocol models of `make model` predate the lock count, the held-beat
   rules and the scrub slot, which they do not model.
+- `scrub_rmw_race` flips and finally compares the home row of each of its
+  words, so a word that a repair moves into a spare during the test would be
+  checked against the wrong row and the test would fail without a design
+  fault. It passes on seeds 1 to 16 of this build, where no word moves.
 - The campaign figures above were recorded before the last changes to the
   diagnostic-pair order and the lock rules, and `make campaign` has not been
   run since.
-- @@SYNTHISSUE@@
+- Before buffering, the worst register-to-register path misses 2,353 ps by
+  160 ps. It runs from the scrub's request register through the remap
+  lookups and the arbitration of every bank to the boot March's request
+  register. The synthesis estimate after buffering meets by 5 ps on the same
+  path, which leaves no margin for layout.
 - The full design has not been placed and routed, and no equivalence check
   or gate-level test of its netlist has been run.
 - Only the testbench's cover points gate `make coverage`. The cover
