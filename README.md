@@ -182,4 +182,6 @@ tools/README.rst.
   or gate-level test of its netlist has been run.
 - Only the testbench's cover points gate `make coverage`. The cover
   properties of the RTL are counted in the coverage data but not checked.
-- @@CITIME@@
+- `.ci/run` takes about 38 minutes on 8 cores, over the half-hour aim of CI.
+  Coverage takes 21 of them, 14 in the compile of the instrumented top-level
+  testbench, and `make test` takes 8.
