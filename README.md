@@ -62,6 +62,9 @@ from the top-level tests on seed 1 unless stated.
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word | `make test` (`march_host_hold`, `repair_word_traffic`, `march_word_traffic`) |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +5 ps estimated after buffering and clock tree, -160 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 264,932 cells, 56 macros | `make synth` |
+| Line and branch coverage of the RTL, testbench cover points | 90%, every point hit | lines 97.2%, branches 96.0%, 106 of 106 points | `make coverage` |
+| Formal proofs at small sizes | every proof and cover task passes | 7 of 7 | `make formal` |
+| Mutants of the unit shares in CI | killed, at most two waived | 42 killed, 2 waived | `make mutants` |
 
 The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 over
 every row in service and every free spare of all eight banks, with the
@@ -169,7 +172,8 @@ tools/README.rst.
 - `scrub_rmw_race` flips and finally compares the home row of each of its
   words, so a word that a repair moves into a spare during the test would be
   checked against the wrong row and the test would fail without a design
-  fault. It passes on seeds 1 to 16 of this build, where no word moves.
+  fault. It passes on seeds 1 and 2 of `make test`, and seeds 1 to 16
+  passed on an earlier build of this release.
 - The campaign figures above were recorded before the last changes to the
   diagnostic-pair order and the lock rules, and `make campaign` has not been
   run since.
