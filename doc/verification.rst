@@ -1142,29 +1142,29 @@ Figure                        UE_ONLY       SWL           UE_ONLY       SWL
 hard arrivals applied         14            14            2             2
 of which in spare rows        1             1             0             0
 hard arrivals skipped         0             0             0             0
-soft arrivals applied         15,577        15,576        15,576        15,575
-soft arrivals skipped         34            35            35            36
+soft arrivals applied         15,563        15,574        15,579        15,576
+soft arrivals skipped         48            37            32            35
 silent wrong data             0             0             0             0
 flags beyond the model        0             0             0             0
-flagged read beats            499           463           498           484
-of which with a hard cell     1             0             0             0
-words with a flagged read     266           270           271           267
-refused partial writes        33            32            44            33
-HOST_UE_COUNT                 532           495           542           517
-MARCH_FAIL_COUNT              32            24            4             2
-REPAIR_COUNT                  0             12            0             1
-entries valid                 0             12            0             1
+flagged read beats            556           512           443           455
+of which with a hard cell     3             0             0             0
+words with a flagged read     284           252           242           252
+refused partial writes        40            41            37            35
+HOST_UE_COUNT                 596           553           480           490
+MARCH_FAIL_COUNT              32            26            4             2
+REPAIR_COUNT                  0             13            0             1
+entries valid                 0             13            0             1
 entries retired               1             1             0             0
 UNREPAIRED_COUNT              0             0             0             0
 UNREPAIRED records            0             0             0             0
 DEFERRED_COUNT                0             0             0             0
-SCRUB_CE_COUNT                8,204         8,199         8,241         8,223
-SCRUB_UE_COUNT                182           180           184           172
-records dropped               9,728         9,595         9,845         9,677
+SCRUB_CE_COUNT                8,179         8,236         8,222         8,247
+SCRUB_UE_COUNT                190           194           157           171
+records dropped               9,615         9,525         9,266         9,356
 ============================  ============  ============  ============  ============
 
 No configuration returned silently wrong data, and every flagged response
-was explained by the cells of its word. SPARE_WHILE_LAST moved 12 words to
+was explained by the cells of its word. SPARE_WHILE_LAST moved 13 words to
 spares at 10^-10 and 1 at 10^-11, as many as the March found with one hard
 cell (two element reports each). UE_ONLY moved none, because no word
 collected two hard cells. Nearly all

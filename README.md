@@ -94,15 +94,14 @@ Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
 10^-7 of "Reliability of ECC-Based Memory Architectures with Online
 Self-Repair Capabilities", section "Reliability Evaluation", with one time unit
 taken as 16 cycles, over one March pass with random traffic, the March and
-the patrol at interval 16. The table below gives the run recorded in
-doc/verification.rst.
+the patrol at interval 16. The table below gives its run on seed 1.
 
 | | UE_ONLY, λh 1e-10 | SPARE_WHILE_LAST, λh 1e-10 | UE_ONLY, λh 1e-11 | SPARE_WHILE_LAST, λh 1e-11 |
 |---|---|---|---|---|
-| hard and soft arrivals | 14 and 15,577 | 14 and 15,576 | 2 and 15,576 | 2 and 15,575 |
+| hard and soft arrivals | 14 and 15,563 | 14 and 15,574 | 2 and 15,579 | 2 and 15,576 |
 | silent wrong data | 0 | 0 | 0 | 0 |
-| flagged read beats | 499 | 463 | 498 | 484 |
-| repairs | 0 | 12 | 0 | 1 |
+| flagged read beats | 556 | 512 | 443 | 455 |
+| repairs | 0 | 13 | 0 | 1 |
 | unrepaired and deferred words | 0 | 0 | 0 | 0 |
 
 Nearly every flagged read is a double soft error in a word with no hard
@@ -174,9 +173,6 @@ tools/README.rst.
   checked against the wrong row and the test would fail without a design
   fault. It passes on seeds 1 and 2 of `make test`, and seeds 1 to 16
   passed on an earlier build of this release.
-- The campaign figures above were recorded before the last changes to the
-  diagnostic-pair order and the lock rules, and `make campaign` has not been
-  run since.
 - Before buffering, the worst register-to-register path misses 2,353 ps by
   160 ps. It runs from the scrub's request register through the remap
   lookups and the arbitration of every bank to the boot March's request
