@@ -33,8 +33,10 @@ sim_seed_args   = +verilator+rand+reset+2 +verilator+seed+$(1)
 # Coverage
 # ============================================================================
 
-# Line coverage counts both arms of every branch as blocks.
-COV_OPTIONS     = --coverage-line --coverage-user
+# Line coverage counts both arms of every branch as blocks. The instrumented
+# top-level testbench is the longest compile of CI, so its build takes every
+# core, and its --build-jobs comes after the one of SIM_OPTIONS.
+COV_OPTIONS     = --coverage-line --coverage-user --build-jobs $(NPROC)
 COV_MERGE       = verilator_coverage --write-info
 
 # $(call cov_file_args,FILE): where a test run writes its counts
