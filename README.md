@@ -121,7 +121,8 @@ The tests run with:
 make lint test elab mutants coverage formal
 ```
 
-`.ci/run` installs what it needs and runs these targets. Other targets are
+`.ci/run` installs what it needs and runs these targets, in 29 minutes on
+8 cores (`make test` 8 minutes, `make coverage` 13). Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (one whole
 transparent pass), `make campaign` (the fault campaign), `make model`
 (protocol models), `make pnr` (layout), and `make clean`, all outside CI.
@@ -182,6 +183,3 @@ tools/README.rst.
   or gate-level test of its netlist has been run.
 - Only the testbench's cover points gate `make coverage`. The cover
   properties of the RTL are counted in the coverage data but not checked.
-- `.ci/run` takes about 38 minutes on 8 cores, over the half-hour aim of CI.
-  Coverage takes 21 of them, 14 in the compile of the instrumented top-level
-  testbench, and `make test` takes 8.
