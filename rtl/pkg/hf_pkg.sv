@@ -108,6 +108,7 @@ package hf_pkg;
     logic      watch;   // arm the scrub watch on this read
     logic      cond;    // write only while the scrub watch is still armed
     logic      repair;  // the access opens a repair sequence, priority 3
+    logic      chain;   // opens the next sequence of the source's own repair chain
   } mnt_req_t;
 
   // Result of a maintenance read, in stage C

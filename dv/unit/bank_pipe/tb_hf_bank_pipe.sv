@@ -1487,7 +1487,8 @@ module tb_hf_bank_pipe;
             lock: step.lock,
             watch: step.watch,
             cond: step.cond,
-            repair: step.repair
+            repair: step.repair,
+            chain: 1'b0
         };
       end
     end
