@@ -3,7 +3,7 @@
 # ----------------------------------------------------------------------------
 
 # Called as: gatesyn tools/synth.tcl top=T files=F.f sdc=S.sdc macros=M.txt
-#            out=DIR [threads=N] [include=DIR] [reset=PORT]
+#            out=DIR [threads=N] [include=DIR] [reset=PORT] [stages=DIR]
 
 # ============================================================================
 # Arguments
@@ -112,7 +112,12 @@ set_reset_inputs $arg(reset)
 set_thread_count $arg(threads)
 read_sdc $arg(sdc)
 
-synthesize
+# The inner stages guide the equivalence check of the netlist.
+if {[info exists arg(stages)]} {
+  synthesize -stages $arg(stages)
+} else {
+  synthesize
+}
 
 # ============================================================================
 # Reports

@@ -73,9 +73,10 @@ FORMAL_SBY      = sby
 SYNTH           = gatesyn $(TOOLS_DIR)/synth.tcl
 SYNTH_THREADS  ?= $(NPROC)
 
-# $(call synth_run,TOP,FILES,SDC,MACROS,OUT): netlist, log and summary in OUT
+# $(call synth_run,TOP,FILES,SDC,MACROS,OUT[,STAGES]): netlist, log and
+# summary in OUT, and the inner stages for equivalence in STAGES
 define synth_run
-$(SYNTH) top=$(1) files=$(2) sdc=$(3) macros=$(4) out=$(5) \
+$(SYNTH) top=$(1) files=$(2) sdc=$(3) macros=$(4) out=$(5) $(if $(6),stages=$(6)) \
   threads=$(SYNTH_THREADS) > $(5)/synth.log 2>&1; \
 status=$$?; \
 awk -f $(TOOLS_DIR)/synth_log.awk $(5)/synth.log >> $(5)/summary.txt; \
@@ -89,3 +90,22 @@ endef
 # The stock OpenROAD flow, run on the router from the netlist of synthesis
 PNR_EXE         = $(shell command -v laypnr)
 PNR_FLOW        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
+
+# Reads the reports of each unit's folder and prints the results table
+PNR_TABLE       = python3 $(TOOLS_DIR)/pnr_table.py
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+
+# $(EQUIV_RUN) UNIT NETLIST STAGES OUT FILES INCLUDE MACROS MODELS
+EQUIV_RUN       = $(TOOLS_DIR)/equiv.sh
+
+# ============================================================================
+# Gate level
+# ============================================================================
+
+# The cell models of the PDK draw lint and style warnings by the thousand.
+# Their specify blocks are left out, since the netlist runs without delays.
+GATE_SIM_OPTIONS = -Wno-lint -Wno-style
+GATE_RUN         = $(SIM_RUN) -nospecify
