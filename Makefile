@@ -270,22 +270,32 @@ synth: FORCE
 # Place and route
 # ============================================================================
 
+# The block is past the cell count of one layout, so each unit is laid out
+# as its own top from syn/config.mk and the one SDC. UNIT picks one unit.
+PNR_UNITS  := hf_bank hf_axi_port hf_diag hf_tmarch hf_scrub hf_regs
+PNR_CORES  ?= 4
 PNR_DIR     = $(abspath $(BUILD))/pnr
-PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(TOP)/base
+pnr_units   = $(or $(UNIT),$(PNR_UNITS))
 
-# Both corners must close setup and hold with no router DRC violation.
-pnr: synth
-	@rm -rf $(PNR_DIR)
-	@mkdir -p $(PNR_DIR)
-	@echo "pnr    $(TOP) from $(BUILD)/synth/$(TOP).v"
-	@cd $(PNR_DIR) && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  SYNTH_NETLIST_FILES=$(abspath $(BUILD))/synth/$(TOP).v NUM_CORES=$(NPROC) \
-	  > flow.log 2>&1 || { tail -n 30 flow.log; exit 1; }
-	@grep -h -E '^(worst slack|tns|clk period_min|.* violation count)' \
-	  $(PNR_REPORTS)/6_finish.rpt | tee $(PNR_DIR)/summary.txt
-	@drc=$$(grep -c -i violation $(PNR_REPORTS)/5_route_drc.rpt); \
-	echo "route drc violations $$drc" | tee -a $(PNR_DIR)/summary.txt; \
-	test "$$drc" = 0 && ! grep -E 'violation count [1-9]' $(PNR_DIR)/summary.txt
+# Every net routed, no router DRC violation, no negative setup or hold
+# slack at either corner. A missing report fails the unit.
+pnr: $(addprefix pnr-,$(pnr_units))
+	@$(PNR_TABLE) $(addprefix $(PNR_DIR)/,$(pnr_units)) > $(PNR_DIR)/summary.txt; \
+	status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
+
+# A failed flow leaves its reports missing, which the table reports.
+pnr-%: FORCE
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*/synth
+	@echo "synth  $* at the period of $(SDC)"
+	@$(call synth_run,$*,$(SYNTH_FILES),$(SDC),$(MACRO_LIST),$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/synth/stages) \
+	  || echo "synth  $* failed, see $(PNR_DIR)/$*/synth/synth.log"
+	@echo "pnr    $* on $(PNR_CORES) cores"
+	@start=$$(date +%s); \
+	cd $(PNR_DIR)/$* && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$* \
+	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v NUM_CORES=$(PNR_CORES) \
+	  > flow.log 2>&1 || echo "pnr    $* flow failed, see $(PNR_DIR)/$*/flow.log"; \
+	echo "pnr    $* took $$(( $$(date +%s) - start )) s" | tee $(PNR_DIR)/$*/time.txt
 
 # ============================================================================
 # Mutants

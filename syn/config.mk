@@ -9,14 +9,20 @@ PROJECT_DIR := $(abspath $(SYN_DIR)/..)
 # Design
 # ============================================================================
 
-export DESIGN_NAME          = hf_bisr
-export DESIGN_NICKNAME      = hf_bisr
+# The block is past the cell count of one layout, so each unit is laid out
+# as its own top: make passes UNIT (hf_bank, hf_axi_port and so on).
+ifeq ($(strip $(UNIT)),)
+$(error UNIT names no unit)
+endif
+
+export DESIGN_NAME          = $(UNIT)
+export DESIGN_NICKNAME      = $(UNIT)
 export PLATFORM             = asap7
 
 # $(call file_list,LIST): the sources of a .f list, with nested -f lists
 file_list = $(foreach word,$(shell sed -e 's|//.*||' -e 's|^-f  *|@|' -e '/^[+-]/d' $(1)),$(if $(filter @%,$(word)),$(call file_list,$(PROJECT_DIR)/$(patsubst @%,%,$(word))),$(PROJECT_DIR)/$(word)))
 
-export VERILOG_FILES        = $(call file_list,$(PROJECT_DIR)/rtl/hf_bisr.f)
+export VERILOG_FILES       := $(call file_list,$(PROJECT_DIR)/rtl/hf_bisr.f)
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/include
 export SDC_FILE             = $(SYN_DIR)/hf_bisr.sdc
 
@@ -27,7 +33,7 @@ export RESET_PATHS_TIMED    = 1
 # Macros
 # ============================================================================
 
-MACROS                      = $(shell sed -e 's/\#.*//' $(SYN_DIR)/macros.txt)
+MACROS                     := $(shell sed -e 's/\#.*//' $(SYN_DIR)/macros.txt)
 
 export ADDITIONAL_LEFS      = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS      = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -51,3 +57,10 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.60
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+# Cells, area, routing and the slack of each corner, for the results table
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/unit_report.tcl

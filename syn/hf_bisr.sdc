@@ -3,6 +3,7 @@
 # ----------------------------------------------------------------------------
 
 # Times are in ps and loads in fF, the units of the ASAP7 standard cells.
+# The same constraints serve the whole block and each unit laid out alone.
 
 # ============================================================================
 # Clock
@@ -17,26 +18,51 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup $clock_uncertainty [get_clocks clk]
 
 # ============================================================================
-# Port budgets
+# Port budget
 # ============================================================================
 
-# The AXI and APB masters sit on the same clock and get a quarter of the
-# period outside the block on each side.
-set input_delay_max   [expr {round(0.25 * $clock_period)}]
-set input_delay_min   40
-set output_delay_max  [expr {round(0.25 * $clock_period)}]
-set output_delay_min  0
+# The budget gives the share of the period that the logic on the far side of
+# a port takes, before an input and after an output. The AXI and APB masters,
+# the straps and the reset come from registers outside the block, so they get
+# a quarter. A port between two units is split at half the period, and both
+# units use that half, so a path from a register of one unit to a register of
+# the other fits in one period when both units meet it. A path that passes
+# through a unit from input to output has no time left under this split and
+# must be registered in one of the units.
+set block_port_share  0.25
+set unit_port_share   0.50
+
+# Logic beyond a port changes its value no earlier than this after the clock
+# edge (a register's clock-to-output time), and needs the value held as long.
+set port_hold_delay   40
+
 set port_load         4.0
 
-set data_inputs [all_inputs -no_clocks]
+# ============================================================================
+# Port delays
+# ============================================================================
 
-set_input_delay  -clock clk -max $input_delay_max  $data_inputs
-set_input_delay  -clock clk -min $input_delay_min  $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set data_inputs   [all_inputs -no_clocks]
+set data_outputs  [all_outputs]
+set block_inputs  [get_ports -quiet {axi_*_i apb_*_i boot_march_en_i init_hold_i rst_ni}]
+set block_outputs [get_ports -quiet {axi_*_o apb_*_o irq_o}]
+
+set unit_port_delay  [expr {round($unit_port_share * $clock_period)}]
+set block_port_delay [expr {round($block_port_share * $clock_period)}]
+
+set_input_delay  -clock clk -max $unit_port_delay  $data_inputs
+set_output_delay -clock clk -max $unit_port_delay  $data_outputs
+if {[llength $block_inputs] > 0} {
+  set_input_delay  -clock clk -max $block_port_delay $block_inputs
+}
+if {[llength $block_outputs] > 0} {
+  set_output_delay -clock clk -max $block_port_delay $block_outputs
+}
+set_input_delay  -clock clk -min $port_hold_delay $data_inputs
+set_output_delay -clock clk -min [expr {-$port_hold_delay}] $data_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load $port_load [all_outputs]
+set_load $port_load $data_outputs
 
 # ============================================================================
 # Exceptions
