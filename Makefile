@@ -26,7 +26,7 @@ COVERAGE_MIN    ?= 90
 MUTANT_TIMEOUT  ?= 600
 PYTHON          ?= python3
 
-.PHONY: all check-tools lint test test-one list-tests coverage elab synth pnr mutants model formal clean FORCE
+.PHONY: all check-tools lint test test-one list-tests coverage elab synth pnr equiv mutants model formal clean FORCE
 
 all: lint test elab
 
@@ -296,6 +296,25 @@ pnr-%: FORCE
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v NUM_CORES=$(PNR_CORES) \
 	  > flow.log 2>&1 || echo "pnr    $* flow failed, see $(PNR_DIR)/$*/flow.log"; \
 	echo "pnr    $* took $$(( $$(date +%s) - start )) s" | tee $(PNR_DIR)/$*/time.txt
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+
+# Each routed unit netlist against its RTL, with the macros as black boxes
+# and the inner stages of the unit's synthesis as guides. Runs after pnr.
+EQUIV_DIR = $(BUILD)/equiv
+
+equiv: $(addprefix equiv-,$(pnr_units))
+	@cat $(foreach unit,$(pnr_units),$(EQUIV_DIR)/$(unit)/result) > $(EQUIV_DIR)/summary.txt 2>&1; \
+	cat $(EQUIV_DIR)/summary.txt; \
+	test $$(grep -c '^PASS ' $(EQUIV_DIR)/summary.txt) -eq $(words $(pnr_units))
+
+equiv-%: FORCE
+	@mkdir -p $(EQUIV_DIR)
+	@echo "equiv  $* routed netlist against the RTL"
+	@$(EQUIV_RUN) $* $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/synth/stages \
+	  $(EQUIV_DIR)/$* $(SYNTH_FILES) $(INCLUDE_DIR) $(MACRO_LIST) dv/macros > /dev/null || true
 
 # ============================================================================
 # Mutants
