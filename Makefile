@@ -26,7 +26,7 @@ COVERAGE_MIN    ?= 90
 MUTANT_TIMEOUT  ?= 600
 PYTHON          ?= python3
 
-.PHONY: all check-tools lint test test-one list-tests coverage elab synth pnr equiv mutants model formal clean FORCE
+.PHONY: all check-tools lint test test-one list-tests coverage elab synth pnr equiv gate mutants model formal clean FORCE
 
 all: lint test elab
 
@@ -315,6 +315,71 @@ equiv-%: FORCE
 	@echo "equiv  $* routed netlist against the RTL"
 	@$(EQUIV_RUN) $* $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/synth/stages \
 	  $(EQUIV_DIR)/$* $(SYNTH_FILES) $(INCLUDE_DIR) $(MACRO_LIST) dv/macros > /dev/null || true
+
+# ============================================================================
+# Gate level
+# ============================================================================
+
+# The netlist of make synth with the ASAP7 cell models. The top-level
+# harness runs one test of writes, reads and corrected reads on it, with
+# macro models that reach the harness array. The reset bench starts every
+# register unknown, in four states, with the plain macro models.
+GATE_DIR         = $(BUILD)/gate
+GATE_NETLIST     = $(BUILD)/synth/$(TOP).v
+GATE_CELLS       = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_MACROS      = $(addprefix dv/gate/,$(addsuffix .sv,$(MACRO_NAMES)))
+GATE_CPP         = $(TOP_TB_CPP) dv/gate/macro_cells.cpp
+GATE_TEST        = corrected_reads:1
+GATE_RESET_TB    = dv/gate/hf_bisr_reset_tb.sv
+
+$(GATE_NETLIST):
+	@$(MAKE) --no-print-directory synth
+
+gate: gate-test gate-reset
+	@cat $(GATE_DIR)/test.result $(GATE_DIR)/reset.result > $(GATE_DIR)/summary.txt 2>&1; \
+	cat $(GATE_DIR)/summary.txt; \
+	test $$(grep -c '^PASS ' $(GATE_DIR)/summary.txt) -eq 2
+
+gate-test: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	@rm -f $(GATE_DIR)/test.result
+	@echo "build  top-level harness on the netlist"
+	@start=$$(date +%s); \
+	if $(SIM_VERILATE) $(SIM_CPP_OPTIONS) $(GATE_SIM_OPTIONS) --top-module $(TOP) \
+	    $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) $(GATE_CPP) -CFLAGS -I$(CURDIR)/dv/tb \
+	    $(call SIM_OUT_OPTIONS,$(GATE_DIR)/obj) > $(GATE_DIR)/build.log 2>&1; then \
+	  echo "build  took $$(( $$(date +%s) - start )) s"; \
+	  start=$$(date +%s); \
+	  $(call SIM_BINARY,$(GATE_DIR)/obj) +test=$(call test_name,$(GATE_TEST)) \
+	    +seed=$(call test_seed,$(GATE_TEST)) $(call sim_seed_args,$(call test_seed,$(GATE_TEST))) \
+	    > $(GATE_DIR)/test.log 2>&1; \
+	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS ' $(GATE_DIR)/test.log; then \
+	    echo "PASS gate $(GATE_TEST) in $$seconds s" > $(GATE_DIR)/test.result; \
+	  else \
+	    echo "FAIL gate $(GATE_TEST) after $$seconds s: $$(grep -m1 '^FAIL ' $(GATE_DIR)/test.log || echo exit code $$rc)" \
+	      > $(GATE_DIR)/test.result; \
+	  fi; \
+	else \
+	  echo "FAIL gate $(GATE_TEST): harness did not build, see $(GATE_DIR)/build.log" > $(GATE_DIR)/test.result; \
+	fi; \
+	cat $(GATE_DIR)/test.result
+
+gate-reset: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	@rm -f $(GATE_DIR)/reset.result
+	@echo "sim    netlist from unknown registers through reset"
+	@start=$$(date +%s); \
+	$(GATE_RUN) rtl/pkg/hf_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(MACRO_MODELS) $(GATE_RESET_TB) \
+	  --top hf_bisr_reset_tb > $(GATE_DIR)/reset.log 2>&1; \
+	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 0 ] && grep -q '^PASS ' $(GATE_DIR)/reset.log; then \
+	  echo "PASS gate reset_x in $$seconds s" > $(GATE_DIR)/reset.result; \
+	else \
+	  echo "FAIL gate reset_x after $$seconds s: $$(grep -m1 -E '^FAIL |rror' $(GATE_DIR)/reset.log || echo exit code $$rc)" \
+	    > $(GATE_DIR)/reset.result; \
+	fi; \
+	cat $(GATE_DIR)/reset.result
 
 # ============================================================================
 # Mutants
