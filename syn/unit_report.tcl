@@ -90,11 +90,14 @@ foreach corner $::env(CORNERS) {
 }
 close $summary
 
-# Worst paths of each corner, for the designers
+# Worst endpoints of each corner, then the worst paths in full, for the
+# designers
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    report_checks -path_delay $delay -corner $corner -group_path_count 5 \
-      -endpoint_path_count 1 -fields {fanout} -digits 1 \
-      > $::env(REPORTS_DIR)/unit_paths_${corner}_${delay}.rpt
+    set file $::env(REPORTS_DIR)/unit_paths_${corner}_${delay}.rpt
+    report_checks -path_delay $delay -corner $corner -group_path_count 20 \
+      -endpoint_path_count 1 -sort_by_slack -format end -digits 1 > $file
+    report_checks -path_delay $delay -corner $corner -group_path_count 3 \
+      -endpoint_path_count 1 -sort_by_slack -fields {fanout} -digits 1 >> $file
   }
 }
