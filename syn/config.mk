@@ -58,6 +58,13 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.60
 
+# The test scheduler and the scrub have more ports than the edge of a die
+# at this utilization holds on every second track, so their pins take every
+# track.
+ifneq ($(filter $(UNIT),hf_tmarch hf_scrub),)
+export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
+endif
+
 # ============================================================================
 # Reports
 # ============================================================================
