@@ -58,6 +58,11 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.60
 
+# Timing repair runs on the wires of the global route, and the extracted
+# wires of the detailed route came out up to 40 ps slower, so repair keeps
+# 50 ps in hand.
+export SETUP_SLACK_MARGIN   = 50
+
 # The test scheduler and the scrub have more ports than the edge of a die
 # at this utilization holds on every second track, so their pins take every
 # track.
