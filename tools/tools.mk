@@ -87,9 +87,11 @@ endef
 # Place and route
 # ============================================================================
 
-# The stock OpenROAD flow, run on the router from the netlist of synthesis
+# The stock OpenROAD flow, run on the router from the netlist of synthesis.
+# Its stages must run one after the other, so the flow takes no jobs of a
+# make -j that runs several units.
 PNR_EXE         = $(shell command -v laypnr)
-PNR_FLOW        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
+PNR_FLOW        = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
 
 # Reads the reports of each unit's folder and prints the results table
 PNR_TABLE       = python3 $(TOOLS_DIR)/pnr_table.py
