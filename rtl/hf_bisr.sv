@@ -166,8 +166,10 @@ module hf_bisr
   scrub_pass_t                    scrub_pass_count;
   logic                           scrub_ce;
   logic                           scrub_ue;
-  logic          [NumBanks-1:0]   demand_drop;
+  lane_count_t                    demand_drop;
+  lane_count_t                    demand_lost;
   logic          [NumBanks-1:0]   demand_valid;
+  logic          [NumBanks-1:0]   demand_uncorr;
   row_t          [NumBanks-1:0]   demand_row;
   logic          [NumBanks-1:0]   scrub_valid;
   mnt_req_t                       scrub_req;
@@ -270,6 +272,7 @@ module hf_bisr
       .host_ce_o          (host_ce[b]),
       .host_ue_o          (host_ue[b]),
       .demand_valid_o     (demand_valid[b]),
+      .demand_uncorr_o    (demand_uncorr[b]),
       .demand_row_o       (demand_row[b]),
       .init_valid_i       (init_valid[b]),
       .init_req_i         (init_req),
@@ -375,6 +378,7 @@ module hf_bisr
     .demand_en_i      (scrub_demand_en),
     .interval_i       (scrub_interval),
     .demand_valid_i   (demand_valid),
+    .demand_uncorr_i  (demand_uncorr),
     .demand_row_i     (demand_row),
     .mnt_valid_o      (scrub_valid),
     .mnt_req_o        (scrub_req),
@@ -388,7 +392,8 @@ module hf_bisr
     .pass_count_o     (scrub_pass_count),
     .ce_o             (scrub_ce),
     .ue_o             (scrub_ue),
-    .demand_drop_o    (demand_drop)
+    .demand_drop_o    (demand_drop),
+    .demand_lost_o    (demand_lost)
   );
 
   // ==========================================================================
@@ -479,6 +484,7 @@ module hf_bisr
     .scrub_ce_i         (scrub_ce),
     .scrub_ue_i         (scrub_ue),
     .demand_drop_i      (demand_drop),
+    .demand_lost_i      (demand_lost),
     .deferred_i         (deferred),
     .event_drop_i       (event_drop),
     .fault_full_i       (fault_full),

@@ -69,8 +69,10 @@ module hf_bank
     output logic host_ce_o,
     output logic host_ue_o,
 
-    // Host read and RMW read corrected at one bit, for the demand scrub
+    // Host read and RMW read corrected at one bit, or uncorrectable and
+    // handed over by a full event queue, for the demand scrub
     output logic demand_valid_o,
+    output logic demand_uncorr_o,
     output row_t demand_row_o,
 
     // Repair command and report
@@ -348,9 +350,13 @@ module hf_bank
                      ((pipe_event.status == EccCorrected) || (pipe_event.status == EccPair));
   assign host_ue_o = pipe_event_valid && (pipe_event.status == EccUncorr);
 
-  // Taken ahead of the queue, so that a full queue hides no demand word
-  assign demand_valid_o = pipe_event_valid && (pipe_event.status == EccCorrected);
-  assign demand_row_o = pipe_event.row;
+  // Corrected words are taken ahead of the queue, so that a full queue hides
+  // no demand word
+  logic handover;
+
+  assign demand_valid_o  = (pipe_event_valid && (pipe_event.status == EccCorrected)) || handover;
+  assign demand_uncorr_o = handover;
+  assign demand_row_o    = pipe_event.row;
 
   hf_bank_events u_events (
       .clk_i       (clk_i),
@@ -360,6 +366,7 @@ module hf_bank
       .valid_o     (event_valid_o),
       .event_o     (event_o),
       .ready_i     (event_ready_i),
+      .handover_o  (handover),
       .drop_o      (event_drop_o)
   );
 
@@ -385,6 +392,10 @@ module hf_bank
   `HF_ASSERT(NoSetLost_A, !(elem_set_valid && held_valid_q && fault_set_valid_i))
   `HF_ASSERT(HeldSetApplied_A, held_valid_q |-> set_valid)
   `HF_ASSERT_KNOWN(EventValidKnown_A, event_valid_o)
+  // T1: an event is pushed in C, three cycles after the macro was driven in
+  // L, so it reaches the head of an empty queue three cycles after the array
+  // read
+  `HF_ASSERT(EventFromRead_A, pipe_event_valid |-> $past(sram_req && !sram_we, 3))
 
   `HF_COVER(SetCollision_C, elem_set_valid && fault_set_valid_i)
 

@@ -24,6 +24,9 @@ module hf_bank_events
     output bank_event_t event_o,
     input  logic        ready_i,
 
+    // Uncorrectable event of a new row passed to the demand scrub
+    output logic handover_o,
+
     // An event was lost to a full queue
     output logic drop_o
 );
@@ -38,60 +41,121 @@ module hf_bank_events
 
   // Entry 0 is the head. Uncorrectable events always sit ahead of correctable
   // ones, so an uncorrectable arrival may pass queued correctable events.
+  // Every row is queued once at most.
   logic [Depth-1:0] valid_d, valid_q;
   bank_event_t [Depth-1:0] entry_d, entry_q;
   logic drop_d, drop_q;
 
   logic                    pop;
+  logic                    push_uncorr;
+  logic        [Depth-1:0] queued_uncorr;
+  logic        [Depth-1:0] queued_match;
+  logic                    handover;
   logic        [Depth-1:0] rest_valid;
   bank_event_t [Depth-1:0] rest_entry;
+  logic        [Depth-1:0] rest_match;
   count_t                  rest_count;
   count_t                  rest_uncorr;
-  logic                    push_uncorr;
+  logic                    match_any;
+  logic                    match_uncorr;
 
   assign valid_o     = valid_q[0];
   assign event_o     = entry_q[0];
   assign pop         = valid_q[0] && ready_i;
   assign push_uncorr = (push_event_i.status == EccUncorr);
 
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      queued_uncorr[k] = valid_q[k] && (entry_q[k].status == EccUncorr);
+      queued_match[k]  = valid_q[k] && (entry_q[k].row == push_event_i.row);
+    end
+  end
+
+  // A new row that finds every entry uncorrectable goes to the demand scrub.
+  // The decision leaves out this cycle's pop, which keeps the grant of the
+  // diagnosis intake off the path to the scrub.
+  assign handover = push_i && push_uncorr && !(|queued_match) && (&queued_uncorr);
+
   // Queue after this cycle's pop
   always_comb begin
-    rest_valid  = valid_q;
-    rest_entry  = entry_q;
-    rest_count  = '0;
-    rest_uncorr = '0;
+    rest_valid = valid_q;
+    rest_entry = entry_q;
+    rest_match = queued_match;
     if (pop) begin
       for (int k = 0; k < Depth - 1; k++) begin
         rest_valid[k] = valid_q[k+1];
         rest_entry[k] = entry_q[k+1];
+        rest_match[k] = queued_match[k+1];
       end
       rest_valid[Depth-1] = 1'b0;
+      rest_match[Depth-1] = 1'b0;
     end
+    rest_count  = '0;
+    rest_uncorr = '0;
     for (int k = 0; k < Depth; k++) begin
       rest_count += count_t'(rest_valid[k]);
       rest_uncorr += count_t'(rest_valid[k] && (rest_entry[k].status == EccUncorr));
     end
   end
 
-  // An uncorrectable event goes in behind the last uncorrectable one and
-  // pushes the correctable ones back; the youngest falls off a full queue.
+  assign match_any = |rest_match;
+
+  always_comb begin
+    match_uncorr = 1'b0;
+    for (int k = 0; k < Depth; k++) begin
+      match_uncorr |= rest_match[k] && (rest_entry[k].status == EccUncorr);
+    end
+  end
+
+  // Merge
+  //   An event of a queued row of its own class replaces that entry, so the
+  //   queue holds the newest syndrome. An uncorrectable event of a row queued
+  //   correctable takes the entry out and goes in as a new one. A correctable
+  //   event of a row queued uncorrectable changes nothing.
+  // Insert
+  //   An uncorrectable event goes in behind the last uncorrectable one and
+  //   pushes the correctable ones back; the youngest falls off a full queue.
+  //   A correctable event goes at the tail or is dropped.
+  logic [Depth-1:0] removed_below;
+
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      removed_below[k] = |(rest_match & ((Depth'(1) << k) - 1'b1));
+    end
+  end
+
   always_comb begin
     valid_d = rest_valid;
     entry_d = rest_entry;
     drop_d  = 1'b0;
 
-    if (push_i && push_uncorr) begin
+    if (!push_i || handover) begin
+      // nothing queued
+    end else if (match_any && (push_uncorr == match_uncorr)) begin
+      for (int k = 0; k < Depth; k++) begin
+        if (rest_match[k]) begin
+          entry_d[k] = push_event_i;
+        end
+      end
+    end else if (match_any && !push_uncorr) begin
+      // the queued uncorrectable event wins
+    end else if (push_uncorr) begin
       for (int k = 0; k < Depth; k++) begin
         if (count_t'(k) == rest_uncorr) begin
           valid_d[k] = 1'b1;
           entry_d[k] = push_event_i;
         end else if (count_t'(k) > rest_uncorr) begin
-          valid_d[k] = rest_valid[k-1];
-          entry_d[k] = rest_entry[k-1];
+          if (removed_below[k]) begin
+            valid_d[k] = rest_valid[k];
+            entry_d[k] = rest_entry[k];
+          end else begin
+            valid_d[k] = rest_valid[k-1];
+            entry_d[k] = rest_entry[k-1];
+          end
         end
       end
-      drop_d = (rest_count == count_t'(Depth));
-    end else if (push_i) begin
+      drop_d = !match_any && (rest_count == count_t'(Depth));
+    end else begin
       for (int k = 0; k < Depth; k++) begin
         if (count_t'(k) == rest_count) begin
           valid_d[k] = 1'b1;
@@ -116,42 +180,64 @@ module hf_bank_events
     entry_q <= entry_d;
   end
 
-  assign drop_o = drop_q;
+  assign handover_o = handover;
+  assign drop_o     = drop_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  logic   order_broken;
-  logic   gap;
-  count_t next_uncorr;
+  logic order_broken;
+  logic gap;
+  logic row_twice;
+  logic uncorr_held;
+  logic other_uncorr;
 
   always_comb begin
     order_broken = 1'b0;
     gap          = 1'b0;
+    row_twice    = 1'b0;
     for (int k = 1; k < Depth; k++) begin
       order_broken |= valid_q[k] && (entry_q[k].status == EccUncorr) &&
                       (entry_q[k-1].status != EccUncorr);
       gap |= valid_q[k] && !valid_q[k-1];
     end
-    next_uncorr = '0;
+    for (int a = 0; a < Depth; a++) begin
+      for (int b = a + 1; b < Depth; b++) begin
+        row_twice |= valid_q[a] && valid_q[b] && (entry_q[a].row == entry_q[b].row);
+      end
+    end
+    uncorr_held  = 1'b0;
+    other_uncorr = 1'b0;
     for (int k = 0; k < Depth; k++) begin
-      next_uncorr += count_t'(valid_d[k] && (entry_d[k].status == EccUncorr));
+      uncorr_held |= valid_d[k] && (entry_d[k].row == push_event_i.row) &&
+                     (entry_d[k].status == EccUncorr);
+      other_uncorr |= rest_valid[k] && !rest_match[k] && (rest_entry[k].status == EccUncorr);
     end
   end
 
   `HF_ASSERT(Contiguous_A, !gap)
   `HF_ASSERT(UncorrFirst_A, !order_broken)
+  `HF_ASSERT(RowOnce_A, !row_twice)
   `HF_ASSERT(ValidHeld_A, valid_o && !ready_i |=> valid_o)
-  // An uncorrectable event is lost only to a queue full of uncorrectable ones
-  `HF_ASSERT(
-      UncorrKept_A,
-      push_i && push_uncorr && (rest_uncorr < count_t'(Depth)) |-> next_uncorr == rest_uncorr + 1'b1)
+  // An uncorrectable event is never dropped: it is queued, merged or handed
+  // over to the demand scrub
+  `HF_ASSERT(UncorrKept_A, push_i && push_uncorr && !handover |-> uncorr_held)
+  `HF_ASSERT(HandoverFull_A, handover |-> valid_q == '1)
   `HF_ASSERT(DropOnFull_A, drop_d |-> push_i && (rest_count == count_t'(Depth)))
-  `HF_ASSERT_KNOWN(ValidKnown_A, valid_q)
+  // T1: with no uncorrectable event of another row queued, an uncorrectable
+  // event pushed in C is at the head of the queue in the next cycle
+  `HF_ASSERT(
+      UncorrAtHead_A,
+      push_i && push_uncorr && !handover && !other_uncorr |=> valid_o && (event_o.status == EccUncorr) && (event_o.row == $past
+      (push_event_i.row)))
+  `HF_ASSERT_KNOWN(ValidKnown_A, {valid_q, handover_o})
 
-  `HF_COVER(Displace_C, push_i && push_uncorr && (rest_count == count_t'(Depth)))
+  `HF_COVER(Displace_C, push_i && push_uncorr && !match_any && (rest_count == count_t'(Depth)))
   `HF_COVER(DropCorr_C, drop_o)
-  `HF_COVER(DropUncorr_C, push_i && push_uncorr && (rest_uncorr == count_t'(Depth)))
+  `HF_COVER(MergeUncorr_C, push_i && push_uncorr && match_uncorr)
+  `HF_COVER(MergeUpgrade_C, push_i && push_uncorr && match_any && !match_uncorr)
+  `HF_COVER(Handover_C, handover)
+  `HF_COVER(HandoverPop_C, handover && pop)
 
 endmodule : hf_bank_events

@@ -143,6 +143,7 @@ module hf_diag
       .rst_ni           (rst_ni),
       .event_valid_i    (event_valid),
       .event_i          (event_data),
+      .event_syndrome_i (event_log.syndrome),
       .pending_o        (pending),
       .multi_o          (multi),
       .forced_o         (forced),

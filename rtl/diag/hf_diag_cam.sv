@@ -15,9 +15,10 @@ module hf_diag_cam
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // Event from the intake register
+    // Event from the intake register, with the syndrome of its read
     input logic        event_valid_i,
     input diag_event_t event_i,
+    input syndrome_t   event_syndrome_i,
 
     // Entry view for dispatch
     output entry_vec_t                   pending_o,
@@ -137,6 +138,7 @@ module hf_diag_cam
   // Update-stage registers, read here to forward its write
   logic        update_valid_q;
   diag_event_t update_event_q;
+  syndrome_t   update_syndrome_q;
   logic        update_hit_q;
   entry_vec_t  update_slot_q;
 
@@ -223,8 +225,39 @@ module hf_diag_cam
 
   always_ff @(posedge clk_i) begin
     if (event_valid_i) begin
-      update_event_q <= event_i;
+      update_event_q    <= event_i;
+      update_syndrome_q <= event_syndrome_i;
     end
+  end
+
+  // ==========================================================================
+  // Hold-off of flagged words
+  // ==========================================================================
+
+  // A flag set in one epoch of the free-running counter is cleared when the
+  // next epoch ends, between 65,537 and 131,072 cycles later. One epoch bit
+  // per entry replaces a counter per entry.
+  logic       [HoldOffW-1:0] holdoff_q;
+  logic                      epoch_q;
+  logic                      epoch_d;
+  logic                      epoch_end;
+  entry_vec_t                expire;
+
+  assign epoch_end = (holdoff_q == '1);
+  assign epoch_d   = epoch_q ^ epoch_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holdoff_q <= '0;
+      epoch_q   <= 1'b0;
+    end else begin
+      holdoff_q <= holdoff_q + 1'b1;
+      epoch_q   <= epoch_d;
+    end
+  end
+
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_expire
+    assign expire[i] = epoch_end && ctl_q[i].flagged && (ctl_q[i].epoch != epoch_q);
   end
 
   // The March and software stall rather than defer a word: their requests
@@ -279,6 +312,9 @@ module hf_diag_cam
       old_ctl  = old_ctl | (ctl_q[i] & {$bits(entry_ctl_t) {update_slot_q[i]}});
       old_data = old_data | (data_q[i] & {$bits(entry_data_t) {update_slot_q[i]}});
     end
+
+    // A flag that expires in this cycle no longer holds a read back
+    old_ctl.flagged = old_ctl.flagged && !(|(expire & update_slot_q));
   end
 
   // Merge with the bits already proven on the same physical row
@@ -334,6 +370,11 @@ module hf_diag_cam
   // a read or element that finds it readable, unless the pair is listed
   assign need_state = (update_event_q.readable || merged_two) ? StPending : StHeld;
 
+  // The read repeats the error that flagged the word
+  logic same_syndrome;
+
+  assign same_syndrome = (update_syndrome_q == old_data.syndrome);
+
   // Diagnosis still owes the verdict on this entry
   assign report_wait = (old_ctl.state == StDiagWant)
                     || (old_ctl.state == StDiagWait && update_event_q.kind != EvDiagLast);
@@ -365,6 +406,7 @@ module hf_diag_cam
         next_data.row       = update_event_q.row;
         next_data.phys      = update_event_q.phys;
         next_data.mask      = update_event_q.mask;
+        next_data.syndrome  = update_syndrome_q;
         unique case (update_event_q.kind)
           EvUncorr, EvRecur: begin
             next_ctl.cls   = DiagUncorr;
@@ -389,18 +431,22 @@ module hf_diag_cam
       unique case (update_event_q.kind)
 
         // Read uncorrectable: diagnose again unless a diagnosis or a
-        // multi-fault repair is under way, or a pair found no bit and the
-        // word has not read correctable since
+        // multi-fault repair is under way, or a pair found no bit, the word
+        // has not read correctable since, the syndrome is the flag's and the
+        // hold-off runs
         EvUncorr: begin
-          if ((old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired && !old_ctl.flagged)
+          if ((old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired
+               && !(old_ctl.flagged && same_syndrome))
               || (old_ctl.state == StPending && old_ctl.cls == DiagHardSingle
                   && !old_ctl.forced)) begin
-            update_write   = 1'b1;
-            requeue        = 1'b1;
-            next_ctl.state = StDiagWant;
-            next_ctl.cls   = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
-            next_data.phys = update_event_q.phys;
-            next_data.mask = base_mask;
+            update_write       = 1'b1;
+            requeue            = 1'b1;
+            next_ctl.state     = StDiagWant;
+            next_ctl.cls       = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
+            next_ctl.flagged   = 1'b0;
+            next_data.phys     = update_event_q.phys;
+            next_data.mask     = base_mask;
+            next_data.syndrome = update_syndrome_q;
           end
         end
 
@@ -430,13 +476,14 @@ module hf_diag_cam
         // under way already covers it
         EvRecur: begin
           if (old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired) begin
-            update_write     = 1'b1;
-            requeue          = 1'b1;
-            next_ctl.flagged = 1'b0;
-            next_ctl.state   = StDiagWant;
-            next_ctl.cls     = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
-            next_data.phys   = update_event_q.phys;
-            next_data.mask   = base_mask;
+            update_write       = 1'b1;
+            requeue            = 1'b1;
+            next_ctl.flagged   = 1'b0;
+            next_ctl.state     = StDiagWant;
+            next_ctl.cls       = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
+            next_data.phys     = update_event_q.phys;
+            next_data.mask     = base_mask;
+            next_data.syndrome = update_syndrome_q;
           end else if (old_ctl.state == StHeld) begin
             update_write   = 1'b1;
             next_ctl.state = StPending;
@@ -470,6 +517,7 @@ module hf_diag_cam
               if (update_event_q.kind == EvDiagLast) begin
                 next_ctl.state   = merged_any ? need_state : StIdle;
                 next_ctl.flagged = !merged_any;
+                next_ctl.epoch   = epoch_d;
               end
             end
             StHeld: begin
@@ -564,6 +612,8 @@ module hf_diag_cam
         ctl_q[i].sent_multi <= (ctl_q[i].cls == DiagHardMulti);
       end else if (diag_pick_i[i]) begin
         ctl_q[i].state <= StDiagWait;
+      end else if (expire[i]) begin
+        ctl_q[i].flagged <= 1'b0;
       end
     end
 
@@ -691,6 +741,33 @@ module hf_diag_cam
     end
   end
 
+  // Age of each flag, kept for the assertions only
+  localparam int unsigned HoldOffLength = 1 << HoldOffW;
+  localparam int unsigned FlagAgeW = HoldOffW + 2;
+
+  typedef logic [FlagAgeW-1:0] flag_age_t;
+
+  entry_vec_t flag_vec;
+  flag_age_t  flag_age_q[DiagEntries];
+
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_flag_age
+    assign flag_vec[i] = ctl_q[i].valid && ctl_q[i].flagged;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flag_age_q[i] <= '0;
+      end else if (!flag_vec[i]) begin
+        flag_age_q[i] <= flag_age_t'(1);
+      end else if (flag_age_q[i] != '1) begin
+        flag_age_q[i] <= flag_age_q[i] + 1'b1;
+      end
+    end
+
+    // The hold-off ends between 65,537 and 131,072 cycles after the flag
+    `HF_ASSERT(HoldOffShort_A, expire[i] |-> flag_age_q[i] > flag_age_t'(HoldOffLength))
+    `HF_ASSERT(HoldOffLong_A, flag_vec[i] |-> flag_age_q[i] <= flag_age_t'(2 * HoldOffLength))
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_busy
     for (genvar i = 0; i < DiagEntries; i++) begin : g_entry_busy
       assign busy_in_bank[b][i] = busy_vec[i] && (data_q[i].bank == bank_t'(b));
@@ -719,6 +796,9 @@ module hf_diag_cam
       DoneFindsBusy_A,
       update_valid_q && update_event_q.kind == EvDone |-> update_hit_q && old_ctl.state == StBusy)
   `HF_ASSERT(AllocateIntoClaim_A, allocate |-> $onehot(update_slot_q))
+  // A flag is held by an idle entry only, so the expiry never meets a
+  // dispatch or a pair pick
+  `HF_ASSERT(FlagIdle_A, (flag_vec & ~idle_vec) == '0)
   `HF_ASSERT_KNOWN(SlotKnown_A, update_slot_q)
   `HF_ASSERT_KNOWN(ValidKnown_A, valid_vec)
 
@@ -728,6 +808,11 @@ module hf_diag_cam
   `HF_COVER(ReplacePending_C, allocate && |(update_slot_q & pending_vec))
   `HF_COVER(Deferred_C, update_valid_q && deferred)
   `HF_COVER(RecordReplaced_C, allocate && |(update_slot_q & record_vec))
+  `HF_COVER(
+      FlagHeld_C,
+      update_valid_q && update_hit_q && update_event_q.kind == EvUncorr && old_ctl.flagged && same_syndrome)
+  `HF_COVER(FlagOtherSyndrome_C, requeue && old_ctl.flagged && !same_syndrome)
+  `HF_COVER(FlagExpired_C, |expire)
 
 `ifdef HF_FORMAL
   KeyOnce_F :

@@ -35,6 +35,11 @@ package hf_diag_pkg;
   localparam int unsigned PairWaitBound = DiagEntries;
   localparam int unsigned PairWaitW = $clog2(PairWaitBound + 1);
 
+  // Hold-off of a flagged word read again with its flag's syndrome: one
+  // epoch of a free-running counter, and the flag clears at the end of the
+  // next epoch
+  localparam int unsigned HoldOffW = 16;
+
   typedef logic [DiagEntries-1:0] entry_vec_t;
 
   // ==========================================================================
@@ -95,14 +100,16 @@ package hf_diag_pkg;
     logic        sent_multi;  // class of the request that is out
     logic        counted;     // already counted unrepaired
     logic        flagged;     // last pair proved no bit
+    logic        epoch;       // hold-off epoch in which the flag was set
   } entry_ctl_t;
 
   // Data part, written on allocation
   typedef struct packed {
     bank_t     bank;
     row_t      row;
-    phys_row_t phys;  // row the mask was found on
-    code_t     mask;  // distinct failing bits proven on phys
+    phys_row_t phys;      // row the mask was found on
+    code_t     mask;      // distinct failing bits proven on phys
+    syndrome_t syndrome;  // of the read that last asked for a pair
   } entry_data_t;
 
   // ==========================================================================

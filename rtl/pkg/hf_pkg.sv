@@ -241,10 +241,13 @@ package hf_pkg;
 
   localparam int unsigned ScrubIntervalW = 24;
   localparam int unsigned DemandDepth    = 4;
+  localparam int unsigned DemandLanes    = 2;   // host and partial-write reads a cycle
+  localparam int unsigned LaneCountW     = $clog2(DemandLanes + 1);
   localparam int unsigned ScrubPassW     = 16;
 
   typedef logic [ScrubIntervalW-1:0] scrub_interval_t;
   typedef logic [ScrubPassW-1:0]     scrub_pass_t;
+  typedef logic [LaneCountW-1:0]     lane_count_t;  // demand words lost in a cycle
 
   // Outcome of a scrub slot that is reported to diagnosis
   typedef enum logic [1:0] {

@@ -63,7 +63,8 @@ module hf_regs
     input  scrub_pass_t     scrub_pass_count_i,
     input  logic            scrub_ce_i,
     input  logic            scrub_ue_i,
-    input  logic [NumBanks-1:0] demand_drop_i,
+    input  lane_count_t     demand_drop_i,
+    input  lane_count_t     demand_lost_i,
 
     // Diagnosis and bank status
     input logic                deferred_i,
@@ -357,13 +358,13 @@ module hf_regs
     end else begin
       ce_sum_q         <= event_sum_t'($countones(host_ce_i));
       ue_sum_q         <= event_sum_t'($countones(host_ue_i));
-      event_drop_sum_q <= event_sum_t'($countones(event_drop_i));
+      event_drop_sum_q <= event_sum_t'($countones(event_drop_i)) + event_sum_t'(demand_lost_i);
       repair_done_q    <= repair_done_i;
       unrepaired_q     <= unrepaired_i;
       march_fail_q     <= march_fail_i;
       scrub_ce_q       <= scrub_ce_i;
       scrub_ue_q       <= scrub_ue_i;
-      demand_drop_sum_q <= event_sum_t'($countones(demand_drop_i));
+      demand_drop_sum_q <= event_sum_t'(demand_drop_i);
       deferred_q       <= deferred_i;
       fault_full_q     <= |fault_full_i;
       log_drop_q       <= log_drop;

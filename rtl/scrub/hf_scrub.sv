@@ -19,8 +19,10 @@ module hf_scrub
     input logic            demand_en_i,
     input scrub_interval_t interval_i,
 
-    // Corrected host reads of each bank
+    // Corrected host reads of each bank, and uncorrectable ones that a full
+    // event queue hands over
     input logic [NumBanks-1:0] demand_valid_i,
+    input logic [NumBanks-1:0] demand_uncorr_i,
     input row_t [NumBanks-1:0] demand_row_i,
 
     // MntScrub port of every bank
@@ -37,10 +39,11 @@ module hf_scrub
     input  logic         event_ready_i,
 
     // Status and counting pulses
-    output scrub_pass_t                pass_count_o,
-    output logic                       ce_o,
-    output logic                       ue_o,
-    output logic        [NumBanks-1:0] demand_drop_o
+    output scrub_pass_t pass_count_o,
+    output logic        ce_o,
+    output logic        ue_o,
+    output lane_count_t demand_drop_o,
+    output lane_count_t demand_lost_o
 );
 
   localparam int unsigned MinInterval = 16;
@@ -73,12 +76,14 @@ module hf_scrub
       .rst_ni  (rst_ni),
       .enable_i(demand_en_i),
       .valid_i (demand_valid_i),
+      .uncorr_i(demand_uncorr_i),
       .row_i   (demand_row_i),
       .valid_o (demand_valid),
       .bank_o  (demand_bank),
       .row_o   (demand_row),
       .pop_i   (start_demand),
-      .drop_o  (demand_drop_o)
+      .drop_o  (demand_drop_o),
+      .lost_o  (demand_lost_o)
   );
 
   // ==========================================================================

@@ -14,8 +14,10 @@ module hf_scrub_demand
     // verilator lint_on SYNCASYNCNET
     input logic enable_i,
 
-    // Corrected host reads, one a bank
+    // Corrected host reads, or uncorrectable ones handed over by a full
+    // event queue, one a bank
     input logic [NumBanks-1:0] valid_i,
+    input logic [NumBanks-1:0] uncorr_i,
     input row_t [NumBanks-1:0] row_i,
 
     // Oldest word, taken by a slot start
@@ -24,8 +26,9 @@ module hf_scrub_demand
     output row_t  row_o,
     input  logic  pop_i,
 
-    // A word was dropped on a full queue
-    output logic [NumBanks-1:0] drop_o
+    // Corrected words dropped or displaced, uncorrectable words lost
+    output lane_count_t drop_o,
+    output lane_count_t lost_o
 );
 
   localparam int unsigned CountW = $clog2(DemandDepth + 1);
@@ -37,20 +40,36 @@ module hf_scrub_demand
     row_t  row;
   } word_t;
 
+  typedef struct packed {
+    logic [DemandDepth-1:0]  valid;
+    logic [DemandDepth-1:0]  uncorr;
+    word_t [DemandDepth-1:0] entry;
+  } queue_t;
+
+  typedef struct packed {
+    queue_t state;
+    logic   dropped;
+    logic   lost;
+  } insert_t;
+
   // ==========================================================================
   // Intake register
   // ==========================================================================
 
   // The decode status arrives late in stage C, so the pulses are registered
-  // before any compare.
+  // before any compare. Uncorrectable words are queued whatever DEMAND_EN
+  // says, because no other path holds them.
   logic [NumBanks-1:0] in_valid_q;
+  logic [NumBanks-1:0] in_uncorr_q;
   row_t [NumBanks-1:0] in_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= '0;
+      in_valid_q  <= '0;
+      in_uncorr_q <= '0;
     end else begin
-      in_valid_q <= enable_i ? valid_i : '0;
+      in_valid_q  <= valid_i & (enable_i ? '1 : uncorr_i);
+      in_uncorr_q <= valid_i & uncorr_i;
     end
   end
 
@@ -97,126 +116,179 @@ module hf_scrub_demand
   // Entries
   // ==========================================================================
 
-  // Entry 0 is the head
-  logic [DemandDepth-1:0] valid_d, valid_q;
-  word_t [DemandDepth-1:0] entry_d, entry_q;
-  logic [NumBanks-1:0] drop_d, drop_q;
+  // Entry 0 is the head, and uncorrectable words sit ahead of corrected ones.
+  //   A word already queued is not added, and an uncorrectable word of a
+  //   queued corrected one takes its entry out and goes in as new.
+  //   An uncorrectable word goes in behind the last uncorrectable one, and the
+  //   youngest corrected word falls off a full queue. It is lost only when
+  //   every entry holds an uncorrectable word.
+  //   A corrected word goes at the tail or is dropped.
+  function automatic insert_t insert(queue_t current, logic valid, word_t word, logic uncorr);
+    insert_t                   result;
+    logic    [DemandDepth-1:0] match;
+    logic    [DemandDepth-1:0] removed_below;
+    logic                      match_any;
+    logic                      match_uncorr;
+    count_t                    count;
+    count_t                    uncorr_count;
 
-  logic                     low_known;
-  logic                     high_known;
-  logic                     low_new;
-  logic                     high_new;
-  logic   [DemandDepth-1:0] rest_valid;
-  word_t  [DemandDepth-1:0] rest_entry;
-  count_t                   rest_count;
-  logic                     low_in;
-  logic                     high_in;
-  count_t                   high_slot;
-
-  // A word counts as queued until the cycle after its slot takes it
-  always_comb begin
-    low_known  = 1'b0;
-    high_known = 1'b0;
+    result.state   = current;
+    result.dropped = 1'b0;
+    result.lost    = 1'b0;
+    count          = '0;
+    uncorr_count   = '0;
     for (int k = 0; k < DemandDepth; k++) begin
-      low_known |= valid_q[k] && (entry_q[k] == low_word);
-      high_known |= valid_q[k] && (entry_q[k] == high_word);
+      match[k] = current.valid[k] && (current.entry[k] == word);
+      count += count_t'(current.valid[k]);
+      uncorr_count += count_t'(current.valid[k] && current.uncorr[k]);
     end
-  end
+    for (int k = 0; k < DemandDepth; k++) begin
+      removed_below[k] = |(match & ((DemandDepth'(1) << k) - 1'b1));
+    end
+    match_any    = |match;
+    match_uncorr = |(match & current.uncorr);
 
-  assign low_new  = low_valid && !low_known;
-  assign high_new = high_valid && !high_known;
+    if (!valid || (match_any && (match_uncorr || !uncorr))) begin
+      // already queued
+    end else if (uncorr && (uncorr_count == count_t'(DemandDepth))) begin
+      result.lost = 1'b1;
+    end else if (uncorr) begin
+      for (int k = 0; k < DemandDepth; k++) begin
+        if (count_t'(k) == uncorr_count) begin
+          result.state.valid[k]  = 1'b1;
+          result.state.uncorr[k] = 1'b1;
+          result.state.entry[k]  = word;
+        end else if (count_t'(k) > uncorr_count) begin
+          if (removed_below[k]) begin
+            result.state.valid[k]  = current.valid[k];
+            result.state.uncorr[k] = current.uncorr[k];
+            result.state.entry[k]  = current.entry[k];
+          end else begin
+            result.state.valid[k]  = current.valid[k-1];
+            result.state.uncorr[k] = current.uncorr[k-1];
+            result.state.entry[k]  = current.entry[k-1];
+          end
+        end
+      end
+      result.dropped = !match_any && (count == count_t'(DemandDepth));
+    end else if (count == count_t'(DemandDepth)) begin
+      result.dropped = 1'b1;
+    end else begin
+      for (int k = 0; k < DemandDepth; k++) begin
+        if (count_t'(k) == count) begin
+          result.state.valid[k]  = 1'b1;
+          result.state.uncorr[k] = 1'b0;
+          result.state.entry[k]  = word;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  queue_t queue_d, queue_q;
+  lane_count_t drop_d, drop_q;
+  lane_count_t lost_d, lost_q;
+
+  queue_t  rest;
+  logic    low_taken;
+  logic    high_taken;
+  insert_t low_result;
+  insert_t high_result;
 
   // Queue after this cycle's pop
   always_comb begin
-    rest_valid = valid_q;
-    rest_entry = entry_q;
+    rest = queue_q;
     if (pop_i) begin
       for (int k = 0; k < DemandDepth - 1; k++) begin
-        rest_valid[k] = valid_q[k+1];
-        rest_entry[k] = entry_q[k+1];
+        rest.valid[k]  = queue_q.valid[k+1];
+        rest.uncorr[k] = queue_q.uncorr[k+1];
+        rest.entry[k]  = queue_q.entry[k+1];
       end
-      rest_valid[DemandDepth-1] = 1'b0;
-    end
-    rest_count = '0;
-    for (int k = 0; k < DemandDepth; k++) begin
-      rest_count += count_t'(rest_valid[k]);
+      rest.valid[DemandDepth-1]  = 1'b0;
+      rest.uncorr[DemandDepth-1] = 1'b0;
     end
   end
 
-  assign low_in    = low_new && (rest_count < count_t'(DemandDepth));
-  assign high_slot = rest_count + count_t'(low_in);
-  assign high_in   = high_new && (high_slot < count_t'(DemandDepth));
+  // A word counts as queued until the cycle after its slot takes it, and
+  // that slot's read comes after this word's read.
+  assign low_taken = pop_i && (queue_q.entry[0] == low_word);
+  assign high_taken = pop_i && (queue_q.entry[0] == high_word);
 
-  always_comb begin
-    valid_d = rest_valid;
-    entry_d = rest_entry;
-    for (int k = 0; k < DemandDepth; k++) begin
-      if (low_in && (count_t'(k) == rest_count)) begin
-        valid_d[k] = 1'b1;
-        entry_d[k] = low_word;
-      end
-      if (high_in && (count_t'(k) == high_slot)) begin
-        valid_d[k] = 1'b1;
-        entry_d[k] = high_word;
-      end
-    end
-  end
+  assign low_result = insert(rest, low_valid && !low_taken, low_word, in_uncorr_q[low_bank]);
+  assign high_result = insert(
+      low_result.state, high_valid && !high_taken, high_word, in_uncorr_q[high_bank]
+  );
 
-  always_comb begin
-    drop_d = '0;
-    drop_d[low_bank] = low_new && !low_in;
-    drop_d[high_bank] = drop_d[high_bank] || (high_new && !high_in);
-  end
+  assign queue_d = high_result.state;
+  assign drop_d = lane_count_t'(low_result.dropped) + lane_count_t'(high_result.dropped);
+  assign lost_d = lane_count_t'(low_result.lost) + lane_count_t'(high_result.lost);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      entry_q <= '0;
+      queue_q <= '0;
       drop_q  <= '0;
+      lost_q  <= '0;
     end else begin
-      valid_q <= valid_d;
-      entry_q <= entry_d;
+      queue_q <= queue_d;
       drop_q  <= drop_d;
+      lost_q  <= lost_d;
     end
   end
 
-  assign valid_o = valid_q[0];
-  assign bank_o  = entry_q[0].bank;
-  assign row_o   = entry_q[0].row;
+  assign valid_o = queue_q.valid[0];
+  assign bank_o  = queue_q.entry[0].bank;
+  assign row_o   = queue_q.entry[0].row;
   assign drop_o  = drop_q;
+  assign lost_o  = lost_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  logic gap;
-  logic duplicate;
+  logic   gap;
+  logic   duplicate;
+  logic   order_broken;
+  count_t uncorr_before;
+  count_t uncorr_after;
 
   always_comb begin
-    gap       = 1'b0;
-    duplicate = 1'b0;
+    gap           = 1'b0;
+    duplicate     = 1'b0;
+
+    order_broken  = 1'b0;
+    uncorr_before = '0;
+    uncorr_after  = '0;
     for (int a = 1; a < DemandDepth; a++) begin
-      gap |= valid_q[a] && !valid_q[a-1];
+      gap |= queue_q.valid[a] && !queue_q.valid[a-1];
+      order_broken |= queue_q.valid[a] && queue_q.uncorr[a] && !queue_q.uncorr[a-1];
     end
     for (int a = 0; a < DemandDepth; a++) begin
       for (int b = a + 1; b < DemandDepth; b++) begin
-        duplicate |= valid_q[a] && valid_q[b] && (entry_q[a] == entry_q[b]);
+        duplicate |= queue_q.valid[a] && queue_q.valid[b] && (queue_q.entry[a] == queue_q.entry[b]);
       end
+      uncorr_before += count_t'(rest.valid[a] && rest.uncorr[a]);
+      uncorr_after += count_t'(queue_d.valid[a] && queue_d.uncorr[a]);
     end
   end
 
   `HF_ASSERT(TwoPerCycle_A, $countones(valid_i) <= 2)
+  `HF_ASSERT(UncorrValid_A, (uncorr_i & ~valid_i) == '0)
   `HF_ASSERT(Contiguous_A, !gap)
   `HF_ASSERT(NoDuplicate_A, !duplicate)
-  `HF_ASSERT(PopHead_A, pop_i |-> valid_q[0])
-  `HF_ASSERT(InsertFits_A,
-             rest_count + count_t'(low_in) + count_t'(high_in) <= count_t'(DemandDepth))
-  `HF_ASSERT(DropOnlyFull_A, (drop_d != '0) |-> rest_count >= count_t'(DemandDepth - 1))
-  `HF_ASSERT_KNOWN(ValidKnown_A, {valid_q, drop_q})
+  `HF_ASSERT(UncorrFirst_A, !order_broken)
+  `HF_ASSERT(PopHead_A, pop_i |-> queue_q.valid[0])
+  // No uncorrectable word leaves the queue except by a slot
+  `HF_ASSERT(UncorrStay_A, uncorr_after >= uncorr_before)
+  // Words are lost only to a queue full of uncorrectable words
+  `HF_ASSERT(LostOnlyFull_A, (lost_d != '0) |-> (uncorr_after == count_t'(DemandDepth)))
+  `HF_ASSERT(LossPerLane_A, drop_d + lost_d <= lane_count_t'(DemandLanes))
+  `HF_ASSERT_KNOWN(ValidKnown_A, {queue_q.valid, drop_q, lost_q})
 
-  `HF_COVER(TwoPushes_C, low_new && high_new)
-  `HF_COVER(Known_C, low_valid && low_known)
-  `HF_COVER(Full_C, valid_q == '1)
-  `HF_COVER(DropTwo_C, $countones(drop_d) == 2)
+  `HF_COVER(TwoPushes_C, low_valid && high_valid && !low_taken && !high_taken)
+  `HF_COVER(Taken_C, low_valid && low_taken)
+  `HF_COVER(Full_C, queue_q.valid == '1)
+  `HF_COVER(DropTwo_C, drop_d == lane_count_t'(2))
+  `HF_COVER(Displace_C, low_valid && in_uncorr_q[low_bank] && low_result.dropped)
+  `HF_COVER(Lost_C, lost_d != '0)
 
 endmodule : hf_scrub_demand

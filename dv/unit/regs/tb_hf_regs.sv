@@ -55,7 +55,8 @@ module tb_hf_regs;
   logic                             march_fail;
   logic                             scrub_ce;
   logic                             scrub_ue;
-  logic            [  NumBanks-1:0] demand_drop;
+  lane_count_t                      demand_drop;
+  lane_count_t                      demand_lost;
   logic                             deferred;
   logic            [  NumBanks-1:0] event_drop;
   logic            [  NumBanks-1:0] fault_full;
@@ -127,6 +128,7 @@ module tb_hf_regs;
       .scrub_ce_i        (scrub_ce),
       .scrub_ue_i        (scrub_ue),
       .demand_drop_i     (demand_drop),
+      .demand_lost_i     (demand_lost),
       .deferred_i        (deferred),
       .event_drop_i      (event_drop),
       .fault_full_i      (fault_full),
@@ -390,8 +392,8 @@ module tb_hf_regs;
     step[CntMarchFail]     = march_fail;
     step[CntScrubCe]       = scrub_ce;
     step[CntScrubUe]       = scrub_ue;
-    step[CntDemandDrop]    = $countones(demand_drop);
-    step[CntEventDrop]     = $countones(event_drop);
+    step[CntDemandDrop]    = demand_drop;
+    step[CntEventDrop]     = $countones(event_drop) + demand_lost;
     step[CntDeferred]      = deferred;
     step[CntLogDrop]       = drops;
     pending_step           = step;
@@ -429,6 +431,7 @@ module tb_hf_regs;
     scrub_ce    = 1'b0;
     scrub_ue    = 1'b0;
     demand_drop = '0;
+    demand_lost = '0;
     deferred    = 1'b0;
     event_drop  = '0;
     fault_full  = '0;
@@ -467,7 +470,8 @@ module tb_hf_regs;
     march_fail  = rng.chance(percent);
     scrub_ce    = rng.chance(percent);
     scrub_ue    = rng.chance(percent);
-    demand_drop = rng.chance(percent) ? NumBanks'(rng.next()) : '0;
+    demand_drop = rng.chance(percent) ? lane_count_t'(rng.below(DemandLanes + 1)) : '0;
+    demand_lost = rng.chance(percent) ? lane_count_t'(rng.below(DemandLanes + 1 - demand_drop)) : '0;
     deferred    = rng.chance(percent);
     event_drop  = rng.chance(percent) ? NumBanks'(rng.next()) : '0;
     fault_full  = rng.chance(percent) ? NumBanks'(rng.next()) : '0;
@@ -800,7 +804,10 @@ module tb_hf_regs;
     for (int round = 0; round < 200; round++) begin
       @(negedge clk_i);
       random_events(30);
-      if (rng.chance(10)) event_drop = '1;
+      if (rng.chance(10)) begin
+        event_drop  = '1;
+        demand_lost = lane_count_t'(DemandLanes);
+      end
       if (rng.chance(10)) begin
         word_t data;
         counter_e counter = counter_e'(rng.below(NumCounters));

@@ -29,6 +29,7 @@ module tb_hf_scrub;
   logic                           demand_en;
   scrub_interval_t                interval;
   logic            [NumBanks-1:0] demand_valid;
+  logic            [NumBanks-1:0] demand_uncorr;
   row_t            [NumBanks-1:0] demand_row;
   logic            [NumBanks-1:0] mnt_valid;
   mnt_req_t                       mnt_req;
@@ -42,7 +43,8 @@ module tb_hf_scrub;
   scrub_pass_t                    pass_count;
   logic                           ce;
   logic                           ue;
-  logic            [NumBanks-1:0] demand_drop;
+  lane_count_t                    demand_drop;
+  lane_count_t                    demand_lost;
 
   initial begin
     clk_i = 1'b0;
@@ -57,6 +59,7 @@ module tb_hf_scrub;
       .demand_en_i    (demand_en),
       .interval_i     (interval),
       .demand_valid_i (demand_valid),
+      .demand_uncorr_i(demand_uncorr),
       .demand_row_i   (demand_row),
       .mnt_valid_o    (mnt_valid),
       .mnt_req_o      (mnt_req),
@@ -70,7 +73,8 @@ module tb_hf_scrub;
       .pass_count_o   (pass_count),
       .ce_o           (ce),
       .ue_o           (ue),
-      .demand_drop_o  (demand_drop)
+      .demand_drop_o  (demand_drop),
+      .demand_lost_o  (demand_lost)
   );
 
   // ==========================================================================
@@ -101,6 +105,7 @@ module tb_hf_scrub;
   int fault_pct;  // fault placed in a word when its slot starts
   int flip_after_pct;  // soft flip between write-back and verify
   int demand_pct;  // demand pulse per cycle
+  int uncorr_pct;  // demand pulse that hands over an uncorrectable word
   int noise_pct;  // answers of other sources on the bus
 
   // ==========================================================================
@@ -238,13 +243,23 @@ module tb_hf_scrub;
   // Demand queue and patrol models
   // ==========================================================================
 
+  typedef struct packed {
+    word_t word;
+    bit    uncorr;
+  } pulse_t;
+
+  // Uncorrectable words sit ahead of corrected ones
   word_t queue[$];
-  word_t pulses[$];  // pulses of this cycle
-  word_t pulses_last[$];  // pulses of the last cycle, queued in this one
+  bit queue_uncorr[$];
+  pulse_t pulses[$];  // pulses of this cycle
+  pulse_t pulses_last[$];  // pulses of the last cycle, queued in this one
   word_t served[$];  // demand words in the order their slots started
-  int drops_expected[NumBanks];
-  int drops_seen[NumBanks];
-  int drop_pending[NumBanks][$];
+  int drops_expected[NumBanks];  // by the bank of the word dropped or displaced
+  int drops_seen;
+  int drop_pending[$];
+  int lost_expected;
+  int lost_seen;
+  int lost_pending[$];
 
   bit patrol_ref_valid;
   int patrol_ref;
@@ -277,6 +292,10 @@ module tb_hf_scrub;
   int count_held_write;
   int count_two_pulses;
   int count_drops;
+  int count_displaced;
+  int count_upgrades;
+  int count_lost;
+  int count_uncorr_pulses;
   int count_hold_cycles;
   int count_events;
   int progress_cycle;
@@ -321,7 +340,9 @@ module tb_hf_scrub;
     event_due.delete();
     ce_pending.delete();
     ue_pending.delete();
-    for (int b = 0; b < NumBanks; b++) drop_pending[b].delete();
+    queue_uncorr.delete();
+    drop_pending.delete();
+    lost_pending.delete();
     patrol_ref_valid      = 1'b0;
     patrol_word           = 0;
     pass_expected         = 0;
@@ -425,20 +446,56 @@ module tb_hf_scrub;
   endfunction
 
   // Demand queue in the last cycle: pop, then the pulses of the cycle before
+  function automatic void expect_drop(word_t word);
+    drops_expected[word.bank]++;
+    drop_pending.push_back(cycle + PulseLag - 1);
+    count_drops++;
+  endfunction
+
   function automatic void update_queue(bit popped);
-    word_t prior[$];
-    prior = queue;
-    if (popped) void'(queue.pop_front());
+    word_t head;
+    bit    head_valid;
+    head_valid = popped && queue.size() > 0;
+    if (popped) begin
+      head = queue.pop_front();
+      void'(queue_uncorr.pop_front());
+    end
     foreach (pulses_last[i]) begin
-      bit known = 1'b0;
-      foreach (prior[k]) if (prior[k] == pulses_last[i]) known = 1'b1;
-      if (known) continue;
-      if (queue.size() < DemandDepth) begin
-        queue.push_back(pulses_last[i]);
+      word_t word = pulses_last[i].word;
+      bit    uncorr = pulses_last[i].uncorr;
+      int    at = -1;
+      int    uncorr_count = 0;
+      // the slot that took the head reads the word after this read
+      if (head_valid && head == word) continue;
+      foreach (queue[k]) begin
+        if (queue[k] == word) at = k;
+        if (queue_uncorr[k]) uncorr_count++;
+      end
+      if (at >= 0) begin
+        if (!uncorr || queue_uncorr[at]) continue;
+        queue.delete(at);
+        queue_uncorr.delete(at);
+        queue.insert(uncorr_count, word);
+        queue_uncorr.insert(uncorr_count, 1'b1);
+        count_upgrades++;
+      end else if (uncorr && uncorr_count == DemandDepth) begin
+        lost_expected++;
+        lost_pending.push_back(cycle + PulseLag - 1);
+        count_lost++;
+      end else if (uncorr) begin
+        queue.insert(uncorr_count, word);
+        queue_uncorr.insert(uncorr_count, 1'b1);
+        if (queue.size() > DemandDepth) begin
+          word_t gone = queue.pop_back();
+          void'(queue_uncorr.pop_back());
+          expect_drop(gone);
+          count_displaced++;
+        end
+      end else if (queue.size() < DemandDepth) begin
+        queue.push_back(word);
+        queue_uncorr.push_back(1'b0);
       end else begin
-        drops_expected[pulses_last[i].bank]++;
-        drop_pending[pulses_last[i].bank].push_back(cycle + PulseLag - 1);
-        count_drops++;
+        expect_drop(word);
       end
     end
     pulses_last = pulses;
@@ -643,6 +700,15 @@ module tb_hf_scrub;
       error($sformatf("%s pulse missing (due by cycle %0d)", name, pending[0]));
   endfunction
 
+  function automatic void check_count(string name, int seen, inout int pending[$], input int now);
+    for (int n = 0; n < seen; n++) begin
+      if (pending.size() == 0) error($sformatf("%s pulse without a cause", name));
+      else void'(pending.pop_front());
+    end
+    if (pending.size() > 0 && pending[0] < now)
+      error($sformatf("%s pulse missing (due by cycle %0d)", name, pending[0]));
+  endfunction
+
   task automatic step();
     int      bank;
     bit      started;
@@ -664,12 +730,13 @@ module tb_hf_scrub;
       if (set_reset) begin
         #1;
         if (mnt_valid != '0 || mnt_close != '0 || event_valid || ce || ue || demand_drop != '0 ||
-            pass_count != '0)
+            demand_lost != '0 || pass_count != '0)
           error("output active in reset");
         reset_models();
         mnt_ready     = '0;
         mnt_rsp_valid = '0;
         demand_valid  = '0;
+        demand_uncorr = '0;
         event_ready   = 1'b0;
         init_done     = set_init_done;
         interval      = scrub_interval_t'(set_interval);
@@ -766,18 +833,19 @@ module tb_hf_scrub;
     // Counting pulses
     check_pulse("ce", ce, ce_pending, cycle);
     check_pulse("ue", ue, ue_pending, cycle);
-    for (int b = 0; b < NumBanks; b++) begin
-      if (demand_drop[b]) drops_seen[b]++;
-      check_pulse($sformatf("drop of bank %0d", b), demand_drop[b], drop_pending[b], cycle);
-    end
+    drops_seen += int'(demand_drop);
+    lost_seen += int'(demand_lost);
+    check_count("drop", int'(demand_drop), drop_pending, cycle);
+    check_count("loss", int'(demand_lost), lost_pending, cycle);
 
     // Controls and demand pulses of this cycle
     init_done    = set_init_done;
     patrol_en    = set_patrol_en;
     demand_en    = set_demand_en;
     interval     = scrub_interval_t'(set_interval);
-    demand_valid = '0;
-    count        = 0;
+    demand_valid  = '0;
+    demand_uncorr = '0;
+    count         = 0;
     if (rng.chance(demand_pct)) count = 1 + rng.below(2);
     for (int n = 0; n < count; n++) begin
       int    pick = rng.below(NumBanks);
@@ -785,8 +853,9 @@ module tb_hf_scrub;
       if (demand_valid[pick]) continue;
       word.bank          = pick;
       word.row           = rng.chance(50) ? rng.below(8) : rng.below(HomeRows);
-      demand_valid[pick] = 1'b1;
-      demand_row[pick]   = row_t'(word.row);
+      demand_valid[pick]  = 1'b1;
+      demand_uncorr[pick] = rng.chance(uncorr_pct);
+      demand_row[pick]    = row_t'(word.row);
     end
     record_pulses();
 
@@ -802,31 +871,35 @@ module tb_hf_scrub;
     else if (cycle - progress_cycle > StallLimit) error("no slot progress");
   endtask
 
-  // Pulses queue in the cycle after they are seen, while demand is enabled
+  // Pulses queue in the cycle after they are seen: corrected words while
+  // demand is enabled, uncorrectable ones always
   function automatic void record_pulses();
     pulses.delete();
-    if (!demand_en) return;
-    if ($countones(demand_valid) == 2) count_two_pulses++;
+    if (demand_en && $countones(demand_valid) == 2) count_two_pulses++;
     for (int b = 0; b < NumBanks; b++) begin
-      if (demand_valid[b]) begin
-        word_t word;
-        word.bank = b;
-        word.row  = int'(demand_row[b]);
-        pulses.push_back(word);
+      if (demand_valid[b] && (demand_en || demand_uncorr[b])) begin
+        pulse_t item;
+        item.word.bank = b;
+        item.word.row  = int'(demand_row[b]);
+        item.uncorr    = demand_uncorr[b];
+        pulses.push_back(item);
+        if (item.uncorr) count_uncorr_pulses++;
       end
     end
   endfunction
 
   // Directed pulses replace the random ones of a cycle
-  word_t directed_pulses[$];
+  pulse_t directed_pulses[$];
 
   always @(negedge clk_i) begin
     step();
     if (directed_pulses.size() > 0 && !set_reset) begin
-      demand_valid = '0;
+      demand_valid  = '0;
+      demand_uncorr = '0;
       foreach (directed_pulses[i]) begin
-        demand_valid[directed_pulses[i].bank] = 1'b1;
-        demand_row[directed_pulses[i].bank]   = row_t'(directed_pulses[i].row);
+        demand_valid[directed_pulses[i].word.bank]  = 1'b1;
+        demand_uncorr[directed_pulses[i].word.bank] = directed_pulses[i].uncorr;
+        demand_row[directed_pulses[i].word.bank]    = row_t'(directed_pulses[i].word.row);
       end
       directed_pulses.delete();
       record_pulses();
@@ -842,11 +915,21 @@ module tb_hf_scrub;
   endtask
 
   // Returns once the words are in the queue model
-  task automatic pulse(word_t words[$]);
+  task automatic pulse_mixed(pulse_t items[$]);
     @(posedge clk_i);
-    directed_pulses = words;
+    directed_pulses = items;
     run(3);
   endtask
+
+  task automatic pulse(word_t words[$]);
+    pulse_t items[$];
+    foreach (words[i]) items.push_back('{word: words[i], uncorr: 1'b0});
+    pulse_mixed(items);
+  endtask
+
+  function automatic pulse_t uncorr_of(word_t word);
+    return '{word: word, uncorr: 1'b1};
+  endfunction
 
   function automatic word_t make_word(int bank, int row);
     word_t word;
@@ -867,10 +950,12 @@ module tb_hf_scrub;
   endtask
 
   task automatic finish_test(string reason);
-    for (int b = 0; b < NumBanks; b++)
-      if (drops_seen[b] != drops_expected[b])
-        error($sformatf(
-              "bank %0d dropped %0d words, expected %0d", b, drops_seen[b], drops_expected[b]));
+    int drops_total = 0;
+    foreach (drops_expected[b]) drops_total += drops_expected[b];
+    if (drops_seen != drops_total)
+      error($sformatf("%0d words dropped, expected %0d", drops_seen, drops_total));
+    if (lost_seen != lost_expected)
+      error($sformatf("%0d uncorrectable words lost, expected %0d", lost_seen, lost_expected));
     if (reason == "" && errors == 0) begin
       $display("METRIC slots %0d", count_slots);
       $display("METRIC clean %0d", count_clean);
@@ -881,6 +966,9 @@ module tb_hf_scrub;
       $display("METRIC write_backs_dropped %0d", count_dropped);
       $display("METRIC write_backs_held %0d", count_held_write);
       $display("METRIC demand_drops %0d", count_drops);
+      $display("METRIC demand_displaced %0d", count_displaced);
+      $display("METRIC demand_upgrades %0d", count_upgrades);
+      $display("METRIC demand_lost %0d", count_lost);
       $display("METRIC report_hold_cycles %0d", count_hold_cycles);
       $display("PASS %s seed=%0d cycles=%0d", test_name, seed, cycle);
       $finish;
@@ -903,6 +991,7 @@ module tb_hf_scrub;
     fault_pct         = 0;
     flip_after_pct    = 0;
     demand_pct        = 0;
+    uncorr_pct        = 0;
   endfunction
 
   function automatic plan_t plan_of(int kind, int bit_a, int bit_b);
@@ -1039,6 +1128,53 @@ module tb_hf_scrub;
     wait_idle(600);
     require(served.size() == 2, "demand words not served with the patrol on");
     require(patrol_starts.size() > 5, "patrol did not run");
+  endtask
+
+  // Uncorrectable words: queued with demand off, ahead of corrected words,
+  // displacing the youngest corrected word, taking the entry of a corrected
+  // word of the same row, and lost only to four uncorrectable words
+  task automatic test_uncorr();
+    word_t w0 = make_word(0, 5);
+    word_t c1 = make_word(1, 11);
+    word_t c2 = make_word(2, 12);
+    word_t c3 = make_word(3, 13);
+    word_t c4 = make_word(4, 14);
+    word_t u1 = make_word(5, 21);
+    word_t u2 = make_word(6, 22);
+    word_t u3 = make_word(7, 23);
+    word_t u4 = make_word(0, 24);
+    word_t c5 = make_word(1, 15);
+    plan_t plan;
+    quiet_banks();
+    set_patrol_en = 1'b0;
+
+    set_demand_en = 1'b0;
+    pulse_mixed('{uncorr_of(u1), '{word: c1, uncorr: 1'b0}});
+    wait_idle(400);
+    require(served.size() == 1 && served[0] == u1,
+            $sformatf("served %p with demand off, expected the uncorrectable word alone", served));
+    set_demand_en = 1'b1;
+
+    served.delete();
+    plan = plan_of(0, 0, 0);
+    plan.read_delay = 80;
+    plans[word_of(w0.bank, w0.row)] = plan;
+    pulse('{w0});
+    pulse('{c1, c2});
+    pulse('{c3, c4});
+    require(queue.size() == DemandDepth, "queue not full of corrected words");
+    pulse_mixed('{uncorr_of(u1)});
+    pulse_mixed('{uncorr_of(c2)});
+    pulse_mixed('{uncorr_of(u2), uncorr_of(u3)});
+    pulse_mixed('{uncorr_of(u4)});
+    pulse('{c5});
+    wait_idle(800);
+    require(served.size() == 5 && served[0] == w0 && served[1] == u1 && served[2] == c2 &&
+                served[3] == u2 && served[4] == u3,
+            $sformatf("served %p, expected w0, u1, c2, u2, u3", served));
+    require(count_displaced == 3 && count_upgrades == 1 && count_lost == 1 && count_drops == 4,
+            $sformatf("%0d displaced, %0d taken over, %0d lost, %0d drops", count_displaced,
+                      count_upgrades, count_lost, count_drops));
   endtask
 
   // Patrol order and pacing, short intervals, interval changes
@@ -1183,6 +1319,7 @@ module tb_hf_scrub;
     fault_pct         = 60;
     flip_after_pct    = 15;
     demand_pct        = 8;
+    uncorr_pct        = 15;
     ready_pct         = 70;
     set_interval      = 16 + rng.below(40);
     set_patrol_en     = 1'b1;
@@ -1213,7 +1350,8 @@ module tb_hf_scrub;
     wait_idle(2000);
     require(
         count_corrected > 0 && count_recur > 0 && count_uncorr > 0 && count_dropped > 0 &&
-            count_held_write > 0 && count_drops > 0 && count_two_pulses > 0,
+            count_held_write > 0 && count_drops > 0 && count_two_pulses > 0 &&
+            count_uncorr_pulses > 0 && count_displaced > 0,
         "random run missed a case");
   endtask
 
@@ -1239,10 +1377,16 @@ module tb_hf_scrub;
     count_held_write = 0;
     count_two_pulses = 0;
     count_drops = 0;
+    count_displaced = 0;
+    count_upgrades = 0;
+    count_lost = 0;
+    count_uncorr_pulses = 0;
     count_hold_cycles = 0;
     count_events = 0;
     foreach (drops_expected[b]) drops_expected[b] = 0;
-    foreach (drops_seen[b]) drops_seen[b] = 0;
+    drops_seen = 0;
+    lost_expected = 0;
+    lost_seen = 0;
     noise_pct = 20;
     ready_pct = 100;
     read_delay_max = 4;
@@ -1252,6 +1396,7 @@ module tb_hf_scrub;
     fault_pct = 50;
     flip_after_pct = 10;
     demand_pct = 0;
+    uncorr_pct = 0;
     set_interval = 1024;
     set_init_done = (test_name != "init");
     set_patrol_en = 1'b0;
@@ -1265,6 +1410,7 @@ module tb_hf_scrub;
     demand_en = 1'b0;
     interval = '0;
     demand_valid = '0;
+    demand_uncorr = '0;
     demand_row = '0;
     mnt_ready = '0;
     mnt_rsp_valid = '0;
@@ -1277,6 +1423,7 @@ module tb_hf_scrub;
     case (test_name)
       "slots": test_slots();
       "demand": test_demand();
+      "uncorr": test_uncorr();
       "patrol": test_patrol();
       "wrap": test_wrap();
       "hold": test_hold();
