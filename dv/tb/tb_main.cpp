@@ -12,6 +12,7 @@
 #include "bench.h"
 #include "tests.h"
 #include "tests_campaign.h"
+#include "tests_events.h"
 #include "tests_march.h"
 #include "tests_repair.h"
 #include "tests_scrub.h"
@@ -519,7 +520,8 @@ int main(int argc, char** argv) {
     } else {
       int status = 1;
       known = march_test(name, *bench, status) || repair_test(name, *bench, status) ||
-              scrub_test(name, *bench, status) || campaign_test(name, *bench, status);
+              scrub_test(name, *bench, status) || campaign_test(name, *bench, status) ||
+              events_test(name, *bench, status);
       if (known && status != 0) reason = "test ended with status " + std::to_string(status);
     }
   } catch (const std::exception& error) {

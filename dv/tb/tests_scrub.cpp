@@ -200,98 +200,10 @@ uint32_t word_ahead_of_patrol(Bench& bench, uint32_t distance, int64_t window = 
 // Error log and interrupt
 // ============================================================================
 
-struct Record {
-  uint32_t kind     = 0;
-  int      bank     = 0;
-  bool     spare    = false;
-  int      row      = 0;
-  int      bit      = 0;
-  uint32_t syndrome = 0;
-  int      count    = 0;
-  int      entry    = 0;
-  uint32_t data0    = 0;
-  uint32_t data1    = 0;
-};
-
-const char* kind_name(uint32_t kind) {
-  static const char* names[] = {"none",  "HOST_CE", "HOST_UE", "SCRUB_CE", "SCRUB_UE",  "SCRUB_RECUR",
-                                "MARCH", "BOOT",    "REPAIRED", "UNREPAIRED", "DEFERRED"};
-  return kind <= 10 ? names[kind] : "bad";
-}
-
-std::string describe(const Record& record) {
-  char text[200];
-  std::snprintf(text, sizeof(text), "%s bank %d row %d spare %d bit %d syndrome %02x count %d entry %d",
-                kind_name(record.kind), record.bank, record.row, int(record.spare), record.bit,
-                record.syndrome, record.count, record.entry);
-  return text;
-}
-
-Record decode_record(uint32_t data0, uint32_t data1) {
-  Record record;
-  record.data0    = data0;
-  record.data1    = data1;
-  record.kind     = (data0 & HF_BISR_ERRLOG_KIND_MASK) >> HF_BISR_ERRLOG_KIND_SHIFT;
-  record.bank     = int((data0 & HF_BISR_ERRLOG_BANK_MASK) >> HF_BISR_ERRLOG_BANK_SHIFT);
-  record.spare    = (data0 & HF_BISR_ERRLOG_SPARE_MASK) != 0;
-  record.row      = int((data0 & HF_BISR_ERRLOG_ROW_MASK) >> HF_BISR_ERRLOG_ROW_SHIFT);
-  record.bit      = int((data0 & HF_BISR_ERRLOG_BIT_MASK) >> HF_BISR_ERRLOG_BIT_SHIFT);
-  record.syndrome = (data1 & HF_BISR_ERRLOG_SYNDROME_MASK) >> HF_BISR_ERRLOG_SYNDROME_SHIFT;
-  record.count    = int((data1 & HF_BISR_ERRLOG_COUNT_MASK) >> HF_BISR_ERRLOG_COUNT_SHIFT);
-  record.entry    = int((data1 & HF_BISR_ERRLOG_ENTRY_MASK) >> HF_BISR_ERRLOG_ENTRY_SHIFT);
-  expect((data0 & 0xF8000000u) == 0 && (data1 & 0xFFC00000u) == 0,
-         "log record with bits set outside its fields: " + hex32(data0) + " " + hex32(data1));
-  return record;
-}
-
 // error-log places that only HOST_UE, SCRUB_UE, UNREPAIRED and DEFERRED
 // records may take
 constexpr uint32_t kUrgentPlaces = 4;
 constexpr uint32_t kPlainPlaces  = HF_BISR_ERRLOG_DEPTH - kUrgentPlaces;
-
-uint32_t log_level(Bench& bench) {
-  return bench.apb_read(reg::kErrlogStatus) & HF_BISR_ERRLOG_STATUS_LEVEL_MASK;
-}
-
-// Pops every record held. DATA0 is read twice to check that it leaves the
-// record in place, and LEVEL must fall by one with each DATA1 read.
-std::vector<Record> pop_log(Bench& bench) {
-  std::vector<Record> records;
-  uint32_t level = log_level(bench);
-  expect(level <= HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL " + std::to_string(level));
-  for (int guard = 0; level > 0 && guard < 200; ++guard) {
-    uint32_t data0 = bench.apb_read(reg::kErrlogData0);
-    uint32_t again = bench.apb_read(reg::kErrlogData0);
-    expect(data0 == again, "ERRLOG_DATA0 changed from " + hex32(data0) + " to " + hex32(again) +
-                               " between two reads");
-    uint32_t data1 = bench.apb_read(reg::kErrlogData1);
-    records.push_back(decode_record(data0, data1));
-    expect(records.back().kind >= 1 && records.back().kind <= 10,
-           "log record of kind " + std::to_string(records.back().kind));
-    uint32_t next = log_level(bench);
-    expect(next + 1 == level || next >= level,
-           "LEVEL went from " + std::to_string(level) + " to " + std::to_string(next) + " on one pop");
-    level = next;
-  }
-  return records;
-}
-
-std::vector<Record> records_of(const std::vector<Record>& records, uint32_t kind, int bank = -1,
-                               int row = -1) {
-  std::vector<Record> result;
-  for (const auto& record : records) {
-    if (record.kind != kind) continue;
-    if (bank >= 0 && (record.bank != bank || record.row != row)) continue;
-    result.push_back(record);
-  }
-  return result;
-}
-
-std::string listing(const std::vector<Record>& records) {
-  std::string text;
-  for (const auto& record : records) text += "\n  " + describe(record);
-  return text;
-}
 
 uint32_t irq_status(Bench& bench) { return bench.apb_read(reg::kIrqStatus); }
 

@@ -59,4 +59,5 @@ endef
 -include dv/tb/march.mk
 -include dv/tb/repair.mk
 -include dv/tb/scrub.mk
+-include dv/tb/events.mk
 -include dv/tb/campaign.mk

@@ -1,0 +1,560 @@
+// ----------------------------------------------------------------------------
+// tests_events.cpp : event queue, handover and flagged-word tests
+// ----------------------------------------------------------------------------
+
+#include "tests_events.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+
+namespace {
+
+// ============================================================================
+// Figures of the interface specification
+// ============================================================================
+
+constexpr int64_t kRepairBound  = 256;     // section 8.1
+constexpr int64_t kHoldOffShort = 65536;   // section 8.2, shortest hold-off
+constexpr int64_t kHoldOffLong  = 131072;  // section 8.2, longest hold-off
+
+// The flag is set when diagnosis takes the pair's last report: the close two
+// cycles after the last access, the intake bound of section 8.2 and the two
+// stages of the diagnosis CAM, counted from the pair's last array access.
+constexpr int64_t kFlagAfterPair = 2 + 48 + 4;
+
+// A read's event reaches the diagnosis CAM within its array read, the path to
+// the head of the bank queue, the intake bound and the two CAM stages.
+constexpr int64_t kEventAfterRead = 3 + 48 + 4;
+
+// ============================================================================
+// Common steps
+// ============================================================================
+
+std::string hex32(uint32_t value) { return "0x" + hex64(value).substr(8); }
+
+std::string word_name(uint32_t word) {
+  return "bank " + std::to_string(RefModel::bank_of(word)) + " row " + std::to_string(RefModel::row_of(word));
+}
+
+struct Access {
+  int64_t cycle = 0;
+  int     bank  = 0;
+  int     row   = 0;
+  bool    write = false;
+  Code72  value;
+};
+
+// Every array access of the design with its cycle.
+class ArrayLog {
+ public:
+  explicit ArrayLog(Bench& bench) : bench_(bench), previous_(bench.cells.observer) {
+    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
+      if (previous_) previous_(bank, row, write, value);
+      accesses.push_back({bench_.cycle, bank, row, write, value});
+    };
+  }
+  ~ArrayLog() { bench_.cells.observer = previous_; }
+
+  std::vector<Access> of_word(uint32_t word, size_t from = 0, int kind = -1) const {
+    std::vector<Access> result;
+    for (size_t index = from; index < accesses.size(); ++index) {
+      const Access& access = accesses[index];
+      if (access.bank != RefModel::bank_of(word) || access.row != RefModel::row_of(word)) continue;
+      if (kind >= 0 && access.write != (kind == 1)) continue;
+      result.push_back(access);
+    }
+    return result;
+  }
+  std::vector<Access> reads(uint32_t word, size_t from = 0) const { return of_word(word, from, 0); }
+  std::vector<Access> writes(uint32_t word, size_t from = 0) const { return of_word(word, from, 1); }
+
+  // first spare write of the bank from position on that holds the value
+  const Access* spare_write(int bank, uint64_t value, size_t from = 0) const {
+    for (size_t index = from; index < accesses.size(); ++index) {
+      const Access& access = accesses[index];
+      if (access.bank != bank || !access.write || access.row < kHomeRows) continue;
+      Decoded read = hsiao::decode(access.value);
+      if (read.klass != EccClass::Uncorrectable && read.data == value) return &access;
+    }
+    return nullptr;
+  }
+
+  size_t mark() const { return accesses.size(); }
+
+  std::vector<Access> accesses;
+
+ private:
+  Bench& bench_;
+  std::function<void(int, int, bool, const Code72&)> previous_;
+};
+
+void wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit, const std::string& what,
+              const std::function<void()>& step = nullptr) {
+  int64_t start = bench.cycle;
+  while (!done()) {
+    expect(bench.cycle - start <= limit, what + " not seen within " + std::to_string(limit) + " cycles");
+    if (step) step();
+    bench.tick();
+  }
+}
+
+void expect_count(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
+  uint32_t seen = bench.apb_read(address);
+  expect(seen == value, name + " reads " + std::to_string(seen) + ", expected " + std::to_string(value));
+}
+
+// Reset with the March off and the scrub set before the sweep ends.
+void quiet_start(Bench& bench, bool demand) {
+  bench.power_up();
+  bench.ticks(2);
+  bench.apb_write(reg::kMarchCtrl, 0);
+  bench.apb_write(reg::kScrubCtrl, (1024u << HF_BISR_SCRUB_CTRL_INTERVAL_SHIFT) |
+                                       (demand ? HF_BISR_SCRUB_CTRL_DEMAND_EN_MASK : 0u));
+  bench.model.set_scrub(demand);
+  bench.wait_init_done(8000);
+  bench.set_march(false, 16);
+  bench.axi.record = true;
+}
+
+void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
+  bench.submit(bench.make_write(bench.address_of(word), {data}, {strb}));
+}
+
+Code72 cells_of(Bench& bench, uint32_t word) {
+  return bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word));
+}
+
+void stick(Bench& bench, uint32_t word, int bit, bool value) {
+  CellFault fault;
+  fault.kind  = FaultKind::StuckAt;
+  fault.bit   = bit;
+  fault.value = value;
+  bench.cells.inject(RefModel::bank_of(word), RefModel::row_of(word), fault);
+  bench.model.note_cells_changed(RefModel::bank_of(word), RefModel::row_of(word));
+  bench.model.touch(word);
+}
+
+void flip(Bench& bench, uint32_t word, int bit) {
+  bench.cells.flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
+  bench.model.note_flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
+}
+
+// Two stuck cells that oppose the stored data, so the word reads
+// uncorrectable, with a syndrome other than avoid when one is given.
+std::pair<int, int> stick_two(Bench& bench, uint32_t word, int avoid_syndrome = -1) {
+  Code72 cells = cells_of(bench, word);
+  int    first = 0;
+  int    second = 1;
+  for (int attempt = 0; attempt < 1000; ++attempt) {
+    first  = int(bench.random_below(72));
+    second = (first + 1 + int(bench.random_below(71))) % 72;
+    if (int(hsiao::column(first) ^ hsiao::column(second)) != avoid_syndrome) break;
+  }
+  stick(bench, word, first, !cells.bit(first));
+  stick(bench, word, second, !cells.bit(second));
+  return {std::min(first, second), std::max(first, second)};
+}
+
+// Words whose every read is uncorrectable from two soft flips, which no
+// element can prove, so their pairs find nothing and they stay flagged.
+std::vector<uint32_t> soft_ue_words(Bench& bench, const std::vector<int>& banks, int first_row, int per_bank) {
+  std::vector<uint32_t> words;
+  for (int bank : banks) {
+    for (int index = 0; index < per_bank; ++index) {
+      uint32_t word = word_index(bank, first_row + 5 * index);
+      write_word(bench, word, bench.random());
+      words.push_back(word);
+    }
+  }
+  bench.drain();
+  bench.ticks(8);
+  for (uint32_t word : words) {
+    int bit = int(bench.random_below(71));
+    flip(bench, word, bit);
+    flip(bench, word, bit + 1);
+  }
+  return words;
+}
+
+// Reads each word once and waits until its pair has run, so that the word is
+// flagged and its later reads ask for no pair within the hold-off.
+void flag_words(Bench& bench, const std::vector<uint32_t>& words) {
+  for (uint32_t word : words) bench.submit(bench.make_read(bench.address_of(word)));
+  bench.drain();
+  bench.ticks(200 + 60 * int64_t(words.size()));
+}
+
+uint32_t diag_last_value(uint32_t word, int count, int klass) {
+  return (uint32_t(RefModel::bank_of(word)) << HF_BISR_DIAG_LAST_BANK_SHIFT) |
+         (uint32_t(RefModel::row_of(word)) << HF_BISR_DIAG_LAST_ROW_SHIFT) |
+         (uint32_t(count) << HF_BISR_DIAG_LAST_COUNT_SHIFT) | (uint32_t(klass) << HF_BISR_DIAG_LAST_CLASS_SHIFT);
+}
+
+// The word is served from a spare entry marked multi-fault
+bool mapped_multi(Bench& bench, uint32_t word) {
+  for (const auto& entry : read_cam_table(bench, RefModel::bank_of(word))) {
+    if (entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(RefModel::row_of(word))) {
+      return entry.multi;
+    }
+  }
+  return false;
+}
+
+// ============================================================================
+// Three uncorrectable rows of one bank in three cycles
+// ============================================================================
+
+// Pops the records held with two reads each, fast enough to keep a burst
+// of events from filling the log.
+void pop_records(Bench& bench, std::vector<Record>& records) {
+  uint32_t level = log_level(bench);
+  for (uint32_t index = 0; index < level; ++index) {
+    uint32_t data0 = bench.apb_read(reg::kErrlogData0);
+    uint32_t data1 = bench.apb_read(reg::kErrlogData1);
+    records.push_back(decode_record(data0, data1));
+  }
+}
+
+// Uncorrectable reads of flagged words in the other banks, a read and a
+// partial write of each, keep the diagnosis intake busy, so that the event
+// of the first of three two-fault rows read in three consecutive cycles
+// waits at the head of its bank's queue while the second joins it. The
+// third then finds two uncorrectable rows queued and is handed to the
+// demand scrub (interface specification, section 8.2). A try in which the
+// intake took the first event at once is repeated on three new rows, and
+// every row of every try must be diagnosed and repaired. With demand_full,
+// partial writes to words with one soft flip in bank 0 keep the demand
+// queue full of corrected words, and the uncorrectable word must pass
+// corrected words that were queued before it.
+void three_rows(Bench& bench, bool demand_full) {
+  const int bank = 2;
+  quiet_start(bench, demand_full);
+  std::vector<int> flood_banks = {1, 3, 4, 5, 6, 7};
+  if (!demand_full) flood_banks.push_back(0);
+  auto flood_words = soft_ue_words(bench, flood_banks, 1200, 1);
+  flag_words(bench, flood_words);
+
+  // words for the corrected stream, in bank 0
+  std::vector<uint32_t> corrected_words;
+  if (demand_full) {
+    for (int index = 0; index < 240; ++index) {
+      uint32_t word = word_index(0, 2000 + index);
+      write_word(bench, word, bench.random());
+      corrected_words.push_back(word);
+    }
+    bench.drain();
+  }
+  size_t next_corrected = 0;
+
+  pop_log(bench);
+  for (uint32_t address : {reg::kEventDropCount, reg::kDemandDropCount, reg::kScrubUeCount, reg::kErrlogDropCount}) {
+    bench.apb_write(address, 0);
+  }
+
+  int64_t handed_latency = -1;
+  int     passed_words   = 0;
+  bool    done           = false;
+  int     row            = 300;
+  for (int attempt = 0; attempt < 12 && !done; ++attempt, row += 40) {
+    std::vector<uint32_t> words;
+    std::vector<uint64_t> data;
+    std::vector<uint8_t>  syndromes;
+    for (int index = 0; index < 3; ++index) {
+      uint32_t word = word_index(bank, row + 7 * index);
+      words.push_back(word);
+      data.push_back(bench.random());
+      write_word(bench, word, data.back());
+    }
+    bench.drain();
+    bench.ticks(20);
+    for (uint32_t word : words) {
+      stick_two(bench, word);
+      syndromes.push_back(hsiao::syndrome(cells_of(bench, word)));
+    }
+    std::vector<uint32_t> flips;
+    if (demand_full) {
+      for (int index = 0; index < 20; ++index) {
+        uint32_t word = corrected_words[next_corrected++ % corrected_words.size()];
+        flip(bench, word, int(bench.random_below(72)));
+        flips.push_back(word);
+      }
+    }
+    uint32_t repairs  = bench.apb_read(reg::kRepairCount);
+    uint32_t scrub_ue = bench.apb_read(reg::kScrubUeCount);
+    uint32_t drops    = bench.apb_read(reg::kDemandDropCount);
+    std::vector<Record> records;
+    ArrayLog log(bench);
+
+    // Partial writes of the flood words, between those of the corrected
+    // stream, then a read of every flood word and the three reads right
+    // behind them. Each try starts the reads a little later, so that some
+    // try meets the intake busy when the first row's event reaches the head.
+    const size_t lead = demand_full ? 4 : 0;
+    for (size_t index = 0; index < std::max(flips.size(), flood_words.size() + lead); ++index) {
+      if (index < flips.size()) {
+        bench.submit(bench.make_write(bench.address_of(flips[index]), {bench.random()},
+                                      {uint8_t(1u << bench.random_below(8))}, 3, BurstIncr, 5));
+      }
+      if (index >= lead && index - lead < flood_words.size()) {
+        bench.submit(bench.make_write(bench.address_of(flood_words[index - lead]), {bench.random()},
+                                      {uint8_t(1u << bench.random_below(8))}, 3, BurstIncr, 6));
+      }
+    }
+    bench.ticks(demand_full ? 4 + 2 * attempt : attempt);
+    for (uint32_t word : flood_words) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 4));
+    std::vector<TxnPtr> probes;
+    for (uint32_t word : words) {
+      probes.push_back(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
+      bench.submit(probes.back());
+    }
+    wait_for(bench, [&]() { return probes.back()->beats_done > 0; }, 400, "the three reads");
+
+    // the three array reads in consecutive cycles
+    std::vector<int64_t> found;
+    for (uint32_t word : words) {
+      auto reads = log.reads(word);
+      expect(!reads.empty(), "no array read of " + word_name(word));
+      found.push_back(reads.front().cycle);
+    }
+    expect(found[1] == found[0] + 1 && found[2] == found[1] + 1,
+           "array reads of the three rows at cycles " + std::to_string(found[0]) + ", " + std::to_string(found[1]) +
+               " and " + std::to_string(found[2]) + ", not consecutive");
+    for (const auto& probe : probes) expect(probe->beat_resp.at(0) == RespSlvErr, "two-fault read answered OKAY");
+
+    int64_t start = bench.cycle;
+    while (bench.apb_read(reg::kRepairCount) < repairs + 3) {
+      expect(bench.cycle - start < 6000, "the three rows not repaired within 6000 cycles");
+      pop_records(bench, records);
+    }
+    bench.drain();
+    bench.ticks(100);
+    pop_records(bench, records);
+    if (bench.verbose) std::printf("records of try %d:%s\n", attempt, listing(records).c_str());
+
+    // every row diagnosed: its finding reached diagnosis and it was repaired
+    uint32_t handed = bench.apb_read(reg::kScrubUeCount) - scrub_ue;
+    expect(handed <= 1, std::to_string(handed) + " scrub reads found uncorrectable in one try");
+    for (size_t index = 0; index < words.size(); ++index) {
+      uint32_t word     = words[index];
+      int      wbank    = RefModel::bank_of(word);
+      int      wrow     = RefModel::row_of(word);
+      auto     host     = records_of(records, HF_BISR_LOG_HOST_UE, wbank, wrow);
+      auto     scrub    = records_of(records, HF_BISR_LOG_SCRUB_UE, wbank, wrow);
+      bool     by_scrub = index == 2 && handed == 1;
+      if (by_scrub) {
+        expect(host.empty() && scrub.size() == 1 && scrub[0].syndrome == syndromes[index],
+               "third row: one SCRUB_UE record with syndrome " + hex32(syndromes[index]) +
+                   " and no HOST_UE record expected:" + listing(records));
+      } else {
+        expect(host.size() == 1 && host[0].syndrome == syndromes[index] && scrub.empty(),
+               "row " + std::to_string(index) + ": one HOST_UE record with syndrome " + hex32(syndromes[index]) +
+                   " expected:" + listing(records));
+      }
+      expect(records_of(records, HF_BISR_LOG_REPAIRED, wbank, wrow).size() == 1,
+             word_name(word) + " has no REPAIRED record:" + listing(records));
+      expect(mapped_multi(bench, word), word_name(word) + " not mapped as a multi-fault word");
+      const Access* served = log.spare_write(bank, data[index]);
+      expect(served != nullptr, word_name(word) + " never written to a spare");
+      int64_t latency = served->cycle - found[index];
+      if (by_scrub) handed_latency = latency;
+      std::printf("try %d: %s %s, served %lld cycles after its array read\n", attempt, word_name(word).c_str(),
+                  by_scrub ? "handed to the scrub" : "through the event queue", static_cast<long long>(latency));
+    }
+    // Corrected events of bank 0 may be lost to its full event queue and
+    // their records to the log, but no uncorrectable row may be.
+    if (!demand_full) {
+      expect_count(bench, reg::kErrlogDropCount, 0, "ERRLOG_DROP_COUNT");
+      expect_count(bench, reg::kEventDropCount, 0, "EVENT_DROP_COUNT");
+    }
+    done = handed == 1;
+
+    // With the demand queue full, the third row passed corrected words that
+    // were queued before it arrived.
+    if (demand_full && handed == 1) {
+      auto slot_reads = log.reads(words[2]);
+      expect(slot_reads.size() >= 2, "no scrub read of the third row");
+      int64_t slot_read = slot_reads[1].cycle;
+      int     passed    = 0;
+      for (uint32_t word : flips) {
+        auto reads = log.reads(word);
+        if (reads.empty() || reads.front().cycle >= found[2]) continue;
+        if (reads.size() >= 2 && reads[1].cycle > slot_read) ++passed;
+      }
+      std::printf("try %d: %d corrected words queued ahead were served after the third row\n", attempt, passed);
+      passed_words = passed;
+      done         = passed >= 3 && bench.apb_read(reg::kDemandDropCount) > drops;
+    }
+    bench.read_back(words);
+  }
+  expect(done, demand_full ? "the third row was never handed to a demand queue full of corrected words in 12 tries"
+                           : "the third row was never handed to the scrub in 12 tries");
+  metric(demand_full ? "three_rows_demand_full_handed_cycles" : "three_rows_handed_cycles", double(handed_latency));
+  if (demand_full) metric("three_rows_demand_full_passed_words", double(passed_words));
+  bench.check_counts("after the three rows");
+}
+
+void test_three_rows(Bench& bench) { three_rows(bench, false); }
+
+void test_three_rows_demand_full(Bench& bench) { three_rows(bench, true); }
+
+// ============================================================================
+// Flagged words
+// ============================================================================
+
+// A word whose pair proved no bit, with the syndrome of the read that asked.
+struct FlaggedWord {
+  uint32_t word      = 0;
+  uint8_t  syndrome  = 0;
+  int64_t  pair_done = 0;  // the pair's last array access
+};
+
+FlaggedWord flag_soft_word(Bench& bench, ArrayLog& log, uint32_t word) {
+  FlaggedWord flagged;
+  flagged.word = word;
+  write_word(bench, word, bench.random());
+  bench.drain();
+  int bit = int(bench.random_below(71));
+  flip(bench, word, bit);
+  flip(bench, word, bit + 3 > 71 ? bit - 3 : bit + 3);
+  flagged.syndrome = hsiao::syndrome(cells_of(bench, word));
+  size_t mark = log.mark();
+  auto   read = bench.make_read(bench.address_of(word));
+  bench.submit(read);
+  bench.drain();
+  expect(read->beat_resp.at(0) == RespSlvErr, word_name(word) + " with two flips read OKAY");
+  wait_for(bench, [&]() { return log.writes(word, mark).size() >= 8; }, 2000, "the pair on " + word_name(word));
+  bench.ticks(20);
+  auto accesses = log.of_word(word, mark);
+  flagged.pair_done = accesses.back().cycle;
+  bench.ticks(100);
+  expect_count(bench, reg::kDiagLast, diag_last_value(word, 0, 3), "DIAG_LAST after the pair");
+  return flagged;
+}
+
+// R2-4: a flagged word is rewritten by full writes and then gains two hard
+// faults. Its next uncorrectable read has another syndrome, which the
+// HOST_UE record shows, so it asks for a pair at once and the word is served
+// from a spare within 256 cycles of that read.
+void test_flag_new_syndrome(Bench& bench) {
+  quiet_start(bench, false);
+  ArrayLog    log(bench);
+  uint32_t    word    = word_index(4, 1777);
+  FlaggedWord flagged = flag_soft_word(bench, log, word);
+  pop_log(bench);
+
+  uint64_t data = 0;
+  for (int round = 0; round < 2; ++round) {
+    data = bench.random();
+    write_word(bench, word, data);
+    bench.drain();
+  }
+  bench.ticks(50);
+  expect(cells_of(bench, word) == hsiao::encode(data), "rewritten word not clean");
+  stick_two(bench, word, flagged.syndrome);
+  uint8_t syndrome = hsiao::syndrome(cells_of(bench, word));
+  expect(syndrome != flagged.syndrome, "second syndrome equals the flag's");
+
+  size_t mark = log.mark();
+  auto   read = bench.make_read(bench.address_of(word));
+  bench.submit(read);
+  bench.drain();
+  expect(read->beat_resp.at(0) == RespSlvErr, "two-fault read answered OKAY");
+  auto reads = log.reads(word, mark);
+  expect(!reads.empty(), "no array read of the word");
+  int64_t found = reads.front().cycle;
+  wait_for(bench, [&]() { return log.spare_write(RefModel::bank_of(word), data, mark) != nullptr; }, 2000,
+           "spare write of the flagged word");
+  int64_t latency = log.spare_write(RefModel::bank_of(word), data, mark)->cycle - found;
+  metric("flag_new_syndrome_repair_cycles", double(latency));
+  expect(latency <= kRepairBound, "flagged word with a new syndrome served " + std::to_string(latency) +
+                                      " cycles after its read");
+  bench.ticks(100);
+
+  auto records = pop_log(bench);
+  auto host    = records_of(records, HF_BISR_LOG_HOST_UE, RefModel::bank_of(word), RefModel::row_of(word));
+  expect(host.size() == 1 && host[0].syndrome == syndrome,
+         "HOST_UE record with syndrome " + hex32(syndrome) + " expected:" + listing(records));
+  expect(records_of(records, HF_BISR_LOG_REPAIRED, RefModel::bank_of(word), RefModel::row_of(word)).size() == 1,
+         "no REPAIRED record:" + listing(records));
+  expect_count(bench, reg::kDiagLast, diag_last_value(word, 2, 2), "DIAG_LAST after the second pair");
+  expect_count(bench, reg::kRepairCount, 1, "REPAIR_COUNT");
+  expect(mapped_multi(bench, word), "flagged word not mapped as a multi-fault word");
+  bench.read_back({word});
+  bench.check_counts("after the flagged word");
+}
+
+// A flagged word read uncorrectable again with the flag's syndrome asks for
+// no pair while the hold-off runs, however often it is read. Reads are made
+// up to 65,536 cycles after the flag, and one made more than 131,072
+// cycles after it asks for a pair again.
+void test_flag_same_syndrome(Bench& bench) {
+  quiet_start(bench, false);
+  ArrayLog    log(bench);
+  uint32_t    word    = word_index(3, 2222);
+  FlaggedWord flagged = flag_soft_word(bench, log, word);
+  uint32_t    fails   = bench.apb_read(reg::kMarchFailCount);
+  pop_log(bench);
+
+  // The flag may be set up to kFlagAfterPair cycles after the pair's last
+  // access, and a read reaches diagnosis up to kEventAfterRead cycles after
+  // its own.
+  std::vector<int64_t> offsets = {200, 1000, 5000, 20000, 40000, 60000,
+                                  kHoldOffShort - kEventAfterRead - 2};
+  size_t mark = log.mark();
+  int    read_count = 0;
+  for (int64_t offset : offsets) {
+    while (bench.cycle < flagged.pair_done + offset) bench.tick();
+    for (int repeat = 0; repeat < 3; ++repeat) {
+      auto read = bench.make_read(bench.address_of(word));
+      bench.submit(read);
+      bench.drain();
+      expect(read->beat_resp.at(0) == RespSlvErr, "flagged word read OKAY");
+      ++read_count;
+    }
+    bench.ticks(300);
+    expect(log.writes(word, mark).empty(), "a pair ran on the flagged word " + std::to_string(offset) +
+                                               " cycles after the flag, within the hold-off");
+    auto records = pop_log(bench);
+    auto host    = records_of(records, HF_BISR_LOG_HOST_UE, RefModel::bank_of(word), RefModel::row_of(word));
+    expect(host.size() == 3, std::to_string(host.size()) + " HOST_UE records of three reads:" + listing(records));
+    for (const auto& record : host) {
+      expect(record.syndrome == flagged.syndrome,
+             "HOST_UE record with syndrome " + hex32(record.syndrome) + ", flag's " + hex32(flagged.syndrome));
+    }
+  }
+  expect_count(bench, reg::kDiagLast, diag_last_value(word, 0, 3), "DIAG_LAST within the hold-off");
+  expect_count(bench, reg::kMarchFailCount, fails, "MARCH_FAIL_COUNT within the hold-off");
+
+  // after the longest hold-off the same syndrome asks again
+  while (bench.cycle < flagged.pair_done + kFlagAfterPair + kHoldOffLong + 10) bench.tick();
+  mark = log.mark();
+  bench.submit(bench.make_read(bench.address_of(word)));
+  bench.drain();
+  wait_for(bench, [&]() { return log.writes(word, mark).size() >= 8; }, 2000,
+           "the pair on the flagged word after the hold-off");
+  metric("flag_same_syndrome_reads_held", double(read_count));
+}
+
+// ============================================================================
+// Test table
+// ============================================================================
+
+const NamedCase kCases[] = {
+    {"events_three_rows",             60000,  test_three_rows},
+    {"events_three_rows_demand_full", 60000,  test_three_rows_demand_full},
+    {"flag_new_syndrome",             20000,  test_flag_new_syndrome},
+    {"flag_same_syndrome",            200000, test_flag_same_syndrome},
+};
+
+}  // namespace
+
+bool events_test(const std::string& name, Bench& bench, int& status) {
+  return run_named_case(kCases, name, bench, status);
+}

@@ -1,0 +1,13 @@
+// ----------------------------------------------------------------------------
+// tests_events.h : event queue, handover and flagged-word tests
+// ----------------------------------------------------------------------------
+
+#pragma once
+
+#include <string>
+
+class Bench;
+
+// Runs the named test on a bench that has not been reset yet, as
+// march_test does. Returns false when the name is not one of these tests.
+bool events_test(const std::string& name, Bench& bench, int& status);
