@@ -49,6 +49,11 @@ BENCH_OF_UNIT = {
     "scrub": "scrub",
 }
 
+# Files whose unit bench does not hold them, caught at the top level
+BENCH_OF_FILE = {
+    "rtl/bank/hf_bank_events.sv": "top",
+}
+
 # The test aimed at a unit or file, where the bench's random test is not
 TEST_OF_UNIT = {
     "regs": "registers:1",
@@ -60,6 +65,8 @@ TEST_OF_FILE = {
     "rtl/ecc/hf_ecc_enc.sv": "encode:1",
     "rtl/tmarch/hf_march_elem.sv": "march_transition_restore:1",
     "rtl/tmarch/hf_boot_march.sv": "boot_march_repair_order:1",
+    "rtl/bank/hf_bank_events.sv": "events_three_rows:1",
+    "rtl/scrub/hf_scrub_demand.sv": "uncorr:1",
 }
 
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new",
@@ -287,6 +294,17 @@ def tests_of_benches():
     return tests
 
 
+def changed_lines(path, since):
+    """Line numbers of path added or changed since a git revision."""
+    output = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT,
+                            capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", output, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
 def pick_test(bench, tests, unit, path):
     names = tests.get(bench, [])
     if not names:
@@ -306,6 +324,8 @@ def main():
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
     parser.add_argument("--preview", action="store_true", help="count candidate lines only")
     parser.add_argument("--units", help="draw only in these units (comma separated)")
+    parser.add_argument("--files", help="draw only in these files (comma separated)")
+    parser.add_argument("--since", help="draw only lines changed since this git revision")
     options = parser.parse_args()
 
     rows = read_table()
@@ -322,9 +342,14 @@ def main():
                         for pattern in patterns
                         for path in glob.glob(os.path.join(ROOT, pattern))
                         if not path.endswith("_pkg.sv")})
+        if options.files:
+            files = [path for path in files if path in options.files.split(",")]
         for path in files:
+            fresh = changed_lines(path, options.since) if options.since else None
             for number, line, code, kind, operators in candidates_of(path):
                 if (path, str(number)) in taken:
+                    continue
+                if fresh is not None and number not in fresh:
                     continue
                 pool.setdefault(unit, {"control": [], "data": []})
                 pool[unit][kind].append((path, number, line, code, operators))
@@ -387,7 +412,8 @@ def main():
             chosen = shuf(names, 1)[0]
             mutated = dict(operators)[chosen]
             indent = line[:len(line) - len(line.lstrip())]
-            bench = BENCH_OF_UNIT[unit] if BENCH_OF_UNIT[unit] in tests else "top"
+            bench = BENCH_OF_FILE.get(path, BENCH_OF_UNIT[unit])
+            bench = bench if bench in tests else "top"
             new_rows.append({
                 "id": f"m{next_id:02d}", "unit": unit, "class": kind, "file": path,
                 "line": str(number), "operator": chosen, "old": code.strip(),

@@ -245,27 +245,34 @@ module hf_scrub_demand
   // Assertions
   // ==========================================================================
 
-  logic   gap;
-  logic   duplicate;
-  logic   order_broken;
-  count_t uncorr_before;
-  count_t uncorr_after;
+  logic gap;
+  logic duplicate;
 
   always_comb begin
-    gap           = 1'b0;
-    duplicate     = 1'b0;
-
-    order_broken  = 1'b0;
-    uncorr_before = '0;
-    uncorr_after  = '0;
+    gap       = 1'b0;
+    duplicate = 1'b0;
     for (int a = 1; a < DemandDepth; a++) begin
       gap |= queue_q.valid[a] && !queue_q.valid[a-1];
-      order_broken |= queue_q.valid[a] && queue_q.uncorr[a] && !queue_q.uncorr[a-1];
     end
     for (int a = 0; a < DemandDepth; a++) begin
       for (int b = a + 1; b < DemandDepth; b++) begin
         duplicate |= queue_q.valid[a] && queue_q.valid[b] && (queue_q.entry[a] == queue_q.entry[b]);
       end
+    end
+  end
+
+  logic   order_broken;
+  count_t uncorr_before;
+  count_t uncorr_after;
+
+  always_comb begin
+    order_broken  = 1'b0;
+    uncorr_before = '0;
+    uncorr_after  = '0;
+    for (int a = 1; a < DemandDepth; a++) begin
+      order_broken |= queue_q.valid[a] && queue_q.uncorr[a] && !queue_q.uncorr[a-1];
+    end
+    for (int a = 0; a < DemandDepth; a++) begin
       uncorr_before += count_t'(rest.valid[a] && rest.uncorr[a]);
       uncorr_after += count_t'(queue_d.valid[a] && queue_d.uncorr[a]);
     end
