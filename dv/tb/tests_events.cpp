@@ -25,12 +25,12 @@ constexpr int64_t kHoldOffShort = 65536;   // section 8.2, shortest hold-off
 constexpr int64_t kHoldOffLong  = 131072;  // section 8.2, longest hold-off
 
 // The flag is set when diagnosis takes the pair's last report: the close two
-// cycles after the last access, the intake bound of section 8.2 and the two
-// stages of the diagnosis CAM, counted from the pair's last array access.
+// cycles after the last access, an intake wait of 48 cycles at most (above
+// the bound of section 8.2) and the two stages of the diagnosis CAM.
 constexpr int64_t kFlagAfterPair = 2 + 48 + 4;
 
-// A read's event reaches the diagnosis CAM within its array read, the path to
-// the head of the bank queue, the intake bound and the two CAM stages.
+// A read's event reaches the diagnosis CAM within its way to the head of the
+// bank queue, the same intake wait and the two CAM stages.
 constexpr int64_t kEventAfterRead = 3 + 48 + 4;
 
 // ============================================================================
@@ -502,11 +502,11 @@ void test_flag_same_syndrome(Bench& bench) {
   uint32_t    fails   = bench.apb_read(reg::kMarchFailCount);
   pop_log(bench);
 
-  // The flag may be set up to kFlagAfterPair cycles after the pair's last
-  // access, and a read reaches diagnosis up to kEventAfterRead cycles after
-  // its own.
+  // The flag is set after the pair's last access, and a read reaches
+  // diagnosis up to kEventAfterRead cycles after its own. The three reads
+  // of one offset take under 40 cycles.
   std::vector<int64_t> offsets = {200, 1000, 5000, 20000, 40000, 60000,
-                                  kHoldOffShort - kEventAfterRead - 2};
+                                  kHoldOffShort - kEventAfterRead - 40};
   size_t mark = log.mark();
   int    read_count = 0;
   for (int64_t offset : offsets) {
