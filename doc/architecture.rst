@@ -420,12 +420,46 @@ Each host read or read-modify-write read whose status is not clean raises an
 event in C with the logical and physical row, status, syndrome and bit
 position. The bank counts it at once for ``HOST_CE_COUNT`` or
 ``HOST_UE_COUNT`` and puts it in a 2-entry event queue (``EventDepth``)
-towards hf_diag. Uncorrectable events sit ahead of correctable ones. When
-the queue is full, an uncorrectable event replaces the youngest correctable
-one, and a correctable event is dropped. A third uncorrectable event is also
-dropped, which takes repeated reads of failing words and loses nothing,
-because the queued event of the same kind already starts the diagnosis.
-Every lost event pulses ``event_drop_o``.
+towards hf_diag. Every row is queued once at most, and uncorrectable events
+sit ahead of correctable ones. The table below gives what an event does, by
+what the queue holds after the head that diagnosis takes in the same cycle.
+
++------------------------------------+------------------------------------------------+
+| Event and queue                    | Action                                         |
++====================================+================================================+
+| row queued, same class             | replaces the queued event in place, so the     |
+|                                    | queue keeps the newest syndrome                |
++------------------------------------+------------------------------------------------+
+| uncorrectable, row queued          | takes the correctable entry out and goes in    |
+| correctable                        | behind the last uncorrectable event            |
++------------------------------------+------------------------------------------------+
+| correctable, row queued            | nothing, the uncorrectable event wins          |
+| uncorrectable                      |                                                |
++------------------------------------+------------------------------------------------+
+| uncorrectable, new row             | goes in behind the last uncorrectable event,   |
+|                                    | and a full queue loses its youngest            |
+|                                    | correctable event                              |
++------------------------------------+------------------------------------------------+
+| uncorrectable, new row, both       | handed to the demand scrub (``handover_o``)    |
+| entries uncorrectable              |                                                |
++------------------------------------+------------------------------------------------+
+| correctable, new row               | goes at the tail, or is lost when the queue is |
+|                                    | full                                           |
++------------------------------------+------------------------------------------------+
+
+The handover is decided from the registered entries and leaves out the pop
+of the same cycle, which keeps the intake grant off the path to hf_scrub. A
+third uncorrectable row can therefore be handed over in a cycle in which
+diagnosis takes the head. It leaves the bank on the demand tap of section
+8.2 with ``demand_uncorr_o`` set, whatever ``DEMAND_EN`` says, and the scrub
+slot that reads it reports it (section 8.4). Every lost correctable event
+pulses ``event_drop_o``, and a merged event is not counted.
+
+An uncorrectable event with no uncorrectable event of another row queued is
+at the head of the queue in the cycle after C, three cycles after its array
+read in A. This is T1 of the budget of section 12. ``EventFromRead_A`` in
+hf_bank ties the event to the array read, and ``UncorrAtHead_A`` in
+hf_bank_events checks the head.
 
 The queue never refuses an event, so host reads and partial writes enter L
 whatever it holds. A wait for queue room would let a stream of
@@ -640,10 +674,11 @@ a row still under March (design rule, S-6).
 hf_scrub sits at the top level and drives the ``MntScrub`` port of all eight
 banks from one request register, with a valid, a ready and a close line per
 bank. It runs one slot at a time over the whole block. A slot comes from a
-4-entry demand queue of words that host reads found corrected, or from the
-patrol, which walks every logical word at a programmed interval. The slot's
-report to diagnosis waits in one output register, and no slot starts while
-that register is full.
+4-entry demand queue of words that host reads found corrected or that a full
+bank event queue handed over as uncorrectable, or from the patrol, which
+walks every logical word at a programmed interval. The slot's report to
+diagnosis waits in one output register, and no slot starts while that
+register is full.
 
 8.1 Slot
 ========
@@ -712,20 +747,48 @@ answered ``dropped``.
 ================
 
 Each bank raises ``demand_valid_o`` with the logical row in stage C for a
-host read or partial-write read corrected at one bit. The tap is taken ahead
-of the bank's event queue, so a full event queue hides no word. hf_scrub
-registers the eight pulses while ``DEMAND_EN`` is set and queues them in the
-next cycle. At most one host read and one partial-write read finish in a
-cycle, so the lowest and the highest pulsing bank cover every word, and the
-lower bank is queued first.
+host read or partial-write read corrected at one bit, and also for an
+uncorrectable one that its event queue hands over (section 4.9), with
+``demand_uncorr_o`` set. The corrected tap is taken ahead of the bank's event
+queue, so a full event queue hides no word. hf_scrub registers the eight
+pulses, corrected ones only while ``DEMAND_EN`` is set and uncorrectable ones
+always, and queues them in the next cycle. At most one host read and one
+partial-write read finish in a cycle, so the lowest and the highest pulsing
+bank cover every word, and the lower bank is queued first.
 
-The queue is a 4-entry shift register with the oldest word at entry 0. A word
-equal to a queued entry is not added, and the compare includes the head that
-a slot takes in the same cycle. A new word is added while entries are free
-after that cycle's pop, and otherwise it is dropped. Drops are reported as
-one pulse per bank (``demand_drop_o``), because two words can be dropped in
-one cycle, and the register file adds them up as it does for
-``HOST_CE_COUNT``.
+The queue is a 4-entry shift register with the oldest word at entry 0 and
+the uncorrectable words ahead of the corrected ones. A word equal to the
+head that a slot takes in the same cycle is not added, because that slot
+reads the word after this read. The table below gives how the other words
+are queued, after that cycle's pop.
+
++------------------------------------+------------------------------------------------+
+| Word and queue                     | Action                                         |
++====================================+================================================+
+| queued with the same class, or     | nothing                                        |
+| corrected and queued uncorrectable |                                                |
++------------------------------------+------------------------------------------------+
+| uncorrectable, queued corrected    | takes the corrected entry out and goes in      |
+|                                    | behind the last uncorrectable word             |
++------------------------------------+------------------------------------------------+
+| uncorrectable, new                 | goes in behind the last uncorrectable word,    |
+|                                    | and a full queue loses its youngest corrected  |
+|                                    | word                                           |
++------------------------------------+------------------------------------------------+
+| uncorrectable, new, four           | lost                                           |
+| uncorrectable words queued         |                                                |
++------------------------------------+------------------------------------------------+
+| corrected, new                     | goes at the tail, or is dropped when the queue |
+|                                    | is full                                        |
++------------------------------------+------------------------------------------------+
+
+Each lane loses one word at most, so hf_scrub reports the corrected words
+dropped or displaced as a count of 0 to 2 (``demand_drop_o``) and the
+uncorrectable words lost as another (``demand_lost_o``). A displaced word can
+belong to any bank, which is why the counts replace the per-bank pulses.
+``LostOnlyFull_A`` checks that a word is lost only to four uncorrectable
+words, and ``UncorrStay_A`` that no uncorrectable word leaves the queue
+except by a slot.
 
 8.3 Patrol
 ==========
@@ -768,6 +831,13 @@ read whose syndrome and bit the report carries.
 ``ue_o`` also sets ``IRQ_STATUS.SCRUB_UE``. The report carries the bank, the
 logical row and the physical row that was read.
 
+A word handed over by a bank event queue needs no path of its own. Its slot
+reads it through the remap lookup like any demand word, finds it
+uncorrectable and reports ``ScrubUncorr``, which the intake takes at the
+uncorrectable level and diagnosis treats as an uncorrectable read of the
+word, so the diagnostic pair follows. A word that a repair or a host write
+has made readable in between is handled as its slot read finds it.
+
 8.5 Connections
 ===============
 
@@ -780,7 +850,8 @@ The table below gives the nets of hf_scrub at the top level.
 | ``scrub_demand_en``,              |                                               |
 | ``scrub_interval``                |                                               |
 +-----------------------------------+-----------------------------------------------+
-| ``demand_valid``, ``demand_row``  | bank demand taps to the queue                 |
+| ``demand_valid``,                 | bank demand taps to the queue                 |
+| ``demand_uncorr``, ``demand_row`` |                                               |
 +-----------------------------------+-----------------------------------------------+
 | ``scrub_valid``, ``scrub_req``,   | the ``MntScrub`` port of every bank           |
 | ``scrub_ready``, ``scrub_close``  |                                               |
@@ -790,8 +861,8 @@ The table below gives the nets of hf_scrub at the top level.
 | ``scrub_event_ready``             |                                               |
 +-----------------------------------+-----------------------------------------------+
 | ``scrub_pass_count``,             | ``SCRUB_STATUS``, ``SCRUB_CE_COUNT``,         |
-| ``scrub_ce``, ``scrub_ue``,       | ``SCRUB_UE_COUNT`` and ``DEMAND_DROP_COUNT``, |
-| ``demand_drop``                   | one ``demand_drop`` bit a bank                |
+| ``scrub_ce``, ``scrub_ue``,       | ``SCRUB_UE_COUNT``, ``DEMAND_DROP_COUNT`` and |
+| ``demand_drop``, ``demand_lost``  | ``EVENT_DROP_COUNT``                          |
 +-----------------------------------+-----------------------------------------------+
 
 -------------------------------
@@ -884,12 +955,24 @@ runs on the spare, and proven bits make a re-home. A completion that reports
 a word not copied sends the entry to the held state until a clean or
 corrected read or a host write of the word arrives.
 
-A pair that proves no bit leaves the entry idle with its ``flagged`` bit set.
-An uncorrectable read of a flagged entry changes nothing, so a word read
-uncorrectable again and again gets one pair, not one per read. A corrected
-read, a verified scrub write-back, a recurring error or a report with a
-failing bit clears the flag. A full write of the word raises no event, which
-is why the flag is cleared only by these.
+A pair that proves no bit leaves the entry idle with its ``flagged`` bit set,
+and the entry keeps the syndrome of the uncorrectable read that asked for the
+pair (the syndrome of the event's log record). An uncorrectable read of a
+flagged entry with that syndrome changes nothing, so a word read
+uncorrectable again and again gets one pair, not one per read. A read with
+another syndrome asks for a pair at once, because the word has changed since
+its pair. A corrected read, a verified scrub write-back, a recurring error or
+a report with a failing bit clears the flag. A full write of the word raises
+no event, which is why the syndrome is kept.
+
+The flag also ends with a hold-off. A free-running 16-bit counter divides
+time into epochs of 65,536 cycles, and an entry stores the epoch bit of the
+cycle after its flag was set. When an epoch ends, every flag set in the
+epoch before is cleared, so a flag lasts between 65,537 and 131,072 cycles.
+One epoch bit per entry replaces a 16-bit counter per entry. The flag is
+held only by idle entries (``FlagIdle_A``), so its clearing never meets a
+dispatch or a pair pick, and ``HoldOffShort_A`` and ``HoldOffLong_A`` check
+both ends of the window with a counter of their own for every entry.
 
 Findings (element and boot reports with a failing bit, uncorrectable reads,
 recurring errors) and software allocations need an entry when their word has
@@ -1023,16 +1106,17 @@ the eleven counters is one hf_reg_counter, a 32-bit saturating adder whose
 clearing write restarts the count from the step of its own cycle. The table
 below gives the source of each new counter.
 
-=====================  ==========================================  =========
-Counter                Input                                       Step
-=====================  ==========================================  =========
-``SCRUB_CE_COUNT``     ``scrub_ce_i`` from hf_scrub                0 or 1
-``SCRUB_UE_COUNT``     ``scrub_ue_i`` from hf_scrub                0 or 1
-``DEMAND_DROP_COUNT``  ``demand_drop_i`` from hf_scrub             0 or 1
-``EVENT_DROP_COUNT``   ``event_drop_i``, one pulse per bank queue  0 to 8
-``DEFERRED_COUNT``     ``deferred_i`` from hf_diag                 0 or 1
-``ERRLOG_DROP_COUNT``  records dropped by hf_reg_log               0 to 2
-=====================  ==========================================  =========
+=====================  ============================================  =========
+Counter                Input                                         Step
+=====================  ============================================  =========
+``SCRUB_CE_COUNT``     ``scrub_ce_i`` from hf_scrub                  0 or 1
+``SCRUB_UE_COUNT``     ``scrub_ue_i`` from hf_scrub                  0 or 1
+``DEMAND_DROP_COUNT``  ``demand_drop_i``, a count from hf_scrub      0 to 2
+``EVENT_DROP_COUNT``   ``event_drop_i``, one pulse per bank queue,   0 to 10
+                       and ``demand_lost_i``, a count from hf_scrub
+``DEFERRED_COUNT``     ``deferred_i`` from hf_diag                   0 or 1
+``ERRLOG_DROP_COUNT``  records dropped by hf_reg_log                 0 to 2
+=====================  ============================================  =========
 
 10.3 Error log
 ==============

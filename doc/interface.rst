@@ -571,6 +571,17 @@ wherever requests can meet.
 | already in the demand queue, or  | that finds the queue full with other words is dropped  |
 | a full queue                     | and counted in ``DEMAND_DROP_COUNT``.                  |
 +----------------------------------+--------------------------------------------------------+
+| Host reads with an error of one  | Events of one row merge in the bank's event queue, and |
+| bank, several rows in            | an uncorrectable row that finds two others queued goes |
+| consecutive cycles               | to the demand queue and is reported by its scrub slot. |
+|                                  | Every uncorrectable row is diagnosed unless four       |
+|                                  | uncorrectable words fill the demand queue (section     |
+|                                  | 8.2).                                                  |
++----------------------------------+--------------------------------------------------------+
+| Uncorrectable read of a word     | With the syndrome that flagged the word, no pair runs  |
+| whose pair proved no bit         | until the hold-off has ended. With another syndrome a  |
+|                                  | pair runs at once (section 8.2).                       |
++----------------------------------+--------------------------------------------------------+
 | Error log full                   | A new record is dropped, counted in                    |
 |                                  | ``ERRLOG_DROP_COUNT``, and sets ``LOG_OVERFLOW``. The  |
 |                                  | records held are kept.                                 |
@@ -729,16 +740,23 @@ passed over for that one choice. The age of an entry, which also orders the
 replacement below, runs from its allocation or from its latest request for a
 pair.
 
-A word whose pair proved no hard bit is flagged. Its later uncorrectable
-reads (host, partial-write or scrub) ask for no further pair, because the
-word reads uncorrectable until it is rewritten and a partial write that
-answers SLVERR does not rewrite it. The flag is cleared when the word is seen
+A word whose pair proved no hard bit is flagged with the syndrome of the
+uncorrectable read that asked for the pair. Its later uncorrectable reads
+(host, partial-write or scrub) with that syndrome ask for no further pair,
+because the word reads uncorrectable until it is rewritten and a partial
+write that answers SLVERR does not rewrite it. An uncorrectable read with
+another syndrome asks for a pair at once, as an unflagged word does, and the
+bound of section 8.1 holds for it. The flag is cleared when the word is seen
 readable (a corrected host or partial-write read, a verified scrub write-back
-or a recurring scrub error) or when an element proves a bit in it. A full
-write raises no event, so a flagged word that is rewritten and later reads
-uncorrectable with no corrected read in between is diagnosed by the
-transparent pass, or by a later uncorrectable read once its entry has been
-replaced.
+or a recurring scrub error), when an element proves a bit in it, and when its
+hold-off ends. The hold-off ends between 65,537 and 131,072 cycles after the
+cycle in which diagnosis took the pair's last report, set by a free-running
+counter whose epochs are 65,536 cycles long. A read with the flag's syndrome
+whose event diagnosis takes earlier asks for no pair, and one taken later
+asks for a pair. A word that is rewritten by full writes and then reads
+uncorrectable with the flag's syndrome again is the one exception to the
+256-cycle bound of section 8.1. It is diagnosed by its first uncorrectable
+read after the hold-off, or by its next transparent pass element.
 
 When a finding needs a diagnosis entry and all 32 are taken, the oldest entry
 that needs no further action and does not hold an unrepaired word is
@@ -758,11 +776,44 @@ included. A word is counted twice in ``UNREPAIRED_COUNT`` only when its entry
 was replaced under the rule above, the word is found again, and its repair is
 again reported unrepaired.
 
-Host read events reach diagnosis through a 2-entry queue per bank, in which
-an uncorrectable read displaces a corrected one. Only a third uncorrectable
-read that finds two waiting is lost, and the word is diagnosed on its next
-uncorrectable read. A corrected event that finds the queue full is lost. Each
-lost event adds one to ``EVENT_DROP_COUNT``.
+Host read events reach diagnosis through a 2-entry queue per bank. An event
+carries the logical and physical row, the decode status and the syndrome of
+its read, and the syndrome is the one that the event's error-log record
+shows (section 9.5). The table below gives what happens to an event, with
+the queue as it stands after diagnosis has taken its head in that cycle,
+except for the last row, which counts an event that diagnosis takes in the
+same cycle as still queued.
+
++------------------------------------+------------------------------------------------+
+| Event and queue                    | Outcome                                        |
++====================================+================================================+
+| a queued event of the same row and | the new event replaces it, and diagnosis sees  |
+| the same class                     | the newer syndrome                             |
++------------------------------------+------------------------------------------------+
+| uncorrectable, a corrected event   | the uncorrectable event replaces it and goes   |
+| of the row queued                  | ahead of corrected events                      |
++------------------------------------+------------------------------------------------+
+| corrected, an uncorrectable event  | merged into it, no record of its own           |
+| of the row queued                  |                                                |
++------------------------------------+------------------------------------------------+
+| uncorrectable, new row             | queued ahead of corrected events. A corrected  |
+|                                    | event that no longer fits is lost              |
++------------------------------------+------------------------------------------------+
+| corrected, new row, queue full     | lost                                           |
++------------------------------------+------------------------------------------------+
+| uncorrectable, new row, two        | handed to the demand queue of section 8.6 as   |
+| uncorrectable events of other rows | an uncorrectable word. Its scrub slot reports  |
+| queued                             | it with a ``SCRUB_UE`` record and in           |
+|                                    | ``SCRUB_UE_COUNT``, with no ``HOST_UE``        |
+|                                    | record, and diagnosis handles it as any        |
+|                                    | uncorrectable read                             |
++------------------------------------+------------------------------------------------+
+
+A handed-over row is lost only when the demand queue holds four uncorrectable
+words. Each lost event, corrected or handed over, adds one to
+``EVENT_DROP_COUNT``, and a merged event adds nothing. A lost uncorrectable
+word is found again by its next uncorrectable read, by a scrub slot or by
+its next transparent pass element.
 
 Diagnosis takes one event a cycle from its sources: the eight bank event
 queues, the March (element reports and boot reads), the scrub, the eight
@@ -915,6 +966,14 @@ again and again cannot hold the patrol back.
   in the queue is not added again, and a word that finds the queue full is
   dropped and counted in ``DEMAND_DROP_COUNT``. Nothing else is counted
   there (a read with ``DEMAND_EN`` clear, a duplicate or a known pair).
+* An uncorrectable word that a bank's event queue hands over (section 8.2)
+  is queued whatever ``DEMAND_EN`` says, ahead of the corrected words and
+  behind the uncorrectable ones. A corrected entry of the same word is
+  replaced by it, and a full queue drops its youngest corrected word for it,
+  counted in ``DEMAND_DROP_COUNT``. An uncorrectable word that finds four
+  uncorrectable words queued is lost and counted in ``EVENT_DROP_COUNT``.
+  Its slot reads the word through the remap lookup and reports it like an
+  uncorrectable patrol read, which asks for the diagnostic pair.
 * The patrol walks the logical words in address order (word w is row w div 8
   of bank w mod 8, as for the March) while ``SCRUB_CTRL.PATROL_EN`` is set
   and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due once
@@ -992,10 +1051,10 @@ Offset  Name                Access        Reset         Fields
 0x050   SCRUB_CE_COUNT      RO, W clears  0x00000000    [31:0] scrub slots that wrote back a
                                                         corrected word
 0x054   SCRUB_UE_COUNT      RO, W clears  0x00000000    [31:0] scrub reads found uncorrectable
-0x058   DEMAND_DROP_COUNT   RO, W clears  0x00000000    [31:0] corrected reads dropped on a full
+0x058   DEMAND_DROP_COUNT   RO, W clears  0x00000000    [31:0] corrected words dropped from the
                                                         demand queue
 0x05C   EVENT_DROP_COUNT    RO, W clears  0x00000000    [31:0] host read events lost by full bank
-                                                        event queues
+                                                        event queues and the demand queue
 0x060   DEFERRED_COUNT      RO, W clears  0x00000000    [31:0] findings deferred for lack of
                                                         diagnosis room
 0x064   IRQ_STATUS          RW1C          0x00000000    interrupt sources, section 9.6
@@ -1142,10 +1201,11 @@ KIND  Name             Written when                                         Fiel
 10    DEFERRED         a finding was deferred for lack of room (8.2)
 ====  ===============  ===================================================  =====================
 
-BANK and ROW are filled for every kind. A host read event lost in its bank
-queue writes no record. For a known pair BIT is zero. A BOOT record is
-written for each failing boot read, so a row that fails in several reads
-writes several.
+BANK and ROW are filled for every kind. A host read event lost or merged in
+its bank queue writes no record, and one handed to the demand queue writes
+the ``SCRUB_UE`` record of its slot instead. For a known pair BIT is zero. A
+BOOT record is written for each failing boot read, so a row that fails in
+several reads writes several.
 
 9.6 Interrupt
 =============

@@ -181,7 +181,10 @@ top level only.
 |                | fault model (clean, corrected, recurring, uncorrectable, known   |
 |                | pair, write-back lost to a host write, write-back held), request |
 |                | fields and holds, the 12-cycle sequence limit, demand merge and  |
-|                | drops with two pulses a cycle, demand ahead of the patrol,       |
+|                | drops with two pulses a cycle, uncorrectable demand words with   |
+|                | ``DEMAND_EN`` clear, ahead of corrected ones, displacing or      |
+|                | replacing a corrected word and lost to four uncorrectable ones,  |
+|                | demand ahead of the patrol,                                      |
 |                | patrol order, pacing and wrap, report hold, enable changes,      |
 |                | reset in every phase of a slot, and nothing before               |
 |                | ``INIT_DONE``.                                                   |
@@ -610,6 +613,51 @@ may wait in the port after its handshakes.
 |                               | diagnostic pair for recurring errors of a word   |            |
 |                               | left to ECC                                      |            |
 +-------------------------------+--------------------------------------------------+------------+
+
+6.6 Event queue and flagged-word tests
+======================================
+
+The tests below are listed in ``dv/tb/events.mk``. The last column gives the
+section of the interface specification.
+
++-----------------------------------+----------------------------------------------+---------+
+| Test                              | Case                                         | Section |
++===================================+==============================================+=========+
+| ``events_three_rows``             | three two-fault rows of bank 2 read in three | 8.2,    |
+|                                   | consecutive cycles while a read and a        | 8.6     |
+|                                   | partial write of a flagged word in every     |         |
+|                                   | other bank keep the intake busy, the scrub   |         |
+|                                   | off                                          |         |
++-----------------------------------+----------------------------------------------+---------+
+| ``events_three_rows_demand_full`` | the same with partial writes to words with   | 8.2,    |
+|                                   | one soft flip in bank 0 keeping the demand   | 8.6     |
+|                                   | queue full of corrected words                |         |
++-----------------------------------+----------------------------------------------+---------+
+| ``flag_new_syndrome``             | a flagged word rewritten by two full writes  | 8.1,    |
+|                                   | gains two stuck cells, and its next read     | 8.2     |
+|                                   | shows another syndrome                       |         |
++-----------------------------------+----------------------------------------------+---------+
+| ``flag_same_syndrome``            | a flagged word read uncorrectable 21 times   | 8.2     |
+|                                   | with its own syndrome up to 65,441 cycles    |         |
+|                                   | after its pair's last access, then once      |         |
+|                                   | 131,136 cycles after it                      |         |
++-----------------------------------+----------------------------------------------+---------+
+
+Both ``events_three_rows`` tests check that the array reads of the three
+rows fall in consecutive cycles, and that every row gets its finding record
+(``HOST_UE``, or ``SCRUB_UE`` for a row handed to the scrub, with the
+syndrome of the row's cells), a ``REPAIRED`` record, a multi-fault remap
+entry and its data back. A try in which diagnosis took the first row's event
+at once hands nothing over, and the next try starts its reads a little
+later, up to 12 tries. The test passes only once a try hands the third row
+over, and with the demand queue full only once the third row has passed at
+least three corrected words that were queued before it and
+``DEMAND_DROP_COUNT`` has grown. ``flag_new_syndrome`` checks that the
+``HOST_UE`` record carries the new syndrome and that the word is written to
+a spare within 256 cycles of its array read. ``flag_same_syndrome`` checks
+that no element touches the word within the hold-off, that every read's
+record carries the flag's syndrome, and that a pair runs after the longest
+hold-off.
 
 ----------------------------------
 7 Coverage and fault campaigns

@@ -37,12 +37,12 @@ tests.
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline: priority table, one sequence per bank, word lock, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, 2-entry event queue | built, tested |
+| Bank pipeline: priority table, one sequence per bank, word lock, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
 | Remap CAM: RC2F and RC1F allocation, spare test, migration, cancellation with home-row test, re-home, tested-ahead entries, per-pass free-spare test | built, tested |
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release | built, tested |
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
-| Patrol and demand scrub: patrol walk at a set interval, 4-entry demand queue of corrected host reads, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested |
+| Patrol and demand scrub: patrol walk at a set interval, 4-entry demand queue of corrected host reads and handed-over uncorrectable words, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested |
 | Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement, intake wait bound of 40 cycles, scrub findings, deferral of findings without room, error-log records | built, tested |
 | APB4 registers: controls, status, eleven event counters, remap read-out, allocation requests for restore, `init_hold_i` strap, 32-record error log, nine interrupt sources with enables | built, tested |
 
@@ -159,10 +159,16 @@ tools/README.rst.
   diagnosis entry was replaced, which happens only while 16 or more
   unrepaired words are held (interface specification, section 8.2).
 - Diagnosis does not see full host writes. A word whose diagnostic pair
-  proved no bit stays flagged, and if it is rewritten and then gains two
-  hard faults with no corrected read in between, it is found by the next
-  transparent pass, outside the 256-cycle bound (interface specification,
-  section 8.2).
+  proved no bit stays flagged with the syndrome of the read that asked for
+  the pair. If it is rewritten, gains two hard faults and then reads
+  uncorrectable with exactly that syndrome, it asks for no pair until its
+  hold-off of 65,537 to 131,072 cycles has ended, outside the 256-cycle
+  bound (interface specification, section 8.2). Any other syndrome asks at
+  once.
+- An uncorrectable row that finds its bank's event queue and then the
+  demand queue full of uncorrectable words is lost and counted in
+  EVENT_DROP_COUNT, and is found again by its next read, scrub slot or pass
+  element (interface specification, section 8.2).
 - The spare test does not sensitize idempotent coupling faults in free
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
