@@ -633,6 +633,11 @@ section of the interface specification.
 |                                   | one soft flip in bank 0 keeping the demand   | 8.6     |
 |                                   | queue full of corrected words                |         |
 +-----------------------------------+----------------------------------------------+---------+
+| ``events_merge``                  | a corrected read and then two uncorrectable  | 8.2     |
+|                                   | reads with different syndromes of one row,   |         |
+|                                   | behind a corrected read of another row of    |         |
+|                                   | the bank, with the intake kept busy as above |         |
++-----------------------------------+----------------------------------------------+---------+
 | ``flag_new_syndrome``             | a flagged word rewritten by two full writes  | 8.1,    |
 |                                   | gains two stuck cells, and its next read     | 8.2     |
 |                                   | shows another syndrome                       |         |
@@ -652,7 +657,9 @@ at once hands nothing over, and the next try starts its reads a little
 later, up to 12 tries. The test passes only once a try hands the third row
 over, and with the demand queue full only once the third row has passed at
 least three corrected words that were queued before it and
-``DEMAND_DROP_COUNT`` has grown. ``flag_new_syndrome`` checks that the
+``DEMAND_DROP_COUNT`` has grown. ``events_merge`` passes once a try leaves
+the row a single ``HOST_UE`` record with the newest syndrome, the other row
+its ``HOST_CE`` record and ``EVENT_DROP_COUNT`` at zero. ``flag_new_syndrome`` checks that the
 ``HOST_UE`` record carries the new syndrome and that the word is written to
 a spare within 256 cycles of its array read. ``flag_same_syndrome`` checks
 that no element touches the word within the hold-off, that every read's

@@ -405,6 +405,99 @@ void test_three_rows(Bench& bench) { three_rows(bench, false); }
 void test_three_rows_demand_full(Bench& bench) { three_rows(bench, true); }
 
 // ============================================================================
+// Events of one row merged in the bank queue
+// ============================================================================
+
+// A corrected read and then two uncorrectable reads of row R, each with its
+// own syndrome, follow a corrected read of row P in bank 2 while reads of
+// flagged words in the other banks keep the intake busy. The corrected
+// event of R must give way to the uncorrectable one, which goes ahead of
+// P's, and the second uncorrectable event must replace the first, so that
+// diagnosis sees the newest syndrome (interface specification, section
+// 8.2). Every try must leave R a HOST_UE record with the newest syndrome as
+// its last record and P its HOST_CE record, and lose nothing. A try in which
+// the intake took an event of R before the next arrived is repeated on new
+// rows, until one try shows R with that single record.
+void test_events_merge(Bench& bench) {
+  const int bank = 2;
+  quiet_start(bench, false);
+  auto flood_words = soft_ue_words(bench, {0, 1, 3, 4, 5, 6, 7}, 1300, 1);
+  flag_words(bench, flood_words);
+  pop_log(bench);
+  bench.apb_write(reg::kEventDropCount, 0);
+
+  bool merged = false;
+  int  row    = 900;
+  for (int attempt = 0; attempt < 16 && !merged; ++attempt, row += 20) {
+    uint32_t first  = word_index(bank, row);
+    uint32_t second = word_index(bank, row + 9);
+    write_word(bench, first, bench.random());
+    write_word(bench, second, bench.random());
+    bench.drain();
+    bench.ticks(20);
+    int bit_a = int(bench.random_below(24));
+    int bit_b = 30 + int(bench.random_below(20));
+    int bit_c = 55 + int(bench.random_below(17));
+    flip(bench, first, int(bench.random_below(72)));
+    flip(bench, second, bit_a);
+    uint8_t corrected = hsiao::syndrome(cells_of(bench, first));
+
+    ArrayLog log(bench);
+    std::vector<Record> records;
+    for (uint32_t word : flood_words) {
+      bench.submit(bench.make_write(bench.address_of(word), {bench.random()}, {uint8_t(1u << bench.random_below(8))},
+                                    3, BurstIncr, 6));
+    }
+    bench.ticks(attempt % 6);
+    for (uint32_t word : flood_words) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 4));
+    bench.submit(bench.make_read(bench.address_of(first), 0, 3, BurstIncr, 9));
+    bench.submit(bench.make_read(bench.address_of(second), 0, 3, BurstIncr, 9));
+
+    // the second read of R once its first has passed the array, and the
+    // third once the second has
+    wait_for(bench, [&]() { return !log.reads(second).empty(); }, 400, "the corrected read of R");
+    flip(bench, second, bit_b);
+    uint8_t syndrome_b = hsiao::syndrome(cells_of(bench, second));
+    bench.submit(bench.make_read(bench.address_of(second), 0, 3, BurstIncr, 10));
+    wait_for(bench, [&]() { return log.reads(second).size() >= 2; }, 400, "the first uncorrectable read of R");
+    flip(bench, second, bit_b);
+    flip(bench, second, bit_c);
+    uint8_t syndrome_c = hsiao::syndrome(cells_of(bench, second));
+    bench.submit(bench.make_read(bench.address_of(second), 0, 3, BurstIncr, 11));
+    bench.drain();
+    bench.ticks(300);
+    pop_records(bench, records);
+    expect(syndrome_b != syndrome_c, "the two uncorrectable syndromes of R are equal");
+
+    auto of_second = [&]() {
+      std::vector<Record> result;
+      for (const auto& record : records) {
+        if (record.bank == bank && record.row == RefModel::row_of(second) &&
+            (record.kind == HF_BISR_LOG_HOST_CE || record.kind == HF_BISR_LOG_HOST_UE)) {
+          result.push_back(record);
+        }
+      }
+      return result;
+    }();
+    auto of_first = records_of(records, HF_BISR_LOG_HOST_CE, bank, RefModel::row_of(first));
+    expect(of_first.size() == 1 && of_first[0].syndrome == corrected,
+           "one HOST_CE record of P with syndrome " + hex32(corrected) + " expected:" + listing(records));
+    expect(!of_second.empty() && of_second.back().kind == HF_BISR_LOG_HOST_UE &&
+               of_second.back().syndrome == syndrome_c && of_second.size() <= 3,
+           "R's last record is not HOST_UE with syndrome " + hex32(syndrome_c) + ":" + listing(records));
+    expect_count(bench, reg::kEventDropCount, 0, "EVENT_DROP_COUNT");
+    merged = of_second.size() == 1;
+    std::printf("try %d: %zu records of R\n", attempt, of_second.size());
+
+    write_word(bench, first, bench.random());
+    write_word(bench, second, bench.random());
+    bench.drain();
+  }
+  expect(merged, "the three events of R never merged into one in 16 tries");
+  bench.check_counts("after the merges");
+}
+
+// ============================================================================
 // Flagged words
 // ============================================================================
 
@@ -549,6 +642,7 @@ void test_flag_same_syndrome(Bench& bench) {
 const NamedCase kCases[] = {
     {"events_three_rows",             60000,  test_three_rows},
     {"events_three_rows_demand_full", 60000,  test_three_rows_demand_full},
+    {"events_merge",                  60000,  test_events_merge},
     {"flag_new_syndrome",             20000,  test_flag_new_syndrome},
     {"flag_same_syndrome",            200000, test_flag_same_syndrome},
 };
