@@ -474,8 +474,9 @@ in ``MARCH_FAIL_COUNT``, and shown in ``DIAG_LAST``, within 50 cycles of the
 element's fifth read: 2 cycles to its close, the intake bound of 40 cycles,
 and 8 cycles for the report register, the counter and the APB read, which
 the interface specification leaves open. Every flood word must get its
-diagnostic pair during the flood, since an event of a word that keeps being
-read can only be lost while two others wait.
+diagnostic pair during the flood, since its events merge in its bank's
+queue or go to the demand scrub, and are lost only to four uncorrectable
+demand words.
 
 6.5 Scrub, error log, interrupt and mode tests
 ==============================================

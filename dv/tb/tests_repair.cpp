@@ -953,7 +953,8 @@ uint32_t prepare_two_fault(Bench& bench, uint32_t word, uint64_t& data) {
 // of the first repair is taken so that the second proceeds, each word is
 // served within 256 cycles of its finding read, the report is counted
 // within kReportBound of its element's fifth read, and every flood word is
-// diagnosed, because its events can only be lost while two of them wait.
+// diagnosed, because its events merge in its bank's queue or go to the
+// demand scrub, and are lost only to four uncorrectable demand words.
 void test_intake_flood(Bench& bench) {
   quiet_start(bench);
   auto flood_words = soft_ue_words(bench, {6, 7}, 3500, 4);
