@@ -127,8 +127,10 @@ class Bench {
 
   // quiet-state checks
   void     check_counts(const char* where);
-  void     read_back(const std::vector<uint32_t>& words);
-  void     check_cells(const std::vector<uint32_t>& words);
+  // serving gives the physical row of a word, its home row when empty
+  using RowOf = std::function<int(uint32_t word)>;
+  void     read_back(const std::vector<uint32_t>& words, const RowOf& serving = nullptr);
+  void     check_cells(const std::vector<uint32_t>& words, const RowOf& serving = nullptr);
   uint32_t address_of(uint32_t word) const { return word << 3; }
 
   uint64_t random() { return rng(); }

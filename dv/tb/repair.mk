@@ -4,7 +4,10 @@
 
 TOP_TB_CPP     += dv/tb/tests_repair.cpp
 
-TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 \
+# repair_worst_case: with the CAM full no background spare test can wait in
+# the bank, since the next victim's home row is not tested ahead of need
+
+TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repair_worst_case:1 \
                   march_reports_busy:1 repair_untested_target:1
 
-TOP_KNOWN_FAIL +=
+TOP_KNOWN_FAIL += repair_worst_case

@@ -4,7 +4,11 @@
 
 TOP_TB_CPP     += dv/tb/tests_scrub.cpp
 
-TOP_TESTS      += scrub_flip_during_rmw:1 scrub_rmw_race:1 scrub_rmw_race:2 scrub_patrol_order:1 \
+# scrub_rmw_race moves a word into a spare during the race on seeds 1, 28
+# and 33, and flips bits of the moved word in its spare on each of them.
+
+TOP_TESTS      += scrub_flip_during_rmw:1 scrub_rmw_race:1 scrub_rmw_race:2 scrub_rmw_race:28 \
+                  scrub_rmw_race:33 scrub_patrol_order:1 \
                   scrub_demand_queue:1 scrub_writeback:1 scrub_recur:1 scrub_ue:1 \
                   scrub_known_pair:1 scrub_mapped_word:1 scrub_locked_word:1 \
                   log_ue_in_ce_flood:1 log_boot_stuck_column:1 log_cam_full_unrepaired:1 \

@@ -436,10 +436,10 @@ void Bench::check_counts(const char* where) {
 // checks the check bits and the merge of every write without a read. Words
 // the repair loop may serve from a spare are left out, and a word under a
 // March element is looked at again once the element has restored it.
-void Bench::check_cells(const std::vector<uint32_t>& words) {
+void Bench::check_cells(const std::vector<uint32_t>& words, const RowOf& serving) {
   for (uint32_t word : words) {
     int       bank  = RefModel::bank_of(word);
-    int       row   = RefModel::row_of(word);
+    int       row   = serving ? serving(word) : RefModel::row_of(word);
     WordState state = model.word(word);
     if (model.allowance(word, state) > 0 || model.touched(word) || !state.alternatives.empty()) {
       continue;
@@ -462,10 +462,10 @@ void Bench::check_cells(const std::vector<uint32_t>& words) {
 
 // A partial write answers B once its read is checked, so its write-back may
 // reach the cells a few cycles after B.
-void Bench::read_back(const std::vector<uint32_t>& words) {
+void Bench::read_back(const std::vector<uint32_t>& words, const RowOf& serving) {
   if (axi.idle() && model.idle()) {
     ticks(16);
-    check_cells(words);
+    check_cells(words, serving);
   }
   for (uint32_t word : words) {
     while (axi.reads_pending() >= 16) tick();

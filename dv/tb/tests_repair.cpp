@@ -27,6 +27,12 @@ constexpr int64_t kIntakeBound   = 40;   // section 8.2
 constexpr int64_t kSequenceMax   = 12;   // one open sequence of another source
 constexpr int64_t kMarchInterval = 16;
 
+// The repair budget of the specification, summed over its terms, and the
+// cost of each pair and each repair of the bank ahead of a queued word
+constexpr int64_t kDerivedRepairBound = 209;
+constexpr int64_t kQueuedPairCost     = 46;
+constexpr int64_t kQueuedRepairCost   = 85;
+
 // An event waits at most one intake bound at the head of its 2-entry queue,
 // so a full queue only holds events that entered within two bounds. Held
 // beats in such cycles are only covered, since the hold counts every cycle.
@@ -392,32 +398,36 @@ class WordTraffic {
 
   void step() {
     if (!running) return;
-    while (bench_.axi.reads_pending() < 12) {
-      HostBeat beat;
-      beat.txn = bench_.make_read(bench_.address_of(word_), 0, 3, BurstIncr, 1);
-      bench_.submit(beat.txn);
-      reads.push_back(beat);
+    while (bench_.axi.reads_pending() < 12) push_read();
+    while (bench_.axi.writes_pending() < 10) push_write();
+  }
+
+  void push_read() {
+    HostBeat beat;
+    beat.txn = bench_.make_read(bench_.address_of(word_), 0, 3, BurstIncr, 1);
+    bench_.submit(beat.txn);
+    reads.push_back(beat);
+  }
+
+  void push_write() {
+    HostBeat beat;
+    uint8_t  strb = 0xFF;
+    if (!full_first && int(bench_.random_below(100)) < partial_pct) {
+      do strb = uint8_t(bench_.random()); while (strb == 0 || strb == 0xFF);
     }
-    while (bench_.axi.writes_pending() < 10) {
-      HostBeat beat;
-      uint8_t  strb = 0xFF;
-      if (!full_first && int(bench_.random_below(100)) < partial_pct) {
-        do strb = uint8_t(bench_.random()); while (strb == 0 || strb == 0xFF);
-      }
-      uint64_t data = 0;
-      if (!pick(strb, data)) {
-        strb = 0xFF;
-        if (!pick(strb, data)) fail("no write data agrees with the stuck cells");
-      }
-      full_first   = false;
-      contents_    = merge(contents_, data, strb);
-      beat.partial = strb != 0xFF;
-      beat.value   = contents_;
-      beat.txn     = bench_.make_write(bench_.address_of(word_), {data}, {strb}, 3, BurstIncr, 2);
-      bench_.submit(beat.txn);
-      values.insert(contents_);
-      writes.push_back(beat);
+    uint64_t data = 0;
+    if (!pick(strb, data)) {
+      strb = 0xFF;
+      if (!pick(strb, data)) fail("no write data agrees with the stuck cells");
     }
+    full_first   = false;
+    contents_    = merge(contents_, data, strb);
+    beat.partial = strb != 0xFF;
+    beat.value   = contents_;
+    beat.txn     = bench_.make_write(bench_.address_of(word_), {data}, {strb}, 3, BurstIncr, 2);
+    bench_.submit(beat.txn);
+    values.insert(contents_);
+    writes.push_back(beat);
   }
 
   // Finds every beat's pass in the array log and the maintenance sequences
@@ -1319,6 +1329,406 @@ void test_repair_untested_target(Bench& bench) {
 }
 
 // ============================================================================
+// Worst-case repair
+// ============================================================================
+
+// Elements are told apart by their first write, the word they read with the
+// odd or the even codeword bits inverted, two cycles after the read.
+struct Element {
+  int64_t start = 0;
+  int     bank  = 0;
+  int     row   = 0;
+  int64_t close() const { return start + 11; }
+};
+
+std::vector<Element> find_elements(const ArrayLog& log, size_t from = 0) {
+  const Code72 odd{0xAAAAAAAAAAAAAAAAULL, 0xAA};
+  const Code72 even{0x5555555555555555ULL, 0x55};
+  std::map<std::pair<int, int64_t>, size_t> at;
+  for (size_t index = from; index < log.accesses.size(); ++index) {
+    at[{log.accesses[index].bank, log.accesses[index].cycle}] = index;
+  }
+  std::vector<Element> elements;
+  for (size_t index = from; index < log.accesses.size(); ++index) {
+    const Access& read = log.accesses[index];
+    if (read.write) continue;
+    auto found = at.find({read.bank, read.cycle + 2});
+    if (found == at.end()) continue;
+    const Access& write = log.accesses[found->second];
+    if (!write.write || write.row != read.row) continue;
+    Code72 with_odd{read.value.data ^ odd.data, uint8_t(read.value.check ^ odd.check)};
+    Code72 with_even{read.value.data ^ even.data, uint8_t(read.value.check ^ even.check)};
+    if (write.value == with_odd || write.value == with_even) elements.push_back({read.cycle, read.bank, read.row});
+  }
+  return elements;
+}
+
+// Observed ingredients of one round of the worst case, each with the reason
+// it is missing.
+struct Ingredients {
+  std::vector<std::string> missing;
+  void need(bool present, const std::string& what) {
+    if (!present) missing.push_back(what);
+  }
+  std::string text() const {
+    std::string result;
+    for (const auto& item : missing) result += (result.empty() ? "" : "; ") + item;
+    return result;
+  }
+};
+
+struct WorstSetup {
+  int                   bank = 2;
+  std::vector<uint32_t> singles;
+  std::map<uint64_t, uint32_t> single_of_data;
+  Timing                timing;
+  int64_t               slot_delay = 0;  // corrected read to its demand slot read, quiet bank
+  int64_t               enabled    = 0;
+  std::set<uint32_t>    written;
+  std::vector<uint32_t> checked;
+};
+
+// Delay from a corrected host read of a word to the read of its demand slot,
+// in a quiet bank.
+int64_t demand_slot_delay(Bench& bench, uint32_t word) {
+  int bank = RefModel::bank_of(word);
+  int row  = RefModel::row_of(word);
+  write_word(bench, word, bench.random());
+  bench.drain();
+  bench.ticks(8);
+  bench.cells.flip(bank, row, 9);
+  bench.model.note_flip(bank, row, 9);
+  ArrayLog log(bench);
+  bench.submit(bench.make_read(bench.address_of(word)));
+  bench.drain();
+  bench.ticks(60);
+  auto rows = log.of_row(bank, row);
+  expect(rows.size() >= 3 && !rows[0].write && !rows[1].write && rows[2].write,
+         "calibration: no demand slot after a corrected read of " + word_name(word));
+  return rows[1].cycle - rows[0].cycle;
+}
+
+// accesses of one row, with the decode class of each, for failure reports
+std::string debug_rows(const ArrayLog& log, int bank, int row) {
+  std::string text;
+  for (const auto& access : log.of_row(bank, row)) {
+    text += " " + std::to_string(access.cycle) + (access.write ? "w" : "r") +
+            std::to_string(int(hsiao::decode(access.value).klass));
+  }
+  return text;
+}
+
+struct WorstRound {
+  int64_t     latency = -1;
+  Ingredients ingredients;
+};
+
+// One attempt at the worst case in the setup's bank. The next pass word of
+// the bank gets host beats, so that its first element waits for its lock
+// count and takes the lock with its second element due. The word under test
+// and a word with one flipped bit are read as soon as that element is seen
+// at the array, with the partial writes of the bank paused until the read
+// has passed, so that it can find the lock held.
+WorstRound worst_round(Bench& bench, WorstSetup& setup, int round) {
+  int         bank  = setup.bank;
+  std::string where = "round " + std::to_string(round);
+  WorstRound  result;
+  Ingredients& have = result.ingredients;
+
+  // word under test, its two cells opposing its data
+  uint32_t target = word_index(bank, 1000 + 10 * round);
+  uint64_t data   = 0;
+  prepare_two_fault(bench, target, data);
+  auto stuck = bench.cells.faults().find(bank, RefModel::row_of(target));
+  // flood words with two soft flips on banks 6 and 7, and the corrected word
+  auto flood_words = soft_ue_words(bench, {6, 7}, 3000 + 40 * round, 4);
+  uint32_t corrected = word_index(bank, 1500 + round);
+  write_word(bench, corrected, bench.random());
+  bench.drain();
+  bench.ticks(8);
+  bench.cells.flip(bank, RefModel::row_of(corrected), 21);
+  bench.model.note_flip(bank, RefModel::row_of(corrected), 21);
+
+  ArrayLog    log(bench);
+  WordTraffic to_target(bench, target, setup.timing, data);
+  for (const auto& fault : *stuck) to_target.agree(fault.bit, fault.value);
+  to_target.full_first = true;
+  WordTraffic* pass_ptr = nullptr;
+  bool        target_on = false;
+  bool        reads_held = false;
+  bool        partials_held = false;
+  TxnPtr      probe;
+  bool        flood_on  = false;
+  bool        pressure  = true;
+  int         read_turn = 0;
+  int         write_turn = 0;
+  std::vector<TxnPtr> partials;
+  std::vector<uint32_t> others;
+  for (int index = 0; index < 48; ++index) others.push_back(word_index(bank, 3100 + index));
+
+  // reads and writes in turn to the word, the pass word, the bank and the
+  // flood words, so that each keeps beats waiting at the port
+  uint64_t flood_reads = 0;
+  auto feed = [&]() {
+    while (pressure && !reads_held && bench.axi.reads_pending() < 12) {
+      int pick = read_turn++ % 4;
+      if (pick == 0 && target_on) {
+        to_target.push_read();
+      } else if (pick == 1 && pass_ptr) {
+        pass_ptr->push_read();
+      } else if (pick == 3 && flood_on) {
+        bench.submit(bench.make_read(bench.address_of(flood_words[bench.random_below(flood_words.size())]), 0, 3,
+                                     BurstIncr, 4));
+        ++flood_reads;
+      } else {
+        bench.submit(bench.make_read(bench.address_of(others[bench.random_below(others.size())]), 0, 3, BurstIncr, 9));
+      }
+    }
+    while (pressure && bench.axi.writes_pending() < 12) {
+      int pick = write_turn++ % 4;
+      if (pick == 0 && target_on && probe->beats_done > 0) {
+        to_target.push_write();
+      } else if (pick == 1 && pass_ptr) {
+        pass_ptr->push_write();
+      } else if (pick == 3 && flood_on) {
+        uint32_t word = flood_words[bench.random_below(flood_words.size())];
+        bench.submit(bench.make_write(bench.address_of(word), {bench.random()}, {uint8_t(1u << bench.random_below(8))},
+                                      3, BurstIncr, 5));
+      } else if (!partials_held) {
+        uint32_t word = others[bench.random_below(others.size())];
+        auto txn = bench.make_write(bench.address_of(word), {bench.random()}, {uint8_t((0x01 | bench.random()) & 0x7F)});
+        bench.submit(txn);
+        partials.push_back(txn);
+        setup.written.insert(word);
+      }
+    }
+  };
+
+  // the next pass word of the bank, three words or more ahead of the pass
+  EveryCycle driver(bench, feed);
+  bench.ticks(80);
+  uint32_t latest = 0;
+  for (const auto& element : find_elements(log)) {
+    if (element.row < 1000) latest = std::max(latest, word_index(element.bank, element.row));
+  }
+  expect(latest > 0, where + ": no pass element seen");
+  uint32_t pass_word = latest + 3;
+  while (RefModel::bank_of(pass_word) != bank) ++pass_word;
+  WordTraffic to_pass(bench, pass_word, setup.timing, bench.model.word(pass_word).data);
+  pass_ptr = &to_pass;
+
+  // the second element of the word before it
+  uint32_t before_word = pass_word - 1;
+  int64_t  previous    = -1;
+  int      seen        = 0;
+  wait_for(bench, [&]() {
+    seen = 0;
+    for (const auto& element : find_elements(log)) {
+      if (element.bank != RefModel::bank_of(before_word) || element.row != RefModel::row_of(before_word)) continue;
+      if (seen == 0 || element.start > previous + 12) {
+        previous = element.start;
+        ++seen;
+      }
+    }
+    return seen >= 2;
+  }, 2000, where + ": two elements of " + word_name(before_word));
+
+  // The pass word's first element is due an interval later and then waits
+  // for its lock count. The read of the word under test is placed a little
+  // later each round, behind a short read queue.
+  flood_on   = true;
+  reads_held = true;
+  tick_until(bench, previous + 16);
+  partials_held = true;
+  tick_until(bench, previous + 22 + 2 * round);
+  to_target.push_read();
+  probe     = to_target.reads.back().txn;
+  target_on = true;
+  bench.submit(bench.make_read(bench.address_of(corrected)));
+  while (probe->addr_cycle < 0) bench.tick();
+  reads_held = false;
+  while (probe->beats_done == 0) bench.tick();
+  partials_held = false;
+
+  // until the word is served from a spare
+  int64_t served = -1;
+  int64_t limit  = bench.cycle + 3000;
+  while (served < 0) {
+    if (const Access* access = log.spare_write(bank, to_target.values)) served = access->cycle;
+    if (bench.cycle > limit) {
+      fail(where + ": " + word_name(target) + " not served from a spare within 3000 cycles of its first read:" +
+           debug_rows(log, bank, RefModel::row_of(target)));
+    }
+    bench.tick();
+  }
+  bench.ticks(40);
+  pressure = false;
+  bench.drain();
+
+  // the finding read
+  int64_t found = -1;
+  for (const auto& access : log.of_row(bank, RefModel::row_of(target))) {
+    if (!access.write && hsiao::decode(access.value).klass == EccClass::Uncorrectable) {
+      found = access.cycle;
+      break;
+    }
+  }
+  expect(found >= 0, where + ": no uncorrectable read of " + word_name(target));
+  int64_t array_read = found + 1;
+  result.latency = served - array_read;
+
+  // pass elements of the pass word
+  std::vector<Element> pass_elements;
+  std::vector<Element> all = find_elements(log);
+  for (const auto& element : all) {
+    if (element.bank == bank && element.row == RefModel::row_of(pass_word)) pass_elements.push_back(element);
+  }
+  bool locked = false;
+  bool queued = false;
+  // A host read of another row cannot pass while an element steps, so the
+  // read finds the lock held when it is offered to the bank inside the
+  // element. The second element is due two intervals after the element
+  // before the first, and must not have started at the finding read.
+  int64_t offered = probe->addr_cycle + setup.timing.read_offer;
+  if (pass_elements.size() >= 2 && pass_elements[0].start <= offered && offered <= pass_elements[0].close()) {
+    locked = true;
+    queued = previous + 2 * kMarchInterval <= found && pass_elements[1].start > found;
+  }
+  have.need(locked, "the finding read was not offered while a pass element held the lock in the bank");
+  have.need(queued, "no second pass element was due and waiting at the finding read");
+
+  // aged demand slot
+  auto slot_rows = log.of_row(bank, RefModel::row_of(corrected));
+  bool aged = slot_rows.size() >= 2 && !slot_rows[0].write && !slot_rows[1].write &&
+              slot_rows[1].cycle - slot_rows[0].cycle >= setup.slot_delay + 8 && slot_rows[1].cycle > found &&
+              slot_rows[0].cycle + setup.slot_delay <= served;
+  have.need(aged, "no demand slot of the bank waiting 8 cycles or more during the repair");
+
+  // the copy-back of a victim and a background spare test
+  int victim_row = -1;
+  for (const auto& access : log.accesses) {
+    if (access.bank != bank || !access.write || access.row >= kHomeRows || access.cycle < found ||
+        access.cycle > served) {
+      continue;
+    }
+    auto single = setup.single_of_data.find(hsiao::decode(access.value).data);
+    if (single != setup.single_of_data.end() && RefModel::row_of(single->second) == access.row) victim_row = access.row;
+  }
+  have.need(victim_row >= 0, "no copy-back of a victim between the finding read and the spare write");
+  const Access* spare = log.spare_write(bank, to_target.values);
+  bool background = false;
+  for (const auto& access : log.accesses) {
+    if (access.bank != bank || !access.write || !is_pattern(access.value) || access.cycle < found ||
+        access.cycle > served + 48 || access.row == victim_row || (spare && access.row == spare->row)) {
+      continue;
+    }
+    background = true;
+  }
+  have.need(background, "no background spare test in the bank during the repair");
+
+  // write-backs, back-to-back beats and the other banks
+  int rmw = 0;
+  for (const auto& txn : partials) rmw += txn->addr_cycle >= 0 && txn->addr_cycle <= served && txn->resp_cycle >= found;
+  have.need(rmw >= 4, "fewer than 4 partial writes to the bank in flight during the repair");
+  bool pair_6 = false;
+  bool pair_7 = false;
+  for (const auto& element : all) {
+    bool overlaps = element.start <= served && element.close() >= found;
+    for (uint32_t word : flood_words) {
+      if (!overlaps || element.bank != RefModel::bank_of(word) || element.row != RefModel::row_of(word)) continue;
+      pair_6 = pair_6 || element.bank == 6;
+      pair_7 = pair_7 || element.bank == 7;
+    }
+  }
+  have.need(pair_6 && pair_7, "no diagnostic pair on banks 6 and 7 during the repair");
+  have.need(flood_reads > 0, "no uncorrectable reads on the other banks");
+  HoldReport hold = to_target.analyse(log);
+  have.need(hold.held > 0, "no host beat to the word held by a lock");
+  have.need(!hold.sequences.empty(), "no maintenance sequence on the word");
+
+  std::printf("%s: offered at %lld, array read at %lld, served at %lld, %lld cycles (derived bound %lld, bound %lld), "
+              "pass elements at",
+              where.c_str(), static_cast<long long>(offered), static_cast<long long>(array_read), static_cast<long long>(served),
+              static_cast<long long>(result.latency), static_cast<long long>(kDerivedRepairBound),
+              static_cast<long long>(kRepairBound));
+  for (const auto& element : pass_elements) std::printf(" %lld", static_cast<long long>(element.start));
+  std::printf(", element before at %lld, demand slot %lld after its read, %d partial writes in flight%s%s\n",
+              static_cast<long long>(previous),
+              static_cast<long long>(slot_rows.size() >= 2 ? slot_rows[1].cycle - slot_rows[0].cycle : -1), rmw,
+              have.missing.empty() ? "" : ", missing: ", have.text().c_str());
+
+  expect(result.latency <= kRepairBound, where + ": two-fault word served from a spare " +
+                                             std::to_string(result.latency) + " cycles after its finding read");
+  expect(mapped_entry_of(bench, target) >= 0, where + ": " + word_name(target) + " has no valid remap entry");
+  setup.checked.push_back(target);
+  setup.checked.push_back(pass_word);
+  setup.checked.push_back(corrected);
+  setup.checked.insert(setup.checked.end(), flood_words.begin(), flood_words.end());
+  return result;
+}
+
+// A two-fault word read uncorrectable while everything that the budget of
+// the repair path counts stands in its bank or beside it: a pass element
+// holding the lock with the next one due, an aged demand slot, a background
+// spare test, the CAM full, partial writes, back-to-back beats to the word
+// and to the bank, and floods with diagnostic pairs on banks 6 and 7. The
+// finding read is swept over the pass element's lock until one round has
+// every ingredient.
+void test_repair_worst_case(Bench& bench) {
+  quiet_start(bench);
+  bench.set_scrub(false, true);
+  WorstSetup setup;
+  setup.singles = allocate(bench, setup.bank, 64, false, 2000);
+  for (uint32_t word : setup.singles) {
+    uint64_t value = bench.random();
+    write_word(bench, word, value);
+    setup.single_of_data[value] = word;
+  }
+  bench.drain();
+  CamEntry pointers = read_cam_entry(bench, setup.bank, 0);
+  expect(pointers.rc2f > pointers.rc1f, "CAM of bank " + std::to_string(setup.bank) + " not full");
+  setup.timing     = calibrate(bench, word_index(setup.bank, 3900));
+  setup.slot_delay = demand_slot_delay(bench, word_index(setup.bank, 3901));
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+  setup.enabled = bench.cycle;
+  bench.set_march(true, kMarchInterval);
+  int64_t worst = -1;
+  int     built = -1;
+  std::string closest;
+  size_t      fewest = 100;
+  int         rounds = 0;
+  for (int round = 0; round < 8 && built < 0; ++round) {
+    WorstRound result = worst_round(bench, setup, round);
+    ++rounds;
+    worst = std::max(worst, result.latency);
+    if (result.ingredients.missing.empty()) built = round;
+    if (!result.ingredients.missing.empty() && result.ingredients.missing.size() < fewest) {
+      fewest  = result.ingredients.missing.size();
+      closest = "round " + std::to_string(round) + " missed: " + result.ingredients.text();
+    }
+    bench.ticks(200);
+  }
+  bench.set_march(false, kMarchInterval);
+  metric("repair_worst_case_cycles", double(worst));
+  metric("repair_worst_case_derived_bound_cycles", double(kDerivedRepairBound));
+  std::printf("worst repair %lld cycles over %d rounds, derived bound %lld, bound %lld\n",
+              static_cast<long long>(worst), rounds, static_cast<long long>(kDerivedRepairBound),
+              static_cast<long long>(kRepairBound));
+  expect(built >= 0, "worst case not built in " + std::to_string(rounds) + " rounds (" + closest + ")");
+
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(rounds), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  int cancelled = count_unmapped(bench, setup.bank, setup.singles);
+  expect(cancelled == rounds, std::to_string(cancelled) + " single-fault entries cancelled for " +
+                                  std::to_string(rounds) + " multi-fault words");
+  bench.read_back(setup.checked);
+  bench.read_back(setup.singles);
+  bench.read_back(std::vector<uint32_t>(setup.written.begin(), setup.written.end()));
+  bench.check_counts("after the worst case");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -1328,6 +1738,7 @@ const NamedCase kCases[] = {
     {"intake_flood",            100000, test_intake_flood},
     {"march_reports_busy",      100000, test_march_reports_busy},
     {"repair_untested_target",  200000, test_repair_untested_target},
+    {"repair_worst_case",       200000, test_repair_worst_case},
 };
 
 }  // namespace

@@ -5,6 +5,7 @@
 #include "tests_scrub.h"
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -560,9 +561,81 @@ void test_flip_during_rmw(Bench& bench) {
   expect_count(bench, reg::kScrubCeCount, ce_slots, "SCRUB_CE_COUNT against write-backs seen");
 }
 
+// Rows that serve a set of words, followed through the remap read-out. Any
+// spare write in a bank of the set, or a new REMAP_CHANGES count, makes the
+// bank's table be read again before the next flip, so a flip always lands in
+// the row that serves its word.
+class ServingRows {
+ public:
+  ServingRows(Bench& bench, const ArrayLog& log) : bench_(bench), log_(log) {
+    for (int bank = 0; bank < kBanks; ++bank) changes_[size_t(bank)] = changes_of(bench, bank);
+  }
+
+  void add(uint32_t word) { rows_.emplace(word, RefModel::row_of(word)); }
+
+  int row(uint32_t word) const {
+    auto found = rows_.find(word);
+    return found == rows_.end() ? RefModel::row_of(word) : found->second;
+  }
+
+  bool moved(uint32_t word) const { return row(word) >= kHomeRows; }
+
+  // spare writes seen since the last call mark their banks
+  void follow() {
+    for (; seen_ < log_.accesses.size(); ++seen_) {
+      const Access& access = log_.accesses[seen_];
+      if (access.write && access.row >= kHomeRows) dirty_[size_t(access.bank)] = true;
+    }
+    for (int bank = 0; bank < kBanks; ++bank) {
+      if (dirty_[size_t(bank)]) refresh(bank);
+    }
+  }
+
+  // every bank's change count, as at the end of a phase
+  void settle() {
+    for (int bank = 0; bank < kBanks; ++bank) dirty_[size_t(bank)] = true;
+    follow();
+  }
+
+  std::set<uint32_t> ever_moved;
+
+ private:
+  void refresh(int bank) {
+    dirty_[size_t(bank)] = false;
+    uint32_t changes = changes_of(bench_, bank);
+    if (changes == changes_[size_t(bank)]) return;
+    changes_[size_t(bank)] = changes;
+    std::map<uint32_t, int> spares;
+    for (const auto& entry : read_cam_table(bench_, bank)) {
+      if (entry.state == HF_BISR_REMAP_STATE_VALID) spares[entry.row] = kHomeRows + entry.index;
+    }
+    for (auto& item : rows_) {
+      if (RefModel::bank_of(item.first) != bank) continue;
+      auto found  = spares.find(uint32_t(RefModel::row_of(item.first)));
+      int  before = item.second;
+      item.second = found == spares.end() ? RefModel::row_of(item.first) : found->second;
+      if (item.second != before) {
+        std::printf("cycle %lld: %s now served from row %d\n", static_cast<long long>(bench_.cycle),
+                    where_of(item.first).c_str(), item.second);
+      }
+      if (item.second >= kHomeRows) ever_moved.insert(item.first);
+    }
+  }
+
+  Bench&                            bench_;
+  const ArrayLog&                   log_;
+  std::map<uint32_t, int>           rows_;
+  std::array<uint32_t, kBanks>      changes_{};
+  std::array<bool, kBanks>          dirty_{};
+  size_t                            seen_ = 0;
+};
+
 // Reads, full and partial writes concentrated on a few words next to the
 // patrol at interval 16, with soft flips placed between accesses. The model
-// allows every state the scrub may have left and checks every read.
+// allows every state the scrub may have left and checks every read. A flip
+// that lands inside a diagnostic element reads as a hard bit, so a word may
+// be repaired into a spare during the race. Flips and the final cell check
+// therefore use the row that serves the word.
 void test_rmw_race(Bench& bench) {
   quiet_start(bench, true, true, 16);
   bench.axi.record = false;
@@ -573,7 +646,10 @@ void test_rmw_race(Bench& bench) {
   pacing.bready_pct   = 80;
   bench.axi.pacing    = pacing;
 
-  uint64_t flips = 0;
+  ArrayLog    log(bench);
+  ServingRows serving(bench, log);
+  uint64_t    flips = 0;
+  uint64_t    spare_flips = 0;
   std::set<uint32_t> all_words;
   for (int phase = 0; phase < 6; ++phase) {
     uint32_t first = word_ahead_of_patrol(bench, 24);
@@ -584,6 +660,8 @@ void test_rmw_race(Bench& bench) {
     mix.narrow_pct  = 10;
     for (uint32_t index = 0; index < 12; ++index) mix.hot_words.push_back((first + index) % kWords);
     all_words.insert(mix.hot_words.begin(), mix.hot_words.end());
+    for (uint32_t word : mix.hot_words) serving.add(word);
+    serving.settle();
 
     auto busy = [&](uint32_t word) {
       if (bench.model.pending(word)) return true;
@@ -603,11 +681,15 @@ void test_rmw_race(Bench& bench) {
     int64_t end = bench.cycle + 700;
     while (bench.cycle < end) {
       while (bench.axi.reads_pending() + bench.axi.writes_pending() < 6) bench.submit(bench.random_txn(mix));
+      serving.follow();
       if (bench.random_below(6) == 0) {
         uint32_t word = mix.hot_words[bench.random_below(mix.hot_words.size())];
         if (!busy(word) && bench.model.word(word).flips < 2) {
-          flip(bench, word, int(bench.random_below(72)));
+          int bit = int(bench.random_below(72));
+          bench.cells.flip(RefModel::bank_of(word), serving.row(word), bit);
+          bench.model.note_flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
           ++flips;
+          if (serving.moved(word)) ++spare_flips;
         }
       }
       bench.tick();
@@ -615,9 +697,27 @@ void test_rmw_race(Bench& bench) {
     bench.drain();
   }
   bench.ticks(200);
-  bench.read_back(std::vector<uint32_t>(all_words.begin(), all_words.end()));
+  serving.settle();
+
+  // The serving row holds the last written data, or a value a partial write
+  // of unknown outcome left, with at most the flips the model counts. The
+  // bench's own cell check passes over flipped words.
+  for (uint32_t word : all_words) {
+    WordState state = bench.model.word(word);
+    Code72    cells = bench.cells.peek(RefModel::bank_of(word), serving.row(word));
+    int       bad   = popcount(cells ^ hsiao::encode(state.data));
+    for (uint64_t other : state.alternatives) bad = std::min(bad, popcount(cells ^ hsiao::encode(other)));
+    expect(bad <= state.flips,
+           where_of(word) + " served from row " + std::to_string(serving.row(word)) + " holds " +
+               hex64(cells.data) + " with " + std::to_string(bad) + " bad bits, expected " +
+               hex64(state.data) + " with at most " + std::to_string(state.flips));
+  }
+  bench.read_back(std::vector<uint32_t>(all_words.begin(), all_words.end()),
+                  [&](uint32_t word) { return serving.row(word); });
   uint32_t written_back = bench.apb_read(reg::kScrubCeCount);
   metric("rmw_race_flips", double(flips));
+  metric("rmw_race_spare_flips", double(spare_flips));
+  metric("rmw_race_words_moved", double(serving.ever_moved.size()));
   metric("rmw_race_scrub_writebacks", written_back);
   metric("rmw_race_read_beats", double(bench.model.checked_beats));
   expect(flips > 50 && written_back > 0, "race not exercised: " + std::to_string(flips) + " flips, " +
