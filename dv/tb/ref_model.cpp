@@ -586,3 +586,48 @@ void RefModel::fold(int64_t oldest_read_cycle) {
     event->txn.reset();
   }
 }
+
+// ============================================================================
+// Diagnosis predictions
+// ============================================================================
+
+// An event of a row already queued merges into it. A new row queues while
+// there is room, and otherwise goes to the demand queue as an uncorrectable
+// demand, which a corrected demand never keeps out. It is lost only when
+// the demand queue holds four uncorrectable words.
+DiagModel::EventFate DiagModel::uncorrectable_event(int bank, int row) {
+  auto& queue = queue_[bank];
+  if (std::find(queue.begin(), queue.end(), row) != queue.end()) return EventFate::Merged;
+  if (int(queue.size()) < kEventDepth) {
+    queue.push_back(row);
+    return EventFate::Queued;
+  }
+  for (const auto& waiting : demand_) {
+    if (waiting.first == bank && waiting.second == row) return EventFate::Merged;
+  }
+  if (int(demand_.size()) < kDemandDepth) {
+    demand_.push_back({bank, row});
+    ++to_scrub_;
+    return EventFate::ToScrub;
+  }
+  ++lost_;
+  return EventFate::Lost;
+}
+
+void DiagModel::take_event(int bank) {
+  if (!queue_[bank].empty()) queue_[bank].pop_front();
+}
+
+void DiagModel::take_demand() {
+  if (!demand_.empty()) demand_.pop_front();
+}
+
+void DiagModel::flag(uint32_t word, uint8_t syndrome, int64_t cycle) { flags_[word] = {syndrome, cycle}; }
+
+// A different syndrome asks at once, the same one only after the hold-off.
+bool DiagModel::asks_pair(uint32_t word, uint8_t syndrome, int64_t cycle) const {
+  auto found = flags_.find(word);
+  if (found == flags_.end()) return true;
+  if (found->second.syndrome != syndrome) return true;
+  return cycle - found->second.cycle >= kFlagHoldOff;
+}

@@ -214,4 +214,48 @@ class RefModel {
   std::vector<uint8_t>                                                touched_;
 };
 
+// ============================================================================
+// Diagnosis predictions
+// ============================================================================
+
+// What the repair path must show for findings, at transaction level: the
+// bank's event queue with its hand-off to the scrub's demand queue, one
+// merged report per diagnostic pair, and the flag of a word whose pair
+// proved no bit with the syndrome that asked for it.
+class DiagModel {
+ public:
+  static constexpr int     kEventDepth     = 2;
+  static constexpr int     kDemandDepth    = 4;
+  static constexpr int64_t kFlagHoldOff    = 65536;
+  static constexpr int     kReportsPerPair = 1;
+
+  enum class EventFate { Merged, Queued, ToScrub, Lost };
+
+  // An uncorrectable host read event of a bank, with the events still
+  // waiting in its queue and in the scrub's demand queue. Waiting events
+  // leave only when take_event or take_demand says so.
+  EventFate uncorrectable_event(int bank, int row);
+  void      take_event(int bank);
+  void      take_demand();
+  int       lost() const { return lost_; }
+  int       handed_to_scrub() const { return to_scrub_; }
+
+  // Flag of a word whose pair proved no bit, and whether a later
+  // uncorrectable read of it asks for a pair
+  void flag(uint32_t word, uint8_t syndrome, int64_t cycle);
+  void clear_flag(uint32_t word) { flags_.erase(word); }
+  bool asks_pair(uint32_t word, uint8_t syndrome, int64_t cycle) const;
+
+ private:
+  struct Flag {
+    uint8_t syndrome = 0;
+    int64_t cycle    = 0;
+  };
+  std::deque<int>                   queue_[kBanks];
+  std::deque<std::pair<int, int>>   demand_;  // bank, row
+  std::unordered_map<uint32_t, Flag> flags_;
+  int                               lost_     = 0;
+  int                               to_scrub_ = 0;
+};
+
 std::string hex64(uint64_t value);

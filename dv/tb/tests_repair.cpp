@@ -1729,6 +1729,108 @@ void test_repair_worst_case(Bench& bench) {
 }
 
 // ============================================================================
+// Words queued in one bank
+// ============================================================================
+
+// Four two-fault words of one bank read uncorrectable in consecutive beats,
+// with the CAM full. Each word is served within the queued bound of the
+// specification: the base bound and a cost for every pair and every repair
+// of the bank that was pending ahead of it at its finding read. No event may
+// be lost, and each pair gives one merged report.
+void test_repair_queued_bank(Bench& bench) {
+  quiet_start(bench);
+  const int bank    = 3;
+  auto      singles = allocate(bench, bank, 64, false, 2000);
+  CamEntry  pointer = read_cam_entry(bench, bank, 0);
+  expect(pointer.rc2f > pointer.rc1f, "CAM of bank " + std::to_string(bank) + " not full");
+  Timing timing = calibrate(bench, word_index(bank, 3900));
+
+  const int             count = 4;
+  std::vector<uint32_t> words;
+  std::vector<uint64_t> data(count);
+  for (int index = 0; index < count; ++index) {
+    words.push_back(prepare_two_fault(bench, word_index(bank, 600 + 10 * index), data[size_t(index)]));
+  }
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+  uint32_t fails   = bench.apb_read(reg::kMarchFailCount);
+  int64_t  drops   = optional_register(bench, reg::kEventDropCount);
+  bench.ticks(20);
+
+  // the model's fate of each event while nothing is taken
+  DiagModel diag;
+  int       worst_to_scrub = 0;
+  for (uint32_t word : words) {
+    diag.uncorrectable_event(bank, RefModel::row_of(word));
+  }
+  worst_to_scrub = diag.handed_to_scrub();
+  expect(diag.lost() == 0, "model: an event of four words lost");
+
+  ArrayLog log(bench);
+  for (uint32_t word : words) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 11));
+  std::vector<int64_t> served(count, -1);
+  int64_t limit = bench.cycle + 4000;
+  while (std::count(served.begin(), served.end(), -1) > 0 && bench.cycle < limit) {
+    bench.tick();
+    for (int index = 0; index < count; ++index) {
+      if (served[size_t(index)] >= 0) continue;
+      if (const Access* access = log.spare_write(bank, {data[size_t(index)]})) served[size_t(index)] = access->cycle;
+    }
+  }
+  bench.drain();
+
+  // finding reads, consecutive beats at the bank
+  std::vector<int64_t> found(count, -1);
+  for (int index = 0; index < count; ++index) {
+    for (const auto& access : log.of_row(bank, RefModel::row_of(words[size_t(index)]))) {
+      if (!access.write && hsiao::decode(access.value).klass == EccClass::Uncorrectable) {
+        found[size_t(index)] = access.cycle + 1;
+        break;
+      }
+    }
+    expect(found[size_t(index)] >= 0, word_name(words[size_t(index)]) + " never read uncorrectable");
+  }
+  int64_t spread = *std::max_element(found.begin(), found.end()) - *std::min_element(found.begin(), found.end());
+  expect(spread <= 2 * (count - 1), "the four finding reads spread over " + std::to_string(spread) + " cycles");
+
+  int64_t worst = 0;
+  for (int index = 0; index < count; ++index) {
+    int ahead = 0;
+    for (int other = 0; other < count; ++other) {
+      bool earlier = found[size_t(other)] < found[size_t(index)];
+      bool pending = served[size_t(other)] < 0 || served[size_t(other)] > found[size_t(index)];
+      ahead += other != index && earlier && pending;
+    }
+    int64_t bound = kRepairBound + kQueuedPairCost * ahead + kQueuedRepairCost * ahead;
+    std::printf("%s: array read at %lld, served at %lld, %d pairs and %d repairs ahead, bound %lld\n",
+                word_name(words[size_t(index)]).c_str(), static_cast<long long>(found[size_t(index)]),
+                static_cast<long long>(served[size_t(index)]), ahead, ahead, static_cast<long long>(bound));
+    expect(served[size_t(index)] >= 0, word_name(words[size_t(index)]) + " not served from a spare within 4000 cycles "
+                                       "of the four reads");
+    int64_t latency = served[size_t(index)] - found[size_t(index)];
+    worst = std::max(worst, latency);
+    metric("repair_queued_bank_word" + std::to_string(index) + "_cycles", double(latency));
+    expect(latency <= bound, word_name(words[size_t(index)]) + " served " + std::to_string(latency) +
+                                 " cycles after its finding read, queued bound " + std::to_string(bound));
+  }
+  metric("repair_queued_bank_cycles", double(worst));
+
+  int64_t dropped = optional_register(bench, reg::kEventDropCount);
+  expect(dropped >= 0 && dropped == drops, "EVENT_DROP_COUNT rose from " + std::to_string(drops) + " to " +
+                                               std::to_string(dropped) + ", expected no event lost");
+  uint32_t scrub_ue = bench.apb_read(reg::kScrubUeCount);
+  expect(scrub_ue <= uint32_t(worst_to_scrub), "SCRUB_UE_COUNT " + std::to_string(scrub_ue) +
+                                                   ", at most " + std::to_string(worst_to_scrub) + " handed to the scrub");
+  expect_register(bench, reg::kMarchFailCount, fails + uint32_t(count * DiagModel::kReportsPerPair),
+                  "MARCH_FAIL_COUNT after four pairs");
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(count), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  for (uint32_t word : words) expect(mapped_entry_of(bench, word) >= 0, word_name(word) + " not mapped");
+  bench.read_back(words);
+  bench.read_back(singles);
+  bench.check_counts("after four queued repairs");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -1739,6 +1841,7 @@ const NamedCase kCases[] = {
     {"march_reports_busy",      100000, test_march_reports_busy},
     {"repair_untested_target",  200000, test_repair_untested_target},
     {"repair_worst_case",       200000, test_repair_worst_case},
+    {"repair_queued_bank",      100000, test_repair_queued_bank},
 };
 
 }  // namespace
