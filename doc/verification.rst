@@ -52,6 +52,16 @@ a read. The model also checks the AR and AW order of responses, the
 outstanding limits, the B response of every burst and the read latency of
 uncontended reads.
 
+The model also predicts what the repair path shows for findings, at
+transaction level and without timing. An uncorrectable host read event of a
+row already waiting in its bank's 2-entry queue merges into it. An event of
+a new row that finds two rows waiting is handed to the scrub's demand queue
+as an uncorrectable demand, and it is lost only when the demand queue holds
+four uncorrectable words. Each diagnostic pair gives one merged report. A
+word whose pair proved no bit is flagged with the syndrome of the read that
+asked for the pair, and a later uncorrectable read asks for a new pair at
+once when its syndrome differs, and after 65,536 cycles when it is the same.
+
 While either scrub source is on, a word that reads correctable at one bit
 may be written back corrected at any instant. The model therefore keeps, for
 each word, every cell state that a write-back may have left since the word
@@ -457,6 +467,21 @@ interface specification.
 |                              | them failing, all under saturating host     |             |
 |                              | traffic to the bank                         |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``repair_worst_case``        | the worst case of the repair budget in one  | 8.1         |
+|                              | bank, section 8.1 of this plan              |             |
++------------------------------+---------------------------------------------+-------------+
+| ``repair_queued_bank``       | four two-fault words of one bank read       | 8.1, 8.2    |
+|                              | uncorrectable in consecutive beats with the |             |
+|                              | CAM full, each within the queued bound, no  |             |
+|                              | event lost, one merged report per pair      |             |
++------------------------------+---------------------------------------------+-------------+
+| ``repair_flagged_syndrome``  | a word flagged by a pair that proved no     | 8.1, 8.2    |
+|                              | bit, rewritten, then read uncorrectable     |             |
+|                              | with two stuck cells and a new syndrome,    |             |
+|                              | served within 256 cycles, and a second      |             |
+|                              | flagged word read again with its own        |             |
+|                              | syndrome getting no pair                    |             |
++------------------------------+---------------------------------------------+-------------+
 
 Every write to the word under test carries data that agrees with its stuck
 cells, so that its host reads are clean and its bank's event queue stays
@@ -505,8 +530,11 @@ may wait in the port after its handshakes.
 +-------------------------------+--------------------------------------------------+------------+
 | ``scrub_rmw_race``            | random reads, full and partial writes on 12      | 7, 8.6     |
 |                               | words next to the patrol at interval 16, soft    |            |
-|                               | flips between accesses, every read checked by    |            |
-|                               | the model, contents read back                    |            |
+|                               | flips between accesses in the row that serves    |            |
+|                               | each word, every read checked by the model, the  |            |
+|                               | serving rows and the contents checked at the     |            |
+|                               | end. Seeds 1, 28 and 33 move a word into a spare |            |
+|                               | during the race.                                 |            |
 +-------------------------------+--------------------------------------------------+------------+
 | ``scrub_patrol_order``        | one whole pass at interval 16 in word order from | 8.6, 9.3   |
 |                               | word 0, 16 cycles apart, ``PASS_COUNT`` at the   |            |
@@ -913,6 +941,113 @@ within the last 80 cycles, twice the intake bound) is reported with a
 traffic. An element starts 16 cycles after the one before, and it may wait
 for one open sequence of another source (12 cycles) and for the lock age
 (16 cycles), so two element starts must lie at most 44 cycles apart.
+
+8.1 Worst case
+==============
+
+``repair_worst_case`` builds in bank 2 the case that the repair budget of
+the specification adds up, and checks that each part of it took place, so
+that it cannot pass on a quieter case. The SRAM cell model logs every macro
+access in the cycle its request is presented, which is stage L. The array
+read of a host beat is therefore the cycle after its logged read, and the
+latency runs from there to the logged spare write of the migration, at the
+end of which the entry turns valid. The test prints the latency beside the
+derived bound (``kDerivedRepairBound``, 209 cycles) and fails above 256.
+The table below gives the parts of the case and how each is observed.
+
++--------------------------------------+----------------------------------------------------+
+| Part                                 | Observed                                           |
++======================================+====================================================+
+| CAM full of single-fault entries     | RC2F above RC1F before the read, and one victim's  |
+| with their own data                  | data written back to its home row between the      |
+|                                      | finding read and the spare write                   |
++--------------------------------------+----------------------------------------------------+
+| pass element holding the lock        | the read of the word offered to the bank (its AR   |
+|                                      | handshake plus the quiet offset) between the first |
+|                                      | access and the close of the first element of a     |
+|                                      | pass word of the bank, which waits for its lock    |
+|                                      | count on host beats to its word                    |
++--------------------------------------+----------------------------------------------------+
+| another pass element queued          | the second element of that word due (two intervals |
+|                                      | after the element before the first) and not yet    |
+|                                      | started at the finding read                        |
++--------------------------------------+----------------------------------------------------+
+| aged scrub slot                      | the demand slot of a word read corrected at one    |
+|                                      | bit reads its word 8 cycles or more later than in  |
+|                                      | a quiet bank, after the finding read               |
++--------------------------------------+----------------------------------------------------+
+| background spare test                | spare-test patterns written in the bank to a row   |
+|                                      | other than the victim's home row and the target    |
+|                                      | spare, up to 48 cycles after the spare write       |
++--------------------------------------+----------------------------------------------------+
+| back-to-back beats to the word and   | reads and full and partial writes to the word, the |
+| the bank                             | pass word and 48 other words of the bank, every    |
+|                                      | one kept waiting at the port, and host beats to    |
+|                                      | the word held by a lock                            |
++--------------------------------------+----------------------------------------------------+
+| write-backs pending                  | 4 or more partial writes to the bank in flight     |
+|                                      | between the finding read and the spare write       |
++--------------------------------------+----------------------------------------------------+
+| floods and pairs on two other banks  | uncorrectable reads and failing partial writes on  |
+|                                      | banks 6 and 7, and a diagnostic element on a flood |
+|                                      | word of each bank overlapping the repair           |
++--------------------------------------+----------------------------------------------------+
+
+A host read of another row cannot pass the bank while an element steps, so
+the finding read passes once the element has closed. The read is placed a
+little later in each round, for up to 8 rounds, until one round shows every
+part. Every round is checked against 256 cycles, the words are read back
+through the model, and ``REPAIR_COUNT``, ``UNREPAIRED_COUNT`` and the
+cancelled entries are checked at the end. The metrics are
+``repair_worst_case_cycles`` and ``repair_worst_case_derived_bound_cycles``.
+
+8.2 Words queued in one bank
+============================
+
+``repair_queued_bank`` reads four two-fault words of bank 3 uncorrectable
+in consecutive beats with the CAM full. A word with p pairs and r repairs of
+its bank pending ahead of it at its finding read must be served within
+256 + 46 p + 85 r cycles (``kQueuedPairCost`` and ``kQueuedRepairCost``).
+The words found earlier and served after the finding read count as one
+pair and one repair each. The test also checks that ``EVENT_DROP_COUNT``
+does not rise, that ``SCRUB_UE_COUNT`` is within the hand-off the model
+predicts, and that ``MARCH_FAIL_COUNT`` rises by one merged report per
+pair. The metrics are ``repair_queued_bank_word<k>_cycles`` and
+``repair_queued_bank_cycles``.
+
+8.3 Random seeds
+================
+
+``repair_random`` prints the longest repair and the longest host hold of
+its run. A word with two or more faulty cells that ends in a multi-fault
+entry is found at the array read after its first uncorrectable read of its
+home row outside an element, or after the fifth read of its first element
+with a failing bit, and is served at the first write to its spare that is
+no spare-test pattern. The hold of a first read beat runs from the later of
+its offer and the start of an element on its row to its array read, where
+the offer is the latest of its AR handshake, the pass of the beat before
+it and the R handshake eight beats before it. Both figures are printed and
+not gated. A random word with two bad cells may be proven single-fault,
+or read uncorrectable through a full fault table, which the bound leaves
+out, and the hold figure is an upper estimate, while the design's
+assertions check the exact hold. The metrics are
+``random_repair_worst_latency_cycles``, ``random_repair_over_queued_bound``
+(words above the queued bound of section 8.2, counting only multi-fault
+repairs ahead), ``random_host_hold_worst_cycles`` and
+``random_host_held_beats``, and a line names the longest repair.
+
+``make -j4 repair-seeds`` runs ``repair_random`` on seeds 1 to 16
+(``REPAIR_SEEDS``) and prints the worst repair latency and the longest host
+hold over all of them. CI runs seeds 1 and 2 in ``make test``. The test
+also prints ``DEFERRED_COUNT`` as ``random_deferred_findings``.
+
+On this build all 16 seeds passed. The longest host hold was 11 cycles
+(seed 2). The longest repair was 3,036 cycles (seed 15), and every seed had
+3 to 11 multi-fault words above the queued bound, with no finding deferred.
+These words have not been traced yet. A full fault table of 4 rows, which
+leaves a word with two bad cells unreadable until a write makes it
+readable, and single-fault repairs of the bank ahead of it are the likely
+causes, and both lie outside the bound.
 
 ----------------
 9 Cover points
@@ -1502,49 +1637,52 @@ were searched at four. The table below lists them.
 
 The table below lists the make targets, what each runs and when it joins CI.
 
-+----------------+----------------------------------------------------+------------------+
-| Target         | Runs                                               | CI               |
-+================+====================================================+==================+
-| ``lint``       | Verilator ``-Wall`` and slang on the synthesis and | yes              |
-|                | the simulation builds, every waiver with a reason  |                  |
-+----------------+----------------------------------------------------+------------------+
-| ``test``       | unit and top-level tests on fixed seeds,           | yes              |
-|                | assertions on, random initial state, with the      |                  |
-|                | metrics of sections 7, 8 and 10                    |                  |
-+----------------+----------------------------------------------------+------------------+
-| ``elab``       | synthesis reads the whole design and finds no      | yes              |
-|                | unintended latch, combinational loop, undriven or  |                  |
-|                | multiply driven net                                |                  |
-+----------------+----------------------------------------------------+------------------+
-| ``mutants``    | the 30 one-line mutants of the units whose own     | yes              |
-|                | tests pass, each against the test named in the     |                  |
-|                | mutant table                                       |                  |
-+----------------+----------------------------------------------------+------------------+
-| ``coverage``   | 90% of lines and branches under Verilator, every   | yes              |
-|                | exclusion with a reason, and the cover points of   |                  |
-|                | section 9                                          |                  |
-+----------------+----------------------------------------------------+------------------+
-| ``formal``     | SymbiYosys proofs at small sizes of the remap CAM  | yes              |
-|                | rules and control, the scrub race with host        |                  |
-|                | writes, the write table, the word lock and the     |                  |
-|                | held-read bound, with their cover tasks (section   |                  |
-|                | 11)                                                |                  |
-+----------------+----------------------------------------------------+------------------+
-| ``model``      | the Murphi models of word ownership and of the     | outside CI       |
-|                | bank pipeline, with the replays of their           |                  |
-|                | counterexamples                                    |                  |
-+----------------+----------------------------------------------------+------------------+
-| ``synth``      | full-size synthesis with the macro count           | outside CI       |
-+----------------+----------------------------------------------------+------------------+
-| ``pnr``        | synthesis, place and route, equivalence of the     | release          |
-|                | routed netlist and a gate-level test               |                  |
-+----------------+----------------------------------------------------+------------------+
-| ``march-pass`` | one whole transparent pass per fault family        | outside CI       |
-|                | (section 7.2), 13 minutes with ``-j3``             |                  |
-+----------------+----------------------------------------------------+------------------+
-| ``campaign``   | the Poisson fault campaign under both policies and | outside CI       |
-|                | both hard rates (section 7.3), printed only        |                  |
-+----------------+----------------------------------------------------+------------------+
++------------------+----------------------------------------------------+------------------+
+| Target           | Runs                                               | CI               |
++==================+====================================================+==================+
+| ``lint``         | Verilator ``-Wall`` and slang on the synthesis and | yes              |
+|                  | the simulation builds, every waiver with a reason  |                  |
++------------------+----------------------------------------------------+------------------+
+| ``test``         | unit and top-level tests on fixed seeds,           | yes              |
+|                  | assertions on, random initial state, with the      |                  |
+|                  | metrics of sections 7, 8 and 10                    |                  |
++------------------+----------------------------------------------------+------------------+
+| ``elab``         | synthesis reads the whole design and finds no      | yes              |
+|                  | unintended latch, combinational loop, undriven or  |                  |
+|                  | multiply driven net                                |                  |
++------------------+----------------------------------------------------+------------------+
+| ``mutants``      | the 30 one-line mutants of the units whose own     | yes              |
+|                  | tests pass, each against the test named in the     |                  |
+|                  | mutant table                                       |                  |
++------------------+----------------------------------------------------+------------------+
+| ``coverage``     | 90% of lines and branches under Verilator, every   | yes              |
+|                  | exclusion with a reason, and the cover points of   |                  |
+|                  | section 9                                          |                  |
++------------------+----------------------------------------------------+------------------+
+| ``formal``       | SymbiYosys proofs at small sizes of the remap CAM  | yes              |
+|                  | rules and control, the scrub race with host        |                  |
+|                  | writes, the write table, the word lock and the     |                  |
+|                  | held-read bound, with their cover tasks (section   |                  |
+|                  | 11)                                                |                  |
++------------------+----------------------------------------------------+------------------+
+| ``model``        | the Murphi models of word ownership and of the     | outside CI       |
+|                  | bank pipeline, with the replays of their           |                  |
+|                  | counterexamples                                    |                  |
++------------------+----------------------------------------------------+------------------+
+| ``synth``        | full-size synthesis with the macro count           | outside CI       |
++------------------+----------------------------------------------------+------------------+
+| ``pnr``          | synthesis, place and route, equivalence of the     | release          |
+|                  | routed netlist and a gate-level test               |                  |
++------------------+----------------------------------------------------+------------------+
+| ``march-pass``   | one whole transparent pass per fault family        | outside CI       |
+|                  | (section 7.2), 13 minutes with ``-j3``             |                  |
++------------------+----------------------------------------------------+------------------+
+| ``campaign``     | the Poisson fault campaign under both policies and | outside CI       |
+|                  | both hard rates (section 7.3), printed only        |                  |
++------------------+----------------------------------------------------+------------------+
+| ``repair-seeds`` | ``repair_random`` on 16 seeds with the longest     | outside CI       |
+|                  | repair and host hold (section 8.3)                 |                  |
++------------------+----------------------------------------------------+------------------+
 
 -------------------
 13 Not yet covered
@@ -1562,10 +1700,13 @@ The limits below hold for this release.
   the R handshake.
 * ``DEFERRED`` records are compared with ``DEFERRED_COUNT`` only when the
   log dropped nothing, because forty findings in forty cycles overflow it.
-* ``scrub_rmw_race`` flips and finally compares the home row of each of its
-  words. A word that a repair moves into a spare during the test would be
-  checked against the wrong row, so the test would fail without a design
-  fault. No word moves on seeds 1 to 16 of this release.
+* ``repair_worst_case``, ``repair_queued_bank`` and
+  ``repair_flagged_syndrome`` are known to fail on this build. With the CAM
+  full no background spare test can stand in the bank, each diagnostic pair
+  gives two reports instead of one merged report, and a flagged word keeps
+  no syndrome, so a new syndrome asks for no pair. ``march_reports_busy``
+  still counts two reports per pair.
+* The hold figure of the random seeds is an upper estimate (section 8.3).
 * The whole-pass coverage of section 10 is measured with the scrub off,
   as the coverage of the transparent pass alone.
 * The hold bound of a held write is not proved, and a cover breaks it by

@@ -7,9 +7,41 @@ TOP_TB_CPP     += dv/tb/tests_repair.cpp
 # repair_worst_case: with the CAM full no background spare test can wait in
 # the bank, since the next victim's home row is not tested ahead of need.
 # repair_queued_bank: each diagnostic pair gives two reports, not one merged
-# report, so MARCH_FAIL_COUNT rises by 8 for four pairs
+# report, so MARCH_FAIL_COUNT rises by 8 for four pairs.
+# repair_flagged_syndrome: a flagged word keeps no syndrome, so a rewritten
+# word read uncorrectable with a new syndrome asks for no pair
 
 TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repair_worst_case:1 \
-                  march_reports_busy:1 repair_untested_target:1 repair_queued_bank:1
+                  march_reports_busy:1 repair_untested_target:1 repair_queued_bank:1 \
+                  repair_flagged_syndrome:1
 
-TOP_KNOWN_FAIL += repair_worst_case repair_queued_bank
+TOP_KNOWN_FAIL += repair_worst_case repair_queued_bank repair_flagged_syndrome
+
+# ============================================================================
+# Random repair seeds
+# ============================================================================
+
+# The random repair tests on 16 seeds, outside CI, with the longest repair
+# and the longest host hold over all of them. Run with make -j4 repair-seeds.
+REPAIR_SEED_TESTS   := repair_random
+REPAIR_SEEDS        ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+REPAIR_SEED_TIMEOUT ?= 1800
+REPAIR_SEED_RESULTS  = $(foreach seed,$(REPAIR_SEEDS),$(addprefix $(BUILD)/repair-seeds/$(seed)/,\
+                         $(addsuffix .result,$(REPAIR_SEED_TESTS))))
+
+.PHONY: repair-seeds
+
+repair-seeds: $(REPAIR_SEED_RESULTS)
+	@cat $^
+	@for result in $^; do \
+	  log=$${result%.result}.log; seed=$$(basename $$(dirname $$result)); \
+	  grep -h -E '^(METRIC random_|longest repair)' $$log | sed "s/^/seed $$seed: /"; \
+	done > $(BUILD)/repair-seeds/metrics.txt
+	@awk '{ seed = $$2; sub(":", "", seed) } \
+	  $$3 == "METRIC" && $$4 == "random_repair_worst_latency_cycles" && $$5 > latency { latency = $$5; at = seed } \
+	  $$3 == "METRIC" && $$4 == "random_host_hold_worst_cycles" && $$5 > hold { hold = $$5; held = seed } \
+	  END { printf "worst repair latency %d cycles (seed %s), longest host hold %d cycles (seed %s)\n", \
+	    latency, at, hold, held }' $(BUILD)/repair-seeds/metrics.txt | tee $(BUILD)/repair-seeds/summary.txt
+	@! grep -q -v '^PASS' $^
+
+$(foreach seed,$(REPAIR_SEEDS),$(eval $(call long_run_rule,repair-seeds/$(seed),$(seed),$(REPAIR_SEED_TIMEOUT),)))

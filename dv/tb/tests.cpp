@@ -2467,6 +2467,148 @@ void test_model_spare_failed_after_test(Bench& bench) {
   }
 }
 
+// Repair latency and host hold seen in random traffic, from the array log.
+// A word with two or more faulty cells that ends in a multi-fault entry is
+// found at the array read after its first uncorrectable read of its home
+// row, or after the fifth read of the first element on it with a failing
+// bit, whichever is first. It is served at the migration, the first write
+// to its spare that is no spare test pattern, and a word already in its
+// spare when it was found is left out. Elements are told by their first write, the word read two
+// cycles earlier with the odd or the even bits inverted.
+//
+// A read beat passes its bank four cycles before its RVALID. It is offered
+// no earlier than its AR handshake, the pass of the beat before it, and the
+// R handshake eight beats before it, which frees its place in the R buffer.
+// The hold of a first beat is counted from the later of its offer and the
+// start of an element on its row, so it is an upper estimate of the hold of
+// the interface specification, section 7, whose exact bound the design's
+// assertions check.
+struct ReadPass {
+  uint32_t word      = 0;
+  bool     first     = false;
+  int64_t  addr      = 0;
+  int64_t  valid     = 0;  // RVALID of a first beat
+  int64_t  handshake = 0;
+};
+
+struct RandomRepairFigures {
+  int64_t worst_latency = -1;
+  int64_t worst_hold    = 0;
+  int     repairs       = 0;
+  int     held          = 0;
+  int     over_queued_bound = 0;
+  std::string worst_word;
+};
+
+// The queued bound of the specification: the base bound and a cost for
+// each pair and each repair of the bank ahead of the word
+constexpr int64_t kQueuedBase       = 256;
+constexpr int64_t kQueuedPairCost   = 46;
+constexpr int64_t kQueuedRepairCost = 85;
+
+RandomRepairFigures random_repair_figures(const SramLog& log, const std::vector<ReadPass>& reads,
+                                          const std::map<std::pair<int, int>, int>& multi_spare,
+                                          const FaultMap& faults) {
+  RandomRepairFigures figures;
+  const Code72 odd{0xAAAAAAAAAAAAAAAAULL, 0xAA};
+  const Code72 even{0x5555555555555555ULL, 0x55};
+  std::map<std::pair<int, int64_t>, const SramAccess*> at;
+  for (const auto& access : log.accesses) at[{access.bank, access.cycle}] = &access;
+  auto access_at = [&](int bank, int64_t cycle) -> const SramAccess* {
+    auto found = at.find({bank, cycle});
+    return found == at.end() ? nullptr : found->second;
+  };
+
+  // elements, then the finding of each home row
+  std::map<std::pair<int, int>, std::vector<int64_t>> element_starts;
+  std::map<std::pair<int, int>, int64_t> found_at;
+  std::set<std::pair<int, int64_t>>     element_reads;
+  auto note_found = [&](int bank, int row, int64_t cycle) {
+    auto key = std::make_pair(bank, row);
+    if (!found_at.count(key) || cycle < found_at[key]) found_at[key] = cycle;
+  };
+  for (const auto& access : log.accesses) {
+    if (access.write) continue;
+    const SramAccess* next = access_at(access.bank, access.cycle + 2);
+    if (!next || !next->write || next->row != access.row) continue;
+    Code72 with_odd{access.value.data ^ odd.data, uint8_t(access.value.check ^ odd.check)};
+    Code72 with_even{access.value.data ^ even.data, uint8_t(access.value.check ^ even.check)};
+    if (!(next->value == with_odd || next->value == with_even)) continue;
+    element_starts[{access.bank, access.row}].push_back(access.cycle);
+    bool failing = false;
+    for (int slot = 2; slot <= 8; slot += 2) {
+      element_reads.insert({access.bank, access.cycle + slot + 1});
+      const SramAccess* written = access_at(access.bank, access.cycle + slot);
+      const SramAccess* read    = access_at(access.bank, access.cycle + slot + 1);
+      if (written && read && written->row == access.row && read->row == access.row && written->write && !read->write) {
+        failing = failing || !(written->value == read->value);
+      }
+    }
+    if (failing && access.row < kHomeRows) note_found(access.bank, access.row, access.cycle + 10);
+  }
+  for (const auto& access : log.accesses) {
+    if (access.write || access.row >= kHomeRows || element_reads.count({access.bank, access.cycle})) continue;
+    if (hsiao::decode(access.value).klass == EccClass::Uncorrectable) note_found(access.bank, access.row, access.cycle + 1);
+  }
+
+  // migrations, and the repairs of the bank pending ahead of each word
+  struct Repair {
+    int     bank   = 0;
+    int     row    = 0;
+    int64_t found  = 0;
+    int64_t served = 0;
+  };
+  std::vector<Repair> repairs;
+  for (const auto& item : multi_spare) {
+    auto found = found_at.find(item.first);
+    if (found == found_at.end() || faults.faulty_cells(item.first.first, item.first.second) < 2) continue;
+    for (const auto& access : log.accesses) {
+      if (!access.write || access.bank != item.first.first || access.row != item.second ||
+          is_test_pattern(access.value)) {
+        continue;
+      }
+      if (access.cycle >= found->second) repairs.push_back({item.first.first, item.first.second, found->second, access.cycle});
+      break;
+    }
+  }
+  for (const auto& repair : repairs) {
+    int ahead = 0;
+    for (const auto& other : repairs) {
+      ahead += other.bank == repair.bank && other.found < repair.found && other.served > repair.found;
+    }
+    int64_t latency = repair.served - repair.found;
+    int64_t bound   = kQueuedBase + (kQueuedPairCost + kQueuedRepairCost) * ahead;
+    ++figures.repairs;
+    if (latency > figures.worst_latency) {
+      figures.worst_latency = latency;
+      figures.worst_word    = "bank " + std::to_string(repair.bank) + " row " + std::to_string(repair.row) +
+                           " found at " + std::to_string(repair.found) + ", migrated at " +
+                           std::to_string(repair.served) + ", " + std::to_string(ahead) +
+                           " multi-fault repairs of its bank pending ahead, queued bound " + std::to_string(bound);
+    }
+    figures.over_queued_bound += latency > bound;
+  }
+
+  std::vector<int64_t> passes;
+  for (size_t index = 0; index < reads.size(); ++index) {
+    const ReadPass& read   = reads[index];
+    int64_t         passed = read.first ? read.valid - 4 : read.handshake - 4;
+    int64_t         offered = read.first ? read.addr + 1 : 0;
+    if (index > 0) offered = std::max(offered, passes[index - 1] + 1);
+    if (index >= 8) offered = std::max(offered, reads[index - 8].handshake + 1);
+    passes.push_back(passed);
+    if (!read.first) continue;
+    auto found = element_starts.find({RefModel::bank_of(read.word), RefModel::row_of(read.word)});
+    if (found == element_starts.end()) continue;
+    for (int64_t start : found->second) {
+      if (start > passed || start + 11 < offered) continue;
+      ++figures.held;
+      figures.worst_hold = std::max(figures.worst_hold, passed - std::max(offered, start));
+    }
+  }
+  return figures;
+}
+
 // Random traffic with random hard faults and the March at its fastest: every
 // read is the last written value or, where two cells allow, a flagged error.
 // Faults of every kind, soft flips between phases, the policy switched to
@@ -2474,6 +2616,17 @@ void test_model_spare_failed_after_test(Bench& bench) {
 void test_repair_random(Bench& bench) {
   init(bench);
   bench.set_march(true, 16);
+  SramLog log(bench, -1);
+  std::vector<ReadPass> read_passes;
+  bench.axi.r_observer = [&](const AxiTxn& txn, int beat, uint64_t, uint32_t) {
+    ReadPass read;
+    read.word      = RefModel::word_of(RefModel::beat_addresses(txn)[size_t(beat)]);
+    read.first     = beat == 0 && RefModel::supported(txn);
+    read.addr      = txn.addr_cycle;
+    read.valid     = txn.first_valid_cycle;
+    read.handshake = bench.cycle;
+    read_passes.push_back(read);
+  };
   bench.axi.pacing = busy_pacing();
   TrafficMix mix;
   mix.partial_pct = 30;
@@ -2525,6 +2678,25 @@ void test_repair_random(Bench& bench) {
   bench.read_back(mix.hot_words);
   uint32_t repairs = bench.apb_read(reg::kRepairCount);
   metric("random_repairs", double(repairs));
+
+  // Repair latency and host hold are printed and not gated. A random word
+  // with two bad cells may be proven single-fault, and the hold figure is
+  // an upper estimate.
+  bench.axi.r_observer = nullptr;
+  std::map<std::pair<int, int>, int> multi_spare;
+  for (const auto& entry : read_remap_table(bench)) {
+    if (entry.state == HF_BISR_REMAP_STATE_VALID && entry.multi) {
+      multi_spare[{entry.bank, int(entry.row)}] = kHomeRows + entry.index;
+    }
+  }
+  RandomRepairFigures figures = random_repair_figures(log, read_passes, multi_spare, bench.cells.faults());
+  metric("random_repair_worst_latency_cycles", double(figures.worst_latency));
+  metric("random_repair_over_queued_bound", double(figures.over_queued_bound));
+  metric("random_deferred_findings", double(bench.apb_read(reg::kDeferredCount)));
+  std::printf("longest repair: %s\n", figures.worst_word.c_str());
+  metric("random_repair_multi_fault_words", double(figures.repairs));
+  metric("random_host_hold_worst_cycles", double(figures.worst_hold));
+  metric("random_host_held_beats", double(figures.held));
   expect(repairs > 0, "no repair in random traffic over faulty words");
   bench.check_counts("after random repairs");
 }

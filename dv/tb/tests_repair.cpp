@@ -1831,6 +1831,109 @@ void test_repair_queued_bank(Bench& bench) {
 }
 
 // ============================================================================
+// Flagged word with new faults
+// ============================================================================
+
+// A word read uncorrectable with two soft flips gets a pair that proves no
+// bit, so it is flagged with that read's syndrome. Rewritten by a full write
+// it then gains two stuck cells, and its next uncorrectable read has another
+// syndrome, which the model says asks for a pair at once, so the word must
+// be served within the bound. A second flagged word rewritten and flipped
+// again at the same two cells keeps its syndrome and, inside the hold-off,
+// must get no further pair.
+void test_repair_flagged_syndrome(Bench& bench) {
+  quiet_start(bench);
+  const int bank    = 5;
+  uint32_t  changed = word_index(bank, 900);
+  uint32_t  same    = word_index(bank, 940);
+  DiagModel diag;
+
+  // both words flagged by a pair that proves no bit
+  std::map<uint32_t, uint8_t> flagged_syndrome;
+  std::map<uint32_t, std::pair<int, int>> flips;
+  for (uint32_t word : {changed, same}) {
+    int row = RefModel::row_of(word);
+    write_word(bench, word, bench.random());
+    bench.drain();
+    bench.ticks(8);
+    int first  = int(bench.random_below(70));
+    int second = first + 1 + int(bench.random_below(2));
+    flips[word] = {first, second};
+    bench.cells.flip(bank, row, first);
+    bench.model.note_flip(bank, row, first);
+    bench.cells.flip(bank, row, second);
+    bench.model.note_flip(bank, row, second);
+    uint8_t syndrome = hsiao::syndrome(bench.cells.peek(bank, row));
+    ArrayLog log(bench);
+    auto     read = bench.make_read(bench.address_of(word));
+    bench.submit(read);
+    bench.drain();
+    expect(read->beat_resp[0] == RespSlvErr, word_name(word) + " with two flips not flagged on read");
+    bench.ticks(600);
+    int writes = 0;
+    for (const auto& access : log.of_row(bank, row)) writes += access.write;
+    expect(writes >= 8, word_name(word) + ": no diagnostic pair after its uncorrectable read");
+    diag.flag(word, syndrome, bench.cycle);
+    flagged_syndrome[word] = syndrome;
+    expect(mapped_entry_of(bench, word) < 0, word_name(word) + " repaired although its pair proved no bit");
+  }
+
+  // rewritten, then two stuck cells with another syndrome
+  uint64_t data = 0;
+  write_word(bench, changed, bench.random());
+  bench.drain();
+  bench.ticks(8);
+  prepare_two_fault(bench, changed, data);
+  uint8_t new_syndrome = hsiao::syndrome(bench.cells.peek(bank, RefModel::row_of(changed)));
+  if (new_syndrome == flagged_syndrome[changed]) fail("drawn cells repeat the flagged syndrome");
+  expect(diag.asks_pair(changed, new_syndrome, bench.cycle), "model: a new syndrome asks for no pair");
+
+  // rewritten, and the same two cells flipped again
+  write_word(bench, same, bench.random());
+  bench.drain();
+  bench.ticks(8);
+  for (int bit : {flips[same].first, flips[same].second}) {
+    bench.cells.flip(bank, RefModel::row_of(same), bit);
+    bench.model.note_flip(bank, RefModel::row_of(same), bit);
+  }
+  uint8_t same_syndrome = hsiao::syndrome(bench.cells.peek(bank, RefModel::row_of(same)));
+  expect(same_syndrome == flagged_syndrome[same], "the same two flips gave another syndrome");
+  bool same_asks = diag.asks_pair(same, same_syndrome, bench.cycle);
+  expect(!same_asks, "model: the same syndrome inside the hold-off asks for a pair");
+
+  ArrayLog log(bench);
+  auto     probe = bench.make_read(bench.address_of(changed));
+  auto     again = bench.make_read(bench.address_of(same));
+  bench.submit(probe);
+  bench.submit(again);
+  int64_t limit = bench.cycle + 2000;
+  const Access* spare = nullptr;
+  while (bench.cycle < limit && !(spare = log.spare_write(bank, {data}))) bench.tick();
+  bench.drain();
+  bench.ticks(400);
+
+  int64_t found = -1;
+  for (const auto& access : log.of_row(bank, RefModel::row_of(changed))) {
+    if (!access.write && hsiao::decode(access.value).klass == EccClass::Uncorrectable) {
+      found = access.cycle + 1;
+      break;
+    }
+  }
+  expect(found >= 0, word_name(changed) + " never read uncorrectable");
+  expect(spare != nullptr, word_name(changed) + ", flagged and rewritten, read uncorrectable with a new syndrome, "
+                           "not served from a spare within 2000 cycles");
+  int64_t latency = spare->cycle - found;
+  metric("repair_flagged_syndrome_cycles", double(latency));
+  expect(latency <= kRepairBound, word_name(changed) + " served " + std::to_string(latency) +
+                                      " cycles after its finding read");
+  int writes = 0;
+  for (const auto& access : log.of_row(bank, RefModel::row_of(same))) writes += access.write;
+  expect(writes == 0, word_name(same) + " read again with its flagged syndrome got " + std::to_string(writes) +
+                          " element writes inside the hold-off");
+  bench.read_back({changed, same});
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -1842,6 +1945,7 @@ const NamedCase kCases[] = {
     {"repair_untested_target",  200000, test_repair_untested_target},
     {"repair_worst_case",       200000, test_repair_worst_case},
     {"repair_queued_bank",      100000, test_repair_queued_bank},
+    {"repair_flagged_syndrome", 100000, test_repair_flagged_syndrome},
 };
 
 }  // namespace

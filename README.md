@@ -124,7 +124,8 @@ make lint test elab mutants coverage formal
 `.ci/run` installs what it needs and runs these targets, in 29 minutes on
 8 cores (`make test` 8 minutes, `make coverage` 13). Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (one whole
-transparent pass), `make campaign` (the fault campaign), `make model`
+transparent pass), `make campaign` (the fault campaign), `make repair-seeds`
+(the random repair test on 16 seeds), `make model`
 (protocol models), `make pnr` (layout), and `make clean`, all outside CI.
 The tools behind each target and their versions are listed in
 tools/README.rst.
@@ -162,18 +163,20 @@ tools/README.rst.
   proved no bit stays flagged, and if it is rewritten and then gains two
   hard faults with no corrected read in between, it is found by the next
   transparent pass, outside the 256-cycle bound (interface specification,
-  section 8.2).
+  section 8.2). `repair_flagged_syndrome` fails for this reason.
 - The spare test does not sensitize idempotent coupling faults in free
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
 - The protocol models of `make model` predate the lock count, the held-beat
   rules and the scrub slot, which they do not model.
-- `scrub_rmw_race` flips and finally compares the home row of each of its
-  words, so a word that a repair moves into a spare during the test would be
-  checked against the wrong row and the test would fail without a design
-  fault. It passes on seeds 1 and 2 of `make test`, and seeds 1 to 16
-  passed on an earlier build of this release.
+- `repair_worst_case` fails. With the CAM full no free spare is left, so no
+  background spare test can wait in the bank during the repair, and the
+  worst case of the repair budget cannot be built in full on this build. Its
+  rounds measured repairs of 98 to 123 cycles.
+- `repair_queued_bank` fails. Each diagnostic pair gives two element reports
+  instead of one merged report, so `MARCH_FAIL_COUNT` rises by 8 for four
+  pairs. The four words were served within their queued bounds.
 - Before buffering, the worst register-to-register path misses 2,353 ps by
   160 ps. It runs from the scrub's request register through the remap
   lookups and the arbitration of every bank to the boot March's request
