@@ -1435,6 +1435,9 @@ WorstRound worst_round(Bench& bench, WorstSetup& setup, int round) {
   WorstRound  result;
   Ingredients& have = result.ingredients;
 
+  CamEntry pointers = read_cam_entry(bench, bank, 0);
+  have.need(pointers.rc2f > pointers.rc1f, "CAM of the bank not full before the finding read");
+
   // word under test, its two cells opposing its data
   uint32_t target = word_index(bank, 1000 + 10 * round);
   uint64_t data   = 0;
