@@ -67,6 +67,19 @@ constexpr uint32_t kIrqEnableReset  = HF_BISR_IRQ_ENABLE_RESET;
 }  // namespace reg
 
 // ============================================================================
+// Repair bound
+// ============================================================================
+
+// The bound of the specification, the sum of the terms of its budget, and
+// the cost of each pair and each repair of the bank pending ahead of a word
+namespace repair_bound {
+constexpr int64_t kBase       = 256;
+constexpr int64_t kDerived    = 209;
+constexpr int64_t kPairCost   = 46;
+constexpr int64_t kRepairCost = 85;
+}  // namespace repair_bound
+
+// ============================================================================
 // Random traffic
 // ============================================================================
 

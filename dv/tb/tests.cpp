@@ -2500,11 +2500,6 @@ struct RandomRepairFigures {
   std::string worst_word;
 };
 
-// The queued bound of the specification: the base bound and a cost for
-// each pair and each repair of the bank ahead of the word
-constexpr int64_t kQueuedBase       = 256;
-constexpr int64_t kQueuedPairCost   = 46;
-constexpr int64_t kQueuedRepairCost = 85;
 
 RandomRepairFigures random_repair_figures(const SramLog& log, const std::vector<ReadPass>& reads,
                                           const std::map<std::pair<int, int>, int>& multi_spare,
@@ -2577,7 +2572,7 @@ RandomRepairFigures random_repair_figures(const SramLog& log, const std::vector<
       ahead += other.bank == repair.bank && other.found < repair.found && other.served > repair.found;
     }
     int64_t latency = repair.served - repair.found;
-    int64_t bound   = kQueuedBase + (kQueuedPairCost + kQueuedRepairCost) * ahead;
+    int64_t bound   = repair_bound::kBase + (repair_bound::kPairCost + repair_bound::kRepairCost) * ahead;
     ++figures.repairs;
     if (latency > figures.worst_latency) {
       figures.worst_latency = latency;

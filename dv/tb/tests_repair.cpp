@@ -20,18 +20,16 @@ namespace {
 // Bounds of the interface specification
 // ============================================================================
 
-constexpr int64_t kRepairBound   = 256;  // section 8.1
+constexpr int64_t kRepairBound   = repair_bound::kBase;  // section 8.1
 constexpr int64_t kHoldBound     = 12;   // section 7
 constexpr int64_t kLockAge       = 16;   // section 7
 constexpr int64_t kIntakeBound   = 40;   // section 8.2
 constexpr int64_t kSequenceMax   = 12;   // one open sequence of another source
 constexpr int64_t kMarchInterval = 16;
 
-// The repair budget of the specification, summed over its terms, and the
-// cost of each pair and each repair of the bank ahead of a queued word
-constexpr int64_t kDerivedRepairBound = 209;
-constexpr int64_t kQueuedPairCost     = 46;
-constexpr int64_t kQueuedRepairCost   = 85;
+constexpr int64_t kDerivedRepairBound = repair_bound::kDerived;
+constexpr int64_t kQueuedPairCost     = repair_bound::kPairCost;
+constexpr int64_t kQueuedRepairCost   = repair_bound::kRepairCost;
 
 // An event waits at most one intake bound at the head of its 2-entry queue,
 // so a full queue only holds events that entered within two bounds. Held
