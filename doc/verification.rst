@@ -472,8 +472,9 @@ interface specification.
 +------------------------------+---------------------------------------------+-------------+
 | ``repair_queued_bank``       | four two-fault words of one bank read       | 8.1, 8.2    |
 |                              | uncorrectable in consecutive beats with the |             |
-|                              | CAM full, each within the queued bound, no  |             |
-|                              | event lost, one merged report per pair      |             |
+|                              | CAM full, each within the queued bound and  |             |
+|                              | in the order found, no event lost, one      |             |
+|                              | merged report per pair                      |             |
 +------------------------------+---------------------------------------------+-------------+
 | ``repair_flagged_syndrome``  | a word flagged by a pair that proved no     | 8.1, 8.2    |
 |                              | bit, rewritten, then read uncorrectable     |             |
@@ -1009,7 +1010,8 @@ in consecutive beats with the CAM full. A word with p pairs and r repairs of
 its bank pending ahead of it at its finding read must be served within
 256 + 46 p + 85 r cycles (``repair_bound`` in ``dv/tb/bench.h``).
 The words found earlier and served after the finding read count as one
-pair and one repair each. The test also checks that ``EVENT_DROP_COUNT``
+pair and one repair each, and the words must be served in the order they
+were found. The test also checks that ``EVENT_DROP_COUNT``
 does not rise, that ``SCRUB_UE_COUNT`` is within the hand-off the model
 predicts, and that ``MARCH_FAIL_COUNT`` rises by one merged report per
 pair. The metrics are ``repair_queued_bank_word<k>_cycles`` and

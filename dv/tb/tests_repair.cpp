@@ -1815,6 +1815,16 @@ void test_repair_queued_bank(Bench& bench) {
   }
   metric("repair_queued_bank_cycles", double(worst));
 
+  // multi-fault repairs of one bank are served by age
+  for (int index = 0; index < count; ++index) {
+    for (int other = 0; other < count; ++other) {
+      if (found[size_t(other)] < found[size_t(index)] && served[size_t(other)] > served[size_t(index)]) {
+        fail(word_name(words[size_t(index)]) + " served before " + word_name(words[size_t(other)]) +
+             ", which was found earlier");
+      }
+    }
+  }
+
   int64_t dropped = optional_register(bench, reg::kEventDropCount);
   expect(dropped >= 0 && dropped == drops, "EVENT_DROP_COUNT rose from " + std::to_string(drops) + " to " +
                                                std::to_string(dropped) + ", expected no event lost");
