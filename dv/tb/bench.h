@@ -67,6 +67,19 @@ constexpr uint32_t kIrqEnableReset  = HF_BISR_IRQ_ENABLE_RESET;
 }  // namespace reg
 
 // ============================================================================
+// Repair bound
+// ============================================================================
+
+// The bound of the specification, the sum of the terms of its budget, and
+// the cost of each pair and each repair of the bank pending ahead of a word
+namespace repair_bound {
+constexpr int64_t kBase       = 256;
+constexpr int64_t kDerived    = 209;
+constexpr int64_t kPairCost   = 46;
+constexpr int64_t kRepairCost = 85;
+}  // namespace repair_bound
+
+// ============================================================================
 // Random traffic
 // ============================================================================
 
@@ -127,8 +140,10 @@ class Bench {
 
   // quiet-state checks
   void     check_counts(const char* where);
-  void     read_back(const std::vector<uint32_t>& words);
-  void     check_cells(const std::vector<uint32_t>& words);
+  // serving gives the physical row of a word, its home row when empty
+  using RowOf = std::function<int(uint32_t word)>;
+  void     read_back(const std::vector<uint32_t>& words, const RowOf& serving = nullptr);
+  void     check_cells(const std::vector<uint32_t>& words, const RowOf& serving = nullptr);
   uint32_t address_of(uint32_t word) const { return word << 3; }
 
   uint64_t random() { return rng(); }
