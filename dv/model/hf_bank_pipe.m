@@ -6,34 +6,77 @@
 -- Options
 -- ============================================================================
 
+-- The make fragment runs the settled rules with one kind of maintenance work
+-- at a time, and replays each counterexample with one rule set back.
 const
-  HOLD_LIMIT   : 12;              -- host cycles on a locked word
-  AGE_LIMIT    : 8;               -- maintenance wait before priority 3
-  HOST_FIRST   : true;            -- a waiting host beat passes before a new lock
-  HELD_FIRST   : true;            -- a beat released from a lock ranks second, reads first
-  HOST_BEATS   : 2;               -- host beats in one run
+  HOLD_LIMIT        : 12;         -- host cycles held on a locked word
+  AGE_LIMIT         : 8;          -- maintenance wait before the aged rank
+  LOCK_AGE_LIMIT    : 16;         -- pass element cycles waiting on host beats
+  CHAIN_GAP_LIMIT   : 2;          -- cycles a chain continuation waits
+  RMW_GAP           : 4;          -- more when a held partial write to its word passed
+  START_LIMIT       : 20;         -- cycles a repair-path first request waits
+  HELD_FIRST        : true;       -- held beats rank below the owner, reads first
+  READ_AT_CLOSE     : true;       -- a host read may pass in the owner's close cycle
+  CHAIN_BEHIND_HELD : true;       -- a chain continuation waits for held beats
+  CHAIN_TAKES_LOCK  : true;       -- a chain continuation never waits on host beats
+  CHAIN_KEEPS_BANK  : true;       -- no other sequence opens before a pending continuation
+  PASS_ELEMENTS     : 1;
+  PAIRS             : 0;
+  CHAINS            : 0;
+  SCRUB_SLOTS       : 1;
+  HOST_READS        : 0;          -- reads in a run, 0 for a stream without end
+  HOST_WRITES       : 1;          -- writes in a run
+
+  PATTERN           : 4;          -- a value no host ever writes
+  SPARE             : 2;          -- the spare row
+  NO_WORD           : 2;          -- spare row free
+  NO_SOURCE         : 3;
+  MNT_MARCH         : 0;
+  MNT_REMAP         : 1;
+  MNT_SCRUB         : 2;
 
 -- ============================================================================
 -- Types
 -- ============================================================================
 
 type
-  word_t   : 0..1;
-  row_t    : 0..2;                -- 0..1 home, 2 the spare of the one entry
-  value_t  : 0..3;
-  age_t    : 0..AGE_LIMIT;
-  hold_t   : 0..HOLD_LIMIT;
-  slot_t   : 0..11;
+  word_t     : 0..1;
+  row_t      : 0..2;              -- 0..1 home, 2 the spare of the one entry
+  value_t    : 0..4;
+  map_t      : 0..2;
+  mnt_t      : 0..2;
+  age_t      : 0..AGE_LIMIT;
+  lock_age_t : 0..LOCK_AGE_LIMIT;
+  hold_t     : 0..HOLD_LIMIT;
+  slot_t     : 0..11;
+  gap_t      : 0..CHAIN_GAP_LIMIT + RMW_GAP;
+  start_t    : 0..START_LIMIT;
+  timer_t    : 0..5;
 
-  source_t : enum { HostRead, HostWrite, RmwBack, March, Remap, Scrub };
+  kind_t : enum { PassElement, PairFirst, PairSecond, ScrubSlot, CopyBack, SpareTest, Migration };
+  scrub_phase_t : enum { ScrubWait, ScrubBack, ScrubVerify, ScrubClose };
 
-  stage_t : record
-    valid : boolean;
-    src   : source_t;
-    word  : word_t;
-    value : value_t;
-    soft  : boolean;
-    ue    : boolean;
+  grant_t : enum {
+    GNone, GOwner, GHeldRead, GHeldWrite, GChain, GBack, GRepair, GAged,
+    GHostRead, GHostWrite, GMaint
+  };
+
+  pick_t : record
+    what : grant_t;
+    src  : mnt_t;
+  end;
+
+  -- first request of a sequence, one per maintenance source
+  request_t : record
+    valid     : boolean;
+    kind      : kind_t;
+    word      : word_t;
+    found     : boolean;          -- the element lists the row at its close
+    age       : age_t;
+    lock_wait : lock_age_t;
+    gap       : gap_t;            -- cycles waited as a chain continuation
+    rmw_gap   : boolean;          -- a partial write to its word passed meanwhile
+    start     : start_t;          -- cycles waited as a repair-path start
   end;
 
   host_beat_t : record
@@ -41,138 +84,103 @@ type
     word    : word_t;
     partial : boolean;
     value   : value_t;            -- full data, or the lane for a partial write
-    held    : boolean;            -- waited on a lock
-    hold    : hold_t;             -- cycles since the lock first held it
+    held    : boolean;
+    hold    : hold_t;
   end;
 
   rmw_t : record
     busy  : boolean;
-    ready : boolean;              -- merged word waits for its write-back
-    lane  : 0..1;
+    timer : timer_t;              -- cycles since its read passed L
+    ue    : boolean;
+    row   : row_t;
     value : value_t;
   end;
-
-  scrub_state_t : enum { ScrubIdle, ScrubWantRead, ScrubWaitRead, ScrubWantBack, ScrubWantVerify, ScrubWaitVerify };
-  march_state_t : enum { MarchIdle, MarchWant, MarchRun };
-  remap_state_t : enum { RemapIdle, RemapWant, RemapRun, RemapDone };
 
 -- ============================================================================
 -- State
 -- ============================================================================
 
 var
-  -- array, CAM, fault table
+  -- array, fault table, CAM entry
   memory      : array [row_t] of value_t;
   soft        : array [row_t] of boolean;
   pair        : array [row_t] of boolean;    -- two hard cells
   listed      : array [row_t] of boolean;
-  mapped      : boolean;                     -- the entry holds word 0
+  spare_word  : map_t;                       -- word in the spare, or NO_WORD
 
-  -- pipeline after L
-  stage_a     : stage_t;
-  stage_s     : stage_t;
-  stage_c     : stage_t;
-
-  -- ownership
-  lock_held   : boolean;
-  lock_word   : word_t;
-  lock_owner  : source_t;
-  rmw         : array [word_t] of rmw_t;
+  -- open sequence and lock
+  seq_open    : boolean;
+  seq_src     : mnt_t;
+  seq_kind    : kind_t;
+  seq_word    : word_t;
+  seq_slot    : slot_t;
+  seq_found   : boolean;
+  seq_write   : slot_t;                      -- remap write slot
+  seq_by_last : boolean;                     -- remap write carries last
+  seq_value   : value_t;                     -- base, or word read by the owner
+  seq_soft    : boolean;
+  seq_ue      : boolean;
+  scrub_phase : scrub_phase_t;
+  chain_src   : 0..3;                        -- source that ended last, or NO_SOURCE
   watch_armed : boolean;
   watch_word  : word_t;
 
   -- requesters
+  mnt         : array [mnt_t] of request_t;
+  round       : mnt_t;
   host_rd     : host_beat_t;
   host_wr     : host_beat_t;
-  host_turn   : source_t;                    -- host port served last
-  scrub_state : scrub_state_t;
-  scrub_word  : word_t;
-  scrub_value : value_t;
-  scrub_age   : age_t;
-  march_state : march_state_t;
-  march_word  : word_t;
-  march_slot  : slot_t;
-  march_age   : age_t;
-  remap_state : remap_state_t;
-  remap_slot  : slot_t;
-  remap_value : value_t;
-  remap_ue    : boolean;
-  round       : source_t;                    -- round robin between March and scrub
+  host_last_wr: boolean;
+  rmw         : array [word_t] of rmw_t;
+
+  -- remap chain shape, chosen at its start
+  copy_write  : slot_t;
+  copy_last   : boolean;
+  move_write  : slot_t;
+  move_last   : boolean;
+
+  -- work left in the run
+  pass_left   : 0..1;
+  pair_left   : 0..1;
+  chain_left  : 0..1;
+  scrub_left  : 0..1;
+  soft_left   : 0..1;
+  reads_left  : 0..3;
+  writes_left : 0..3;
 
   -- ghosts
   last        : array [word_t] of value_t;
-  soft_left   : 0..1;
-  march_left  : 0..1;
-  host_left   : 0..HOST_BEATS;
-  scrub_left  : 0..1;
+  seq_gap     : gap_t;                       -- cycles its continuation waited
 
 -- ============================================================================
--- Functions
+-- Array and lookup
 -- ============================================================================
 
 function lookup(w : word_t) : row_t;
 begin
-  if w = 0 & mapped then return 2; endif;
+  if spare_word = w then return SPARE; endif;
   return w;
 end;
 
-function locked_for(s : source_t; w : word_t) : boolean;
+function row_ue(r : row_t) : boolean;
 begin
-  return lock_held & lock_word = w & lock_owner != s;
+  return pair[r] & !listed[r];
 end;
 
-function blocked(s : source_t; w : word_t) : boolean;
+procedure write_row(r : row_t; v : value_t);
 begin
-  return locked_for(s, w) | rmw[w].busy;
+  memory[r] := v;
+  soft[r]   := false;
 end;
 
-function seq_open() : boolean;
-begin
-  return march_state = MarchRun | remap_state = RemapRun;
-end;
-
-function host_waiting_on(w : word_t) : boolean;
-begin
-  return (host_rd.valid & host_rd.word = w) | (host_wr.valid & host_wr.word = w);
-end;
-
-function may_lock(w : word_t) : boolean;
-begin
-  if lock_held | seq_open() | rmw[w].busy then return false; endif;
-  if HOST_FIRST & host_waiting_on(w) then return false; endif;
-  return true;
-end;
-
-function clear_stage() : stage_t;
-var t : stage_t;
-begin
-  undefine t;
-  t.valid := false;
-  return t;
-end;
-
--- A read captures the macro word in L and carries its decode down the pipe.
-function read_stage(s : source_t; w : word_t) : stage_t;
-var t : stage_t;
-    r : row_t;
-begin
-  r := lookup(w);
-  undefine t;
-  t.valid := true;
-  t.src   := s;
-  t.word  := w;
-  t.ue    := pair[r] & !listed[r];
-  t.soft  := soft[r];
-  t.value := memory[r];
-  return t;
-end;
-
-procedure write_word(w : word_t; v : value_t);
+-- A logical read outside its own lock must never see a pattern, and reads
+-- the last write unless the word is flagged uncorrectable.
+procedure check_read(w : word_t);
 var r : row_t;
 begin
   r := lookup(w);
-  memory[r] := v;
-  soft[r]   := false;
+  assert memory[r] != PATTERN "read of a test pattern";
+  assert row_ue(r) | memory[r] = last[w] "read of stale data";
 end;
 
 procedure host_write_seen(w : word_t);
@@ -183,298 +191,523 @@ begin
   endif;
 end;
 
-procedure take_lock(s : source_t; w : word_t);
+-- ============================================================================
+-- Sequences
+-- ============================================================================
+
+function is_element(k : kind_t) : boolean;
 begin
-  lock_held  := true;
-  lock_word  := w;
-  lock_owner := s;
-  host_write_seen(w);
+  return k = PassElement | k = PairFirst | k = PairSecond;
 end;
 
-procedure drop_lock();
+function kind_locks(k : kind_t) : boolean;
 begin
-  lock_held := false;
-  undefine lock_word;
-  undefine lock_owner;
+  return k != ScrubSlot & k != SpareTest;
 end;
 
-function march_step() : boolean;
+function kind_logical(k : kind_t) : boolean;
 begin
-  return march_state = MarchRun & march_slot >= 2 & march_slot != 10;
+  return k != SpareTest;
 end;
 
-function remap_step() : boolean;
+function kind_repair(k : kind_t) : boolean;
 begin
-  return remap_state = RemapRun & remap_slot >= 4;
+  return k = PairFirst | k = CopyBack;
+end;
+
+function kind_chain(k : kind_t) : boolean;
+begin
+  return k = PairSecond | k = SpareTest | k = Migration;
+end;
+
+function lock_held() : boolean;
+begin
+  return seq_open & kind_locks(seq_kind);
+end;
+
+-- The owner pulses its close input in this cycle and makes no access.
+function closing() : boolean;
+begin
+  if !seq_open then return false; endif;
+  switch seq_kind
+    case PassElement, PairFirst, PairSecond:
+      return seq_slot = 11;
+    case CopyBack, Migration:
+      return !seq_by_last & seq_slot = 11;
+    case ScrubSlot:
+      return scrub_phase = ScrubClose;
+    else
+      return false;
+  endswitch;
+end;
+
+function owner_access() : boolean;
+begin
+  if !seq_open then return false; endif;
+  switch seq_kind
+    case PassElement, PairFirst, PairSecond:
+      return seq_slot >= 2 & seq_slot <= 9;
+    case CopyBack, Migration:
+      return seq_slot = seq_write;
+    case SpareTest:
+      return seq_slot >= 1 & seq_slot <= 7;
+    case ScrubSlot:
+      return scrub_phase = ScrubBack | scrub_phase = ScrubVerify;
+  endswitch;
+end;
+
+function owner_ok() : boolean;
+begin
+  if !owner_access() then return false; endif;
+  if seq_kind = ScrubSlot & scrub_phase = ScrubBack then
+    return !rmw[seq_word].busy;
+  endif;
+  return true;
+end;
+
+-- Another source's lock refuses a host beat. A read may use the word in the
+-- owner's close cycle, a write may not.
+function lock_refuses(w : word_t; is_read : boolean) : boolean;
+begin
+  if !(lock_held() & seq_word = w) then return false; endif;
+  return !(READ_AT_CLOSE & is_read & closing());
+end;
+
+function held_waits() : boolean;
+begin
+  return (host_rd.valid & host_rd.held) | (host_wr.valid & host_wr.held);
+end;
+
+function host_offers(w : word_t) : boolean;
+begin
+  return (host_rd.valid & host_rd.word = w) | (host_wr.valid & host_wr.word = w);
+end;
+
+-- ============================================================================
+-- Eligibility
+-- ============================================================================
+
+function host_read_ok() : boolean;
+begin
+  return host_rd.valid & !lock_refuses(host_rd.word, true) & !rmw[host_rd.word].busy;
+end;
+
+function host_write_ok() : boolean;
+begin
+  return host_wr.valid & !lock_refuses(host_wr.word, false) & !rmw[host_wr.word].busy;
 end;
 
 function back_ready() : boolean;
 begin
-  return exists w : word_t do rmw[w].ready endexists;
+  return exists w : word_t do rmw[w].busy & !rmw[w].ue & rmw[w].timer >= 4 endexists;
 end;
 
 function back_word() : word_t;
 begin
-  if rmw[0].ready then return 0; endif;
+  if rmw[0].busy & !rmw[0].ue & rmw[0].timer >= 4 then return 0; endif;
   return 1;
+end;
+
+-- The continuation of the source whose sequence ended last, while no other
+-- sequence has opened since.
+function is_continuation(m : mnt_t) : boolean;
+begin
+  if !(mnt[m].valid & kind_chain(mnt[m].kind)) then return false; endif;
+  return chain_src = m | (closing() & seq_src = m);
+end;
+
+function continuation_pending() : boolean;
+begin
+  return exists m : mnt_t do is_continuation(m) endexists;
+end;
+
+function waits_host(m : mnt_t) : boolean;
+var k : kind_t;
+begin
+  k := mnt[m].kind;
+  if !kind_locks(k) | kind_repair(k) then return false; endif;
+  if kind_chain(k) & CHAIN_TAKES_LOCK then return false; endif;
+  return true;
+end;
+
+function mnt_ok(m : mnt_t) : boolean;
+var k : kind_t;
+    w : word_t;
+begin
+  if !mnt[m].valid then return false; endif;
+  k := mnt[m].kind;
+
+  -- one sequence at a time, a continuation may take its owner's close cycle
+  if seq_open then
+    if !(is_continuation(m) & closing() & seq_src = m) then return false; endif;
+  endif;
+  if CHAIN_KEEPS_BANK & continuation_pending() & !is_continuation(m) then return false; endif;
+
+  -- no sequence opens while a held beat waits
+  if held_waits() & (CHAIN_BEHIND_HELD | !is_continuation(m)) then return false; endif;
+
+  if kind_logical(k) then
+    w := mnt[m].word;
+    if lock_held() & seq_word = w & seq_src != m then return false; endif;
+    if rmw[w].busy then return false; endif;
+  endif;
+  if waits_host(m) & host_offers(w) & mnt[m].lock_wait < LOCK_AGE_LIMIT then return false; endif;
+  return true;
 end;
 
 -- ============================================================================
 -- Arbitration
 -- ============================================================================
 
-function host_can(s : source_t) : boolean;
+function pick(w : grant_t; m : mnt_t) : pick_t;
+var p : pick_t;
 begin
-  if s = HostRead then
-    return host_rd.valid & !blocked(HostRead, host_rd.word);
-  endif;
-  return host_wr.valid & !blocked(HostWrite, host_wr.word);
+  p.what := w;
+  p.src  := m;
+  return p;
 end;
 
-function scrub_can() : boolean;
+function round_pick(w : grant_t; aged_only : boolean) : pick_t;
+var m : mnt_t;
+    p : pick_t;
 begin
-  switch scrub_state
-    case ScrubWantRead, ScrubWantBack, ScrubWantVerify:
-      return !blocked(Scrub, scrub_word);
-    else
-      return false;
+  undefine p;
+  p.what := GNone;
+  for i : 0..2 do
+    m := (round + i) % 3;
+    if p.what = GNone & mnt_ok(m) & (!aged_only | mnt[m].age >= AGE_LIMIT) then
+      p := pick(w, m);
+    endif;
+  endfor;
+  return p;
+end;
+
+function grant() : pick_t;
+var p : pick_t;
+begin
+  -- 1, the owner's step
+  if owner_ok() then return pick(GOwner, seq_src); endif;
+
+  -- 2, held beats, the read first
+  if HELD_FIRST then
+    if host_read_ok() & host_rd.held then return pick(GHeldRead, 0); endif;
+    if host_write_ok() & host_wr.held then return pick(GHeldWrite, 0); endif;
+  endif;
+
+  -- 3, chain continuation
+  for m : mnt_t do
+    if is_continuation(m) & mnt_ok(m) then return pick(GChain, m); endif;
+  endfor;
+
+  -- 4, read-modify-write write-back
+  if back_ready() then return pick(GBack, 0); endif;
+
+  -- 5, repair-path starts
+  for m : mnt_t do
+    if mnt_ok(m) & kind_repair(mnt[m].kind) then return pick(GRepair, m); endif;
+  endfor;
+
+  -- 6, aged maintenance
+  p := round_pick(GAged, true);
+  if p.what != GNone then return p; endif;
+
+  -- 7, host beats, alternating
+  if host_read_ok() & host_write_ok() then
+    if host_last_wr then return pick(GHostRead, 0); endif;
+    return pick(GHostWrite, 0);
+  endif;
+  if host_read_ok() then return pick(GHostRead, 0); endif;
+  if host_write_ok() then return pick(GHostWrite, 0); endif;
+
+  -- 8, other maintenance
+  return round_pick(GMaint, false);
+end;
+
+-- ============================================================================
+-- Sequence steps
+-- ============================================================================
+
+procedure raise_request(m : mnt_t; k : kind_t; w : word_t; f : boolean);
+begin
+  mnt[m].valid     := true;
+  mnt[m].kind      := k;
+  mnt[m].word      := w;
+  mnt[m].found     := f;
+  mnt[m].age       := 0;
+  mnt[m].lock_wait := 0;
+  mnt[m].gap       := 0;
+  mnt[m].rmw_gap   := false;
+  mnt[m].start     := 0;
+end;
+
+procedure clear_request(m : mnt_t);
+begin
+  undefine mnt[m];
+  mnt[m].valid := false;
+end;
+
+-- The next sequence of a chain is offered from the close cycle, or from the
+-- cycle after the last access.
+procedure offer_next(m : mnt_t; k : kind_t);
+begin
+  switch k
+    case PairFirst:
+      raise_request(m, PairSecond, seq_word, true);
+    case CopyBack:
+      raise_request(m, SpareTest, 0, false);
+      undefine mnt[m].word;
+    case SpareTest:
+      raise_request(m, Migration, 0, false);
   endswitch;
 end;
 
-function march_can() : boolean;
+procedure end_seq();
+var k : kind_t;
 begin
-  return march_state = MarchWant & may_lock(march_word);
+  k := seq_kind;
+  if is_element(k) then
+    if seq_found & pair[lookup(seq_word)] then listed[lookup(seq_word)] := true; endif;
+  endif;
+  chain_src := seq_src;
+  seq_open  := false;
+  undefine seq_src;
+  undefine seq_kind;
+  undefine seq_word;
+  undefine seq_slot;
+  undefine seq_found;
+  undefine seq_write;
+  undefine seq_by_last;
+  undefine seq_value;
+  undefine seq_soft;
+  undefine seq_ue;
+  undefine scrub_phase;
+  undefine seq_gap;
 end;
 
-function remap_can() : boolean;
+procedure open_seq(m : mnt_t);
+var k : kind_t;
+    w : word_t;
+    r : row_t;
 begin
-  return remap_state = RemapWant & may_lock(0);
+  k := mnt[m].kind;
+  if kind_chain(k) then
+    assert chain_src = m "a chain continued after another sequence";
+    seq_gap := mnt[m].gap;
+  endif;
+  seq_open  := true;
+  seq_src   := m;
+  seq_kind  := k;
+  seq_slot  := 0;
+  chain_src := NO_SOURCE;
+  if kind_logical(k) then
+    w := mnt[m].word;
+    r := lookup(w);
+    seq_word := w;
+    if kind_locks(k) then host_write_seen(w); endif;
+    assert memory[r] != PATTERN "read of a test pattern";
+    seq_value := memory[r];
+    seq_soft  := soft[r];
+    seq_ue    := row_ue(r);
+  endif;
+  switch k
+    case PassElement, PairFirst, PairSecond:
+      seq_found := mnt[m].found;
+    case ScrubSlot:
+      check_read(w);
+      watch_armed := true;
+      watch_word  := w;
+      scrub_phase := ScrubWait;
+    case CopyBack:
+      seq_write   := copy_write;
+      seq_by_last := copy_last;
+      undefine copy_write;
+      undefine copy_last;
+    case Migration:
+      seq_write   := move_write;
+      seq_by_last := move_last;
+      undefine move_write;
+      undefine move_last;
+    case SpareTest:
+      assert spare_word = NO_WORD "spare test on a mapped spare";
+      memory[SPARE] := PATTERN;
+  endswitch;
+  clear_request(m);
 end;
 
-function grant() : source_t;
+procedure owner_step();
+var m : mnt_t;
+    k : kind_t;
+    w : word_t;
+    ends : boolean;
 begin
-  -- priority 1 and 2
-  if march_step() then return March; endif;
-  if remap_step() then return Remap; endif;
-  -- A held partial write that went first would make a held read wait for
-  -- its write-back as well, so the held read goes first.
-  if HELD_FIRST then
-    if host_can(HostRead) & host_rd.held then return HostRead; endif;
-    if host_can(HostWrite) & host_wr.held then return HostWrite; endif;
+  m := seq_src;
+  k := seq_kind;
+  ends := false;
+  switch k
+
+    case PassElement, PairFirst, PairSecond:
+      w := seq_word;
+      if seq_slot = 2 then
+        memory[lookup(w)] := PATTERN;
+      elsif seq_slot = 8 then
+        assert seq_value = last[w] "element restored stale data";
+        memory[lookup(w)] := seq_value;
+        soft[lookup(w)]   := seq_ue & seq_soft;
+      endif;
+
+    case CopyBack:
+      w := seq_word;
+      assert seq_value = last[w] "copy-back of stale data";
+      write_row(w, seq_value);
+      spare_word := NO_WORD;
+      ends := seq_by_last;
+
+    case Migration:
+      w := seq_word;
+      if !seq_ue then
+        assert seq_value = last[w] "migration of stale data";
+        write_row(SPARE, seq_value);
+        spare_word := w;
+        listed[w]  := false;
+      endif;
+      ends := seq_by_last;
+
+    case SpareTest:
+      ends := seq_slot = 7;
+
+    case ScrubSlot:
+      w := seq_word;
+      if scrub_phase = ScrubBack then
+        if watch_armed & watch_word = w then
+          assert seq_slot = 4 "a held scrub write-back was performed";
+          assert seq_value = last[w] "scrub write-back over a newer host write";
+          write_row(lookup(w), seq_value);
+        endif;
+        watch_armed := false;
+        undefine watch_word;
+        if seq_slot = 4 then
+          scrub_phase := ScrubVerify;
+        else
+          scrub_phase := ScrubClose;
+        endif;
+      else
+        assert !rmw[w].busy "scrub verify read blocked";
+        check_read(w);
+        ends := true;
+      endif;
+  endswitch;
+  if ends then
+    end_seq();
+    offer_next(m, k);
   endif;
-  if back_ready() then return RmwBack; endif;
-
-  -- priority 3
-  if remap_can() then return Remap; endif;
-  if march_can() & march_age >= AGE_LIMIT then return March; endif;
-  if scrub_can() & scrub_age >= AGE_LIMIT then return Scrub; endif;
-
-  -- priority 4, alternating
-  if host_can(HostRead) & host_can(HostWrite) then
-    if host_turn = HostRead then return HostWrite; endif;
-    return HostRead;
-  endif;
-  if host_can(HostRead) then return HostRead; endif;
-  if host_can(HostWrite) then return HostWrite; endif;
-
-  -- priority 5, round robin
-  if march_can() & scrub_can() then
-    if round = March then return Scrub; endif;
-    return March;
-  endif;
-  if march_can() then return March; endif;
-  if scrub_can() then return Scrub; endif;
-  return RmwBack;
-end;
-
-function anyone() : boolean;
-begin
-  return march_step() | remap_step() | back_ready() | remap_can() | march_can()
-         | scrub_can() | host_can(HostRead) | host_can(HostWrite);
 end;
 
 -- ============================================================================
 -- One clock cycle
 -- ============================================================================
 
-procedure stage_l(var entry : stage_t);
-var g : source_t;
-    w : word_t;
+procedure host_read_pass();
 begin
-  entry := clear_stage();
-  if !anyone() then return; endif;
-  g := grant();
-  switch g
-
-    -- Reads whose data no owner keeps leave no entry, since the array
-    -- invariant already checks the word they read in L.
-    case HostRead:
-      host_turn := HostRead;
-      undefine host_rd;
-      host_rd.valid := false;
-
-    case HostWrite:
-      w := host_wr.word;
-      host_turn := HostWrite;
-      host_write_seen(w);
-      if host_wr.partial then
-        entry := read_stage(HostWrite, w);
-        rmw[w].busy  := true;
-        rmw[w].ready := false;
-        rmw[w].lane  := host_wr.value;
-      else
-        write_word(w, host_wr.value);
-        last[w] := host_wr.value;
-      endif;
-      undefine host_wr;
-      host_wr.valid := false;
-
-    case RmwBack:
-      w := back_word();
-      assert rmw[w].value / 2 = last[w] / 2 "partial write merged stale data";
-      write_word(w, rmw[w].value);
-      last[w] := rmw[w].value;
-      host_write_seen(w);
-      undefine rmw[w];
-      rmw[w].busy  := false;
-      rmw[w].ready := false;
-
-    case March:
-      if march_state = MarchWant then
-        round := March;
-        undefine march_age;
-        take_lock(March, march_word);
-        march_state := MarchRun;
-        march_slot  := 0;
-      elsif march_slot = 11 then
-        -- The element restores the base, so only the fault table changes.
-        if pair[lookup(march_word)] then listed[lookup(march_word)] := true; endif;
-        drop_lock();
-        march_state := MarchIdle;
-        undefine march_word;
-        undefine march_slot;
-      endif;
-
-    case Remap:
-      if remap_state = RemapWant then
-        take_lock(Remap, 0);
-        entry := read_stage(Remap, 0);
-        remap_state := RemapRun;
-        remap_slot  := 0;
-      elsif remap_slot = 4 then
-        if !remap_ue then
-          memory[2] := remap_value;
-          soft[2]   := false;
-          mapped    := true;
-        endif;
-      else
-        if !remap_ue then listed[0] := false; endif;
-        drop_lock();
-        remap_state := RemapDone;
-        undefine remap_slot;
-        undefine remap_value;
-        undefine remap_ue;
-      endif;
-
-    case Scrub:
-      round := Scrub;
-      undefine scrub_age;
-      switch scrub_state
-        case ScrubWantRead:
-          entry := read_stage(Scrub, scrub_word);
-          watch_armed := true;
-          watch_word  := scrub_word;
-          scrub_state := ScrubWaitRead;
-        case ScrubWantBack:
-          if watch_armed & watch_word = scrub_word then
-            write_word(scrub_word, scrub_value);
-            scrub_state := ScrubWantVerify;
-            scrub_age   := 0;
-          else
-            scrub_state := ScrubIdle;
-            undefine scrub_word;
-          endif;
-          watch_armed := false;
-          undefine watch_word;
-          undefine scrub_value;
-        case ScrubWantVerify:
-          entry := read_stage(Scrub, scrub_word);
-          scrub_state := ScrubWaitVerify;
-      endswitch;
-  endswitch;
+  check_read(host_rd.word);
+  host_last_wr := false;
+  undefine host_rd;
+  host_rd.valid := false;
 end;
 
-procedure stage_c_result();
-var t : stage_t;
+procedure host_write_pass();
+var w : word_t;
+    r : row_t;
 begin
-  t := stage_c;
-  if !t.valid then return; endif;
-  switch t.src
+  w := host_wr.word;
+  r := lookup(w);
+  host_last_wr := true;
+  host_write_seen(w);
+  if host_wr.partial then
+    check_read(w);
+    rmw[w].busy  := true;
+    rmw[w].timer := 0;
+    rmw[w].ue    := row_ue(r);
+    rmw[w].row   := r;
+    rmw[w].value := (memory[r] / 2) * 2 + host_wr.value;
+  else
+    write_row(r, host_wr.value);
+    last[w] := host_wr.value;
+  endif;
+  undefine host_wr;
+  host_wr.valid := false;
+end;
 
-
-    case HostWrite:
-      if t.ue then
-        undefine rmw[t.word];
-        rmw[t.word].busy  := false;
-        rmw[t.word].ready := false;
-      else
-        rmw[t.word].ready := true;
-        rmw[t.word].value := (t.value / 2) * 2 + rmw[t.word].lane;
-      endif;
-
-    case Scrub:
-      if scrub_state = ScrubWaitRead then
-        if t.soft & !t.ue then
-          scrub_state := ScrubWantBack;
-          scrub_value := t.value;
-          scrub_age   := 0;
-        else
-          scrub_state := ScrubIdle;
-          undefine scrub_word;
-        endif;
-      elsif scrub_state = ScrubWaitVerify then
-        scrub_state := ScrubIdle;
-        undefine scrub_word;
-      else
-        error "scrub: unexpected result";
-      endif;
-
-    case Remap:
-      if remap_state != RemapRun then error "remap: unexpected result"; endif;
-      remap_value := t.value;
-      remap_ue    := t.ue;
-
-    else
-      error "result from a source that never reads";
-  endswitch;
+procedure write_back();
+var w : word_t;
+begin
+  w := back_word();
+  assert rmw[w].row = lookup(w) "mapping changed under an in-flight write";
+  assert rmw[w].value / 2 = last[w] / 2 "partial write merged stale data";
+  write_row(rmw[w].row, rmw[w].value);
+  last[w] := rmw[w].value;
+  host_write_seen(w);
+  undefine rmw[w];
+  rmw[w].busy := false;
 end;
 
 procedure clock();
-var entry : stage_t;
+var g          : pick_t;
+    rd_refused : boolean;
+    wr_refused : boolean;
+    rd_passed  : boolean;
+    wr_passed  : boolean;
+    took_lock  : boolean;
+    owner_lock : boolean;
+    owner_word : word_t;
+    waiting    : array [mnt_t] of boolean;
+    beat_on    : array [mnt_t] of boolean;
+    wr_partial : boolean;
+    wr_word    : word_t;
 begin
-  stage_l(entry);
-  stage_c_result();
+  g := grant();
+  for m : mnt_t do
+    waiting[m] := mnt[m].valid;
+    beat_on[m] := mnt[m].valid & kind_logical(mnt[m].kind);
+    if beat_on[m] then beat_on[m] := host_offers(mnt[m].word); endif;
+  endfor;
 
-  stage_c := stage_s;
-  stage_s := stage_a;
-  stage_a := entry;
+  -- lock state seen by the host this cycle
+  rd_refused := host_rd.valid & lock_refuses(host_rd.word, true);
+  wr_refused := host_wr.valid & lock_refuses(host_wr.word, false);
+  owner_lock := lock_held();
+  if owner_lock then owner_word := seq_word; endif;
 
-  -- sequence slots
-  if march_state = MarchRun then
-    march_slot := march_slot + 1;
-  endif;
-  if remap_state = RemapRun then
-    remap_slot := remap_slot + 1;
-  endif;
+  if closing() then end_seq(); endif;
 
-  -- ages and host waits
-  if march_state = MarchWant & march_age < AGE_LIMIT then march_age := march_age + 1; endif;
-  if (scrub_state = ScrubWantRead | scrub_state = ScrubWantBack | scrub_state = ScrubWantVerify)
-     & scrub_age < AGE_LIMIT then
-    scrub_age := scrub_age + 1;
-  endif;
-  if host_rd.valid then
-    if !host_rd.held & locked_for(HostRead, host_rd.word) then
+  rd_passed  := false;
+  wr_passed  := false;
+  wr_partial := false;
+  took_lock := false;
+  switch g.what
+    case GOwner:
+      owner_step();
+    case GHeldRead, GHostRead:
+      rd_passed := true;
+      host_read_pass();
+    case GHeldWrite, GHostWrite:
+      assert !(owner_lock & owner_word = host_wr.word) "host write under another owner's lock";
+      wr_passed  := true;
+      wr_partial := host_wr.partial;
+      wr_word    := host_wr.word;
+      host_write_pass();
+    case GBack:
+      assert !(owner_lock & owner_word = back_word()) "write-back under another owner's lock";
+      write_back();
+    case GChain, GRepair, GAged, GMaint:
+      if g.what != GChain then round := (g.src + 1) % 3; endif;
+      open_seq(g.src);
+      took_lock := kind_locks(seq_kind);
+  endswitch;
+
+  -- A beat is held from the first cycle a lock refuses it, or from the cycle
+  -- a lock is taken on its word while it is offered.
+  if host_rd.valid & !rd_passed then
+    if !host_rd.held & (rd_refused | (took_lock & seq_word = host_rd.word)) then
       host_rd.held := true;
       host_rd.hold := 0;
     endif;
@@ -483,8 +716,8 @@ begin
       host_rd.hold := host_rd.hold + 1;
     endif;
   endif;
-  if host_wr.valid then
-    if !host_wr.held & locked_for(HostWrite, host_wr.word) then
+  if host_wr.valid & !wr_passed then
+    if !host_wr.held & (wr_refused | (took_lock & seq_word = host_wr.word)) then
       host_wr.held := true;
       host_wr.hold := 0;
     endif;
@@ -492,6 +725,57 @@ begin
       assert host_wr.hold < HOLD_LIMIT "host write held on a locked word";
       host_wr.hold := host_wr.hold + 1;
     endif;
+  endif;
+
+  -- waiting maintenance requests, from the cycle after they were raised
+  for m : mnt_t do
+    if waiting[m] & mnt[m].valid then
+      if mnt[m].age < AGE_LIMIT then mnt[m].age := mnt[m].age + 1; endif;
+      if waits_host(m) & beat_on[m] & mnt[m].lock_wait < LOCK_AGE_LIMIT then
+        mnt[m].lock_wait := mnt[m].lock_wait + 1;
+      endif;
+      if kind_repair(mnt[m].kind) then
+        assert mnt[m].start < START_LIMIT "repair start waited too long";
+        mnt[m].start := mnt[m].start + 1;
+      endif;
+      if is_continuation(m) then
+        if wr_partial & kind_logical(mnt[m].kind) then
+          if mnt[m].word = wr_word then mnt[m].rmw_gap := true; endif;
+        endif;
+        if mnt[m].rmw_gap then
+          assert mnt[m].gap < CHAIN_GAP_LIMIT + RMW_GAP "chain gap exceeded";
+        else
+          assert mnt[m].gap < CHAIN_GAP_LIMIT "chain gap exceeded";
+        endif;
+        mnt[m].gap := mnt[m].gap + 1;
+      endif;
+    endif;
+  endfor;
+
+  -- in-flight writes
+  for w : word_t do
+    if rmw[w].busy then
+      if rmw[w].ue & rmw[w].timer = 4 then
+        undefine rmw[w];
+        rmw[w].busy := false;
+      elsif rmw[w].timer < 4 then
+        rmw[w].timer := rmw[w].timer + 1;
+      endif;
+    endif;
+  endfor;
+
+  -- sequence slots
+  if seq_open then
+    assert seq_slot < 11 "sequence longer than twelve cycles";
+    seq_slot := seq_slot + 1;
+    if seq_kind = ScrubSlot & seq_slot = 4 then
+      if seq_soft & !seq_ue then
+        scrub_phase := ScrubBack;
+      else
+        scrub_phase := ScrubClose;
+      endif;
+    endif;
+    if closing() then offer_next(seq_src, seq_kind); endif;
   endif;
 end;
 
@@ -502,69 +786,77 @@ end;
 -- Requests raised before a clock edge are seen together by that edge.
 ruleset w : word_t do
   rule "host offers a read"
-    !host_rd.valid & host_left > 0
+    !host_rd.valid & (HOST_READS = 0 | reads_left > 0)
   ==>
   begin
-    host_left := host_left - 1;
+    if HOST_READS > 0 then reads_left := reads_left - 1; endif;
     host_rd.valid := true;
     host_rd.word  := w;
     host_rd.held  := false;
   end;
 endruleset;
 
--- Full writes set bit 1 and partial writes bit 0, which is enough to see a
--- merge of stale data.
-ruleset w : word_t; h : 0..1 do
+-- A full write flips bit 1 and a partial write bit 0 of the last value, so
+-- that stale data always differs from the last write.
+ruleset w : word_t do
   rule "host offers a full write"
-    !host_wr.valid & host_left > 0
+    !host_wr.valid & writes_left > 0
   ==>
   begin
-    host_left := host_left - 1;
+    writes_left := writes_left - 1;
     host_wr.valid   := true;
     host_wr.word    := w;
     host_wr.partial := false;
-    host_wr.value   := 2 * h;
+    host_wr.value   := (last[w] + 2) % 4;
+    host_wr.held    := false;
+  end;
+
+  rule "host offers a partial write"
+    !host_wr.valid & writes_left > 0
+  ==>
+  begin
+    writes_left := writes_left - 1;
+    host_wr.valid   := true;
+    host_wr.word    := w;
+    host_wr.partial := true;
+    host_wr.value   := 1 - last[w] % 2;
     host_wr.held    := false;
   end;
 endruleset;
 
-ruleset w : word_t; d : 0..1 do
-  rule "host offers a partial write"
-    !host_wr.valid & host_left > 0
+-- Whether an element lists the row matters only for a row with two cells.
+ruleset w : word_t; f : boolean do
+  rule "March offers a pass element"
+    (!f | pair[lookup(w)]) & !mnt[MNT_MARCH].valid & !(seq_open & seq_src = MNT_MARCH) & pass_left > 0
   ==>
   begin
-    host_left := host_left - 1;
-    host_wr.valid   := true;
-    host_wr.word    := w;
-    host_wr.partial := true;
-    host_wr.value   := d;
-    host_wr.held    := false;
+    pass_left := 0;
+    raise_request(MNT_MARCH, PassElement, w, f);
+  end;
+
+  -- A pair parks a pass element whose first access has not passed L.
+  rule "diagnosis asks for a pair"
+    (!f | pair[lookup(w)]) & pair_left > 0 & !(seq_open & seq_src = MNT_MARCH)
+    & (!mnt[MNT_MARCH].valid | mnt[MNT_MARCH].kind = PassElement)
+  ==>
+  begin
+    pair_left := 0;
+    if mnt[MNT_MARCH].valid then pass_left := 1; endif;
+    raise_request(MNT_MARCH, PairFirst, w, f);
   end;
 endruleset;
 
 ruleset w : word_t do
   rule "scrub asks for a slot"
-    scrub_state = ScrubIdle & scrub_left > 0
+    !mnt[MNT_SCRUB].valid & !(seq_open & seq_src = MNT_SCRUB) & scrub_left > 0
   ==>
   begin
-    scrub_left  := 0;
-    scrub_state := ScrubWantRead;
-    scrub_word  := w;
-    scrub_age   := 0;
-  end;
-
-  rule "March asks for an element"
-    march_state = MarchIdle & march_left > 0
-  ==>
-  begin
-    march_left  := 0;
-    march_state := MarchWant;
-    march_word  := w;
-    march_age   := 0;
+    scrub_left := 0;
+    raise_request(MNT_SCRUB, ScrubSlot, w, false);
   end;
 
   rule "a soft error flips a bit"
-    soft_left > 0
+    soft_left > 0 & !pair[lookup(w)]
   ==>
   begin
     soft[lookup(w)] := true;
@@ -572,12 +864,21 @@ ruleset w : word_t do
   end;
 endruleset;
 
-rule "remap asks to migrate word 0"
-  remap_state = RemapIdle
-==>
-begin
-  remap_state := RemapWant;
-end;
+-- Each remap sequence makes its write by slot 4 or 10 and ends with it or
+-- with a close at slot 11, the extremes of the port contract.
+ruleset cw : 0..1; cl : boolean; mw : 0..1; ml : boolean do
+  rule "remap starts a repair chain"
+    chain_left > 0
+  ==>
+  begin
+    chain_left := 0;
+    copy_write := 4 + 6 * cw;
+    copy_last  := cl;
+    move_write := 4 + 6 * mw;
+    move_last  := ml;
+    raise_request(MNT_REMAP, CopyBack, 1, false);
+  end;
+endruleset;
 
 rule "clock"
   true
@@ -590,54 +891,72 @@ end;
 -- Start state
 -- ============================================================================
 
-ruleset faulty : boolean do
-  startstate "bank after reset"
-  begin
-    for r : row_t do
-      memory[r] := 0;
-      soft[r]   := false;
-      pair[r]   := faulty & r = 0;
-      listed[r] := false;
-    endfor;
-    mapped := false;
-    stage_a := clear_stage();
-    stage_s := clear_stage();
-    stage_c := clear_stage();
-    lock_held := false;
-    undefine lock_word;
-    undefine lock_owner;
-    for w : word_t do
-      undefine rmw[w];
-      rmw[w].busy  := false;
-      rmw[w].ready := false;
-      last[w] := 0;
-    endfor;
-    watch_armed := false;
-    undefine watch_word;
-    undefine host_rd;
-    host_rd.valid := false;
-    undefine host_wr;
-    host_wr.valid := false;
-    host_turn := HostRead;
-    scrub_state := ScrubIdle;
-    undefine scrub_word;
-    undefine scrub_value;
-    undefine scrub_age;
-    march_state := MarchIdle;
-    undefine march_word;
-    undefine march_slot;
-    undefine march_age;
-    remap_state := RemapIdle;
-    undefine remap_slot;
-    undefine remap_value;
-    undefine remap_ue;
-    round := March;
-    soft_left  := 1;
-    march_left := 1;
-    host_left  := HOST_BEATS;
-    scrub_left := 1;
-  end;
-endruleset;
+startstate "bank after reset"
+begin
+  for r : row_t do
+    memory[r] := 0;
+    soft[r]   := false;
+    pair[r]   := false;
+    listed[r] := false;
+  endfor;
+  spare_word := NO_WORD;
+
+  -- A chain moves word 1 home from the spare and word 0, listed with two
+  -- hard cells, into it. A pair runs on word 0 with its two cells unlisted.
+  if CHAINS > 0 then
+    spare_word := 1;
+    pair[0]    := true;
+    listed[0]  := true;
+    memory[1]  := PATTERN;
+  elsif PAIRS > 0 then
+    pair[0] := true;
+  endif;
+
+  seq_open := false;
+  undefine seq_src;
+  undefine seq_kind;
+  undefine seq_word;
+  undefine seq_slot;
+  undefine seq_found;
+  undefine seq_write;
+  undefine seq_by_last;
+  undefine seq_value;
+  undefine seq_soft;
+  undefine seq_ue;
+  undefine scrub_phase;
+  undefine seq_gap;
+  chain_src := NO_SOURCE;
+  watch_armed := false;
+  undefine watch_word;
+
+  for m : mnt_t do
+    undefine mnt[m];
+    mnt[m].valid := false;
+  endfor;
+  round := 0;
+  undefine host_rd;
+  host_rd.valid := false;
+  undefine host_wr;
+  host_wr.valid := false;
+  host_last_wr := false;
+  for w : word_t do
+    undefine rmw[w];
+    rmw[w].busy := false;
+    last[w] := 0;
+  endfor;
+  undefine copy_write;
+  undefine copy_last;
+  undefine move_write;
+  undefine move_last;
+
+  pass_left   := PASS_ELEMENTS;
+  pair_left   := PAIRS;
+  chain_left  := CHAINS;
+  scrub_left  := SCRUB_SLOTS;
+  soft_left   := 1;
+  reads_left  := HOST_READS;
+  writes_left := HOST_WRITES;
+end;
 
 -- ============================================================================
 -- Properties
@@ -645,17 +964,59 @@ endruleset;
 
 invariant "array holds the last write"
   forall w : word_t do
-    (lock_held & lock_word = w & lock_owner = March) | memory[lookup(w)] = last[w]
+    (seq_open & is_element(seq_kind) & seq_word = w) | memory[lookup(w)] = last[w]
   endforall;
 
 invariant "no lock while a partial write is in flight"
-  lock_held -> !rmw[lock_word].busy;
+  lock_held() -> !rmw[seq_word].busy;
 
-invariant "one sequence at a time"
-  !(march_state = MarchRun & remap_state = RemapRun);
+liveness "the bank drains"
+  !seq_open & !host_rd.valid & !host_wr.valid
+  & forall m : mnt_t do !mnt[m].valid endforall
+  & forall w : word_t do !rmw[w].busy endforall;
 
-invariant "sequences stay within twelve cycles"
-  (march_state = MarchRun -> march_slot <= 11) & (remap_state = RemapRun -> remap_slot <= 11);
+-- ============================================================================
+-- Cover points
+-- ============================================================================
 
-invariant "the spare is written only under the lock"
-  remap_state = RemapRun -> (lock_held & lock_owner = Remap & lock_word = 0);
+-- Each is hit in every run that holds the work it needs, so that the
+-- properties above are not met by a model that never reaches the case.
+cover "a held read waits for the owner's close"
+  closing() & host_rd.valid & host_rd.held & lock_held() & host_rd.word = seq_word;
+
+cover "a held partial write waits with a held read"
+  HOST_WRITES = 0 | (host_rd.valid & host_rd.held & host_wr.valid & host_wr.held & host_wr.partial);
+
+cover "a held beat waits the whole hold limit"
+  HOST_WRITES = 0
+  | (host_rd.valid & host_rd.held & host_rd.hold = HOLD_LIMIT)
+  | (host_wr.valid & host_wr.held & host_wr.hold = HOLD_LIMIT);
+
+cover "a pass element's lock count runs out"
+  PASS_ELEMENTS = 0 | HOST_READS > 0
+  | (mnt[MNT_MARCH].valid & mnt[MNT_MARCH].kind = PassElement
+     & mnt[MNT_MARCH].lock_wait = LOCK_AGE_LIMIT);
+
+cover "a scrub write-back is dropped"
+  SCRUB_SLOTS = 0 | HOST_WRITES = 0
+  | (seq_open & seq_kind = ScrubSlot & scrub_phase = ScrubBack & !watch_armed);
+
+cover "a scrub write-back waits on a partial write"
+  SCRUB_SLOTS = 0 | HOST_WRITES = 0
+  | (seq_open & seq_kind = ScrubSlot & scrub_phase = ScrubBack & seq_slot > 4);
+
+cover "a chain continuation opens without a gap"
+  PAIRS + CHAINS = 0 | (seq_open & kind_chain(seq_kind) & seq_slot = 1 & seq_gap = 0);
+
+cover "a chain continuation waits the whole gap limit"
+  PAIRS + CHAINS = 0 | (seq_open & kind_chain(seq_kind) & seq_gap = CHAIN_GAP_LIMIT);
+
+cover "a chain continuation waits for a held partial write"
+  PAIRS = 0 | HOST_WRITES = 0
+  | (seq_open & kind_chain(seq_kind) & seq_gap = CHAIN_GAP_LIMIT + RMW_GAP);
+
+cover "a pair lists its word at element 1"
+  PAIRS = 0 | (seq_open & seq_kind = PairSecond & seq_slot = 11 & !listed[0]);
+
+cover "the chain leaves word 0 in the spare"
+  CHAINS = 0 | spare_word = 0;

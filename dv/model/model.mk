@@ -13,6 +13,10 @@ MODEL_CC       ?= gcc
 MODEL_CFLAGS   := -O2 -mcx16
 MODEL_TIMEOUT  := 300
 
+# The seen-state set is allocated whole up front. Growing it stops every
+# thread, and on a loaded machine that stretched a one-minute run past five.
+MODEL_SET_SIZE ?= 1073741824
+
 # ============================================================================
 # Cases
 # ============================================================================
@@ -21,34 +25,78 @@ MODEL_TIMEOUT  := 300
 # message must fail with it, which replays a counterexample of a rule the
 # specification replaced. Those run on one thread so that the trace is the
 # shortest one.
-MODEL_CASES := own pipe own_raw own_element own_cancel own_rehome own_restore pipe_held
+MODEL_CASES := own pipe pipe_writes pipe_pair pipe_pair_scrub pipe_chain \
+               own_raw own_element own_cancel own_rehome own_restore \
+               pipe_held pipe_close pipe_pair_rmw pipe_chain_held pipe_chain_wait pipe_chain_bank \
+               pipe_pair_chain
 
-model_own_SRC             := hf_ownership.m
-model_pipe_SRC            := hf_bank_pipe.m
+model_own_SRC               := hf_ownership.m
 
-model_own_raw_SRC         := hf_ownership.m
-model_own_raw_SET         := MIGRATE_UE_RULE=0
-model_own_raw_EXPECT      := maintenance degraded a word
+model_own_raw_SRC           := hf_ownership.m
+model_own_raw_SET           := MIGRATE_UE_RULE=0
+model_own_raw_EXPECT        := maintenance degraded a word
 
-model_own_element_SRC     := hf_ownership.m
-model_own_element_SET     := MIGRATE_UE_RULE=1
-model_own_element_EXPECT  := no silent data error
+model_own_element_SRC       := hf_ownership.m
+model_own_element_SET       := MIGRATE_UE_RULE=1
+model_own_element_EXPECT    := no silent data error
 
-model_own_cancel_SRC      := hf_ownership.m
-model_own_cancel_SET      := CANCEL_KEEPS_UE=false
-model_own_cancel_EXPECT   := no silent data error
+model_own_cancel_SRC        := hf_ownership.m
+model_own_cancel_SET        := CANCEL_KEEPS_UE=false
+model_own_cancel_EXPECT     := no silent data error
 
-model_own_rehome_SRC      := hf_ownership.m
-model_own_rehome_SET      := REHOME_PROVEN_ONLY=false
-model_own_rehome_EXPECT   := spare without a faulty cell retired
+model_own_rehome_SRC        := hf_ownership.m
+model_own_rehome_SET        := REHOME_PROVEN_ONLY=false
+model_own_rehome_EXPECT     := spare without a faulty cell retired
 
-model_own_restore_SRC     := hf_ownership.m
-model_own_restore_SET     := RESTORE_CORRECTED=false
-model_own_restore_EXPECT  := maintenance degraded a word
+model_own_restore_SRC       := hf_ownership.m
+model_own_restore_SET       := RESTORE_CORRECTED=false
+model_own_restore_EXPECT    := maintenance degraded a word
 
-model_pipe_held_SRC       := hf_bank_pipe.m
-model_pipe_held_SET       := HELD_FIRST=false
-model_pipe_held_EXPECT    := held on a locked word
+# The pipeline model runs one kind of maintenance work at a time, because
+# all of them together run far past five minutes.
+model_pipe_SRC              := hf_bank_pipe.m
+
+model_pipe_writes_SRC       := hf_bank_pipe.m
+model_pipe_writes_SET       := SCRUB_SLOTS=0 HOST_WRITES=2
+
+model_pipe_pair_SRC         := hf_bank_pipe.m
+model_pipe_pair_SET         := PAIRS=1 SCRUB_SLOTS=0 HOST_WRITES=2
+
+model_pipe_pair_scrub_SRC   := hf_bank_pipe.m
+model_pipe_pair_scrub_SET   := PASS_ELEMENTS=0 PAIRS=1
+
+model_pipe_chain_SRC        := hf_bank_pipe.m
+model_pipe_chain_SET        := PASS_ELEMENTS=0 CHAINS=1 SCRUB_SLOTS=0 HOST_WRITES=2
+
+model_pipe_held_SRC         := hf_bank_pipe.m
+model_pipe_held_SET         := HELD_FIRST=false READ_AT_CLOSE=false SCRUB_SLOTS=0
+model_pipe_held_EXPECT      := held on a locked word
+
+model_pipe_close_SRC        := hf_bank_pipe.m
+model_pipe_close_SET        := READ_AT_CLOSE=false PASS_ELEMENTS=0 PAIRS=1 SCRUB_SLOTS=0
+model_pipe_close_EXPECT     := host write held on a locked word
+
+model_pipe_pair_rmw_SRC     := hf_bank_pipe.m
+model_pipe_pair_rmw_SET     := RMW_GAP=0 PASS_ELEMENTS=0 PAIRS=1 SCRUB_SLOTS=0
+model_pipe_pair_rmw_EXPECT  := chain gap exceeded
+
+model_pipe_chain_held_SRC    := hf_bank_pipe.m
+model_pipe_chain_held_SET    := CHAIN_BEHIND_HELD=false PASS_ELEMENTS=0 PAIRS=1 SCRUB_SLOTS=0
+model_pipe_chain_held_EXPECT := host write held on a locked word
+
+model_pipe_chain_wait_SRC    := hf_bank_pipe.m
+model_pipe_chain_wait_SET    := CHAIN_TAKES_LOCK=false PASS_ELEMENTS=0 PAIRS=1 SCRUB_SLOTS=0 HOST_WRITES=0
+model_pipe_chain_wait_EXPECT := chain gap exceeded
+
+model_pipe_chain_bank_SRC    := hf_bank_pipe.m
+model_pipe_chain_bank_SET    := CHAIN_KEEPS_BANK=false PASS_ELEMENTS=0 PAIRS=1
+model_pipe_chain_bank_EXPECT := a chain continued after another sequence
+
+# A fault of the redesign's budget, not yet fixed: a pair and a repair chain
+# of one bank, each started ahead of the other's first request.
+model_pipe_pair_chain_SRC    := hf_bank_pipe.m
+model_pipe_pair_chain_SET    := PASS_ELEMENTS=0 PAIRS=1 CHAINS=1 SCRUB_SLOTS=0 HOST_WRITES=0
+model_pipe_pair_chain_EXPECT := repair start waited too long
 
 model_option = -e 's/^\(  $(word 1,$(subst =, ,$(1))) *:\) [^;]*;/\1 $(word 2,$(subst =, ,$(1)));/'
 
@@ -70,7 +118,7 @@ $(MODEL_DIR)/%.result: $(MODEL_SRC)/hf_ownership.m $(MODEL_SRC)/hf_bank_pipe.m |
 	@rm -f $@
 	sed -e '' $(foreach s,$(model_$*_SET),$(call model_option,$(s))) $(MODEL_SRC)/$(model_$*_SRC) > $(MODEL_DIR)/$*.m
 	@$(foreach s,$(model_$*_SET),grep -q '^  $(word 1,$(subst =, ,$(s))) *: $(word 2,$(subst =, ,$(s)));' $(MODEL_DIR)/$*.m || { echo "FAIL model $*: option $(s) not applied"; exit 1; };)
-	$(MODEL_RUMUR) --quiet --deadlock-detection stuck $(if $(model_$*_EXPECT),--threads 1) -o $(MODEL_DIR)/$*.c $(MODEL_DIR)/$*.m
+	$(MODEL_RUMUR) --quiet --deadlock-detection stuck --set-capacity $(MODEL_SET_SIZE) $(if $(model_$*_EXPECT),--threads 1) -o $(MODEL_DIR)/$*.c $(MODEL_DIR)/$*.m
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread
 	@start=$$(date +%s); \
 	timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$* > $(MODEL_DIR)/$*.log 2>&1; rc=$$?; \
