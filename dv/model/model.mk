@@ -65,8 +65,10 @@ model_pipe_pair_SET         := PAIRS=1 SCRUB_SLOTS=0 HOST_WRITES=2
 model_pipe_pair_scrub_SRC   := hf_bank_pipe.m
 model_pipe_pair_scrub_SET   := PASS_ELEMENTS=0 PAIRS=1
 
+# The repair chain keeps the plain 2-cycle gap, with no allowance for a
+# partial write in the gap.
 model_pipe_chain_SRC        := hf_bank_pipe.m
-model_pipe_chain_SET        := PASS_ELEMENTS=0 CHAINS=1 SCRUB_SLOTS=0 HOST_WRITES=2
+model_pipe_chain_SET        := PASS_ELEMENTS=0 CHAINS=1 SCRUB_SLOTS=0 HOST_WRITES=2 RMW_GAP=0
 
 model_pipe_held_SRC         := hf_bank_pipe.m
 model_pipe_held_SET         := HELD_FIRST=false READ_AT_CLOSE=false SCRUB_SLOTS=0
