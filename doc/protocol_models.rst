@@ -26,14 +26,46 @@ cancellation with its home-row test and copy-back, re-home). Diagnosis is the
 set of rules that turns read and element results into repair needs.
 
 ``dv/model/hf_bank_pipe.m`` models one bank cycle by cycle. Stage L
-arbitrates with the priority table of the architecture (section 4.2), checks
-the lock and the in-flight write table, writes the array or reads it, and the
-read travels through A and S to C, where its owner takes the result. It holds
-the lock, the in-flight write table, the scrub watch, the fault table, one CAM
-entry and the host alternation and maintenance round robin. The only stalls
-are the ones the plan states: a locked word, a word with an in-flight write,
-a lock request while a sequence is open or a host beat waits on the word.
-There are no bypasses, because every write reaches the array in L.
+arbitrates with the priority order of the repair-bound redesign, checks the
+lock and the in-flight write table, and writes the array or reads it. The
+word a read returns is taken in L and its owner sees it three cycles later
+in C, which the model keeps as a count rather than as pipeline stages. The
+model holds the lock, the open
+sequence and its slot, the in-flight write table, the scrub watch, the fault
+table, one CAM entry, the host alternation and the maintenance round robin.
+The priority order, highest first, is the following:
+
+1. the step of the open sequence,
+2. a held host read, then a held host write,
+3. a chain continuation (``first`` and ``chain``) of the source whose
+   sequence ended last,
+4. the read-modify-write write-back,
+5. the first request of a repair-path sequence (``first`` and ``repair``),
+6. maintenance requests that have waited 8 cycles or more,
+7. host read and write beats, alternating,
+8. other maintenance requests, round robin.
+
+The maintenance work is a transparent pass element with its lock count, a
+diagnostic pair (element 0 with ``repair``, element 1 as its chain
+continuation), which parks a pass element that has not started, the repair
+chain of a
+full CAM (copy-back of the victim, test of the freed spare, migration) and a
+scrub slot with its watch, conditional write-back and verify read. Elements
+take the lock at slot 0, write test patterns at slots 2 to 6, restore the
+word at slot 8 and close at slot 11. The remap sequences keep the port
+contract at its extremes: each makes its write at slot 4 or slot 10 and ends
+with it or with a close at slot 11, chosen freely per sequence. The freed
+spare test is a sequence of eight physical accesses at slots 0 to 7. The only
+stalls are the ones the rules state, and there are no bypasses, because every
+write reaches the array in L.
+
+The ownership model is unchanged by the redesign. It serves every request
+atomically and lets any source act between any two steps of another, so the
+back-to-back chain, the merged pair report and the home-row test ahead of
+need are orders that it already covers. A pair whose elements each find one
+cell ends where the model's single element ends, because host requests in
+the gap between the two elements are steps that the model already allows
+between any two requests.
 
 2 Sizes and abstractions
 ========================
@@ -62,13 +94,16 @@ table below lists them.
      - 2 (never full)
    * - Data
      - 2 data bits on cells 0 and 1, one further bit for soft flips
-     - 2 bits, full writes set bit 1, partial writes bit 0
+     - 2 bits and a test pattern value, full writes flip bit 1, partial
+       writes bit 0
    * - Faults
      - up to 2 latent cells (stuck-at-1 or no-rise), 1 soft flip
-     - one row with a known-pair fault or none, 1 soft flip
+     - a word with two unlisted cells (pair runs) or two listed cells (chain
+       runs), 1 soft flip on a row without them
    * - Traffic
      - unbounded, one host request at a time
-     - 2 host beats, 1 element, 1 scrub slot, 1 migration
+     - host reads without end, 1 or 2 host writes, and per run one of a pass
+       element, a pair, a repair chain, each with or without a scrub slot
 
 In the ownership model a word is a value with the set of bits inverted in its
 codeword. A read decodes zero errors as clean, one as corrected, the listed
@@ -87,6 +122,14 @@ word 0 is used and word 1 is idle and fault free.
 The element in the ownership model writes the inverted base and then the
 base, each followed by a read. With independent cells this finds every stuck
 and transition cell, as the two masked elements of the design do.
+
+In the pipeline model a host read stream is cheap, because a read changes no
+state beyond its own beat, so reads never run out. That is what lets a pass
+element count 16 cycles of beats to its word. Writes are limited per run. An
+element lists a row with two cells at its close or not, chosen when it is
+offered, and element 1 of a pair always lists it, which stands for the merged
+mask. Element masks and counts are not modelled. The test of the freed spare
+always passes.
 
 3 Properties
 ============
@@ -130,23 +173,62 @@ The table below lists what each model checks.
      - yes
      - yes
      - A lock is never taken with an in-flight write on its word, one
-       sequence runs at a time, and every answer meets a state that expects
-       it.
+       sequence runs at a time, no host write or write-back lands on a word
+       locked by another source (the close cycle included), and every answer
+       meets a state that expects it.
+   * - Test patterns
+     - no
+     - yes
+     - No host read, read-modify-write read, scrub read or owner's first read
+       sees an element's or a spare test's pattern.
+   * - Scrub write-back
+     - no
+     - yes
+     - A conditional write-back that lands carries the last write of its
+       word, and one that had to wait is dropped.
+   * - Order
+     - no
+     - yes
+     - A chain continues only with no other sequence opened since its last
+       sequence ended, and the mapping of a word never changes while a partial
+       write to it is in flight.
    * - Progress
      - yes
-     - no
+     - yes
      - A waiting request is only ever blocked by an owner that can move, and
-       no state is without a move. In the pipeline model the host hold bound
-       below stands for progress.
+       no state is without a move. In the pipeline model every reachable
+       state can return to an idle bank (a Rumur liveness property).
    * - Sequence length
      - no
      - yes
-     - A sequence closes within 12 cycles of taking its lock.
+     - A sequence closes within 12 cycles of its first access, the scrub slot
+       with a waiting write-back included.
    * - Host hold
      - no
      - yes
-     - A host beat that waited on a lock passes L within 12 cycles of the
-       first cycle it was held.
+     - A held host read or write passes L within 12 cycles of the first cycle
+       it was held, whether the lock came before the beat or was taken while
+       it was offered.
+   * - Chain gap
+     - no
+     - yes
+     - A chain continuation passes L within 2 cycles of being offered, or 6
+       when a host partial write to its word passed in the gap (section 6,
+       decision 11).
+
+   * - Repair start
+     - no
+     - yes
+     - The first request of a repair-path sequence passes L within 20 cycles
+       of being offered (terms T4 and T8 of the repair budget). This fails
+       with a pair and a repair chain in one bank (case 14).
+
+Each pipeline run also has cover points, and a cover point that is never
+reached fails the run. They show that a held read waits for the close, that
+a held partial write and a held read wait together, that a held beat waits
+the whole 12 cycles, that a pass element's lock count runs out, that a scrub
+write-back is dropped and also waits, and that a chain continuation opens
+without a gap, after the whole 2-cycle gap and after the whole 6-cycle gap.
 
 4 What the models leave out
 ===========================
@@ -162,18 +244,40 @@ Both models are cut down from the design, so the following are not checked:
   FIFOs. Any repair need may be dispatched at any time, which covers every
   order the policy can choose.
 - Detect-only mode, the boot March and reset.
-- In the pipeline model, more than two host beats, more than one element,
-  scrub slot and migration per run, cancellation and re-home, and ECC beyond
-  clean, corrected and uncorrectable. With three host beats the run exceeds
-  five minutes.
+- The diagnosis side of the redesign: pair requests per bank and their
+  order, the merged pair report and its intake level, the report paths of
+  the March and the scrub, the event queue merge and its hand-off to the
+  scrub demand queue, and the syndrome kept with a flag.
+- The remap side of the chain: the victim's home-row test ahead of need, the
+  choice of the next prepared victim, a freed spare that fails its test on
+  the chain and the copy-back read found uncorrectable. The pipeline model's
+  spare test always passes, so the chain is always three sequences.
+- In the pipeline model, more than two host writes, host writes to more than
+  two words, a full in-flight write table, more than one pass element, pair,
+  chain and scrub slot per run, a pair and a chain in one run, and a chain
+  with a scrub slot in one run. The last runs past five minutes with a
+  single host write. Remap sequences take only the extreme shapes of the
+  port contract (write at slot 4 or 10, end with the write or with a close
+  at slot 11), and ECC goes no further than clean, corrected and
+  uncorrectable.
+- The claim of the arbiter, which decides the host accept one cycle ahead
+  and can hold the host off for a cycle when a claiming request is blocked.
+  The model grants in the exact priority order. The formal proofs of the
+  arbiter cover the claim.
+- A pass element parked by a pair is offered again as a new request, so its
+  age and lock count start again from zero.
+- When a pair and a repair chain offer their first requests in one cycle,
+  the model takes the pair first, where the arbiter uses its round robin.
 - AXI ordering, which the port keeps outside the bank.
 
 5 Results
 =========
 
 ``make model`` runs both models with the settled rules and replays each
-counterexample with one rule set back to the plan's. A replay passes when the
-model fails with the expected property. The table below gives the results
+counterexample with its rule set back to the plan's. The pipeline model runs
+once per kind of maintenance work. A replay passes when the model fails with
+the expected property, and the replay of case 14 fails against the settled
+rules, because that fault is still open. The table below gives the results
 measured by ``make model`` on the team machine with eight threads for the
 settled runs and one for the replays.
 
@@ -189,32 +293,53 @@ settled runs and one for the replays.
    * - own
      - none
      - 9,537,834
-     - 223
-     - pass
+     - over 300
+     - fails, time
+
    * - pipe
-     - none
-     - 13,293,942
-     - 62
+     - none (pass element, scrub slot, one host write)
+     - 1,223,087
+     - 44
+     - pass
+   * - pipe_writes
+     - none (pass element, two host writes)
+     - 420,711
+     - 11
+     - pass
+   * - pipe_pair
+     - none (pair, parked pass element, two host writes)
+     - 3,005,178
+     - 84
+     - pass
+   * - pipe_pair_scrub
+     - none (pair, scrub slot, one host write)
+     - 1,549,062
+     - 46
+     - pass
+   * - pipe_chain
+     - none (repair chain, two host writes, gap of 2 cycles only)
+     - 1,727,037
+     - 60
      - pass
    * - own_raw
      - migration copies raw
      - 87,306
-     - 2
+     - 3
      - fails, case 1
    * - own_element
      - element first, raw copy after
      - 228,777
-     - 8
+     - 7
      - fails, case 3
    * - own_cancel
      - copy-back of a raw spare
      - 778,660
-     - 26
+     - 30
      - fails, case 4
    * - own_rehome
      - re-home on any uncorrectable read
      - 3,397,136
-     - 143
+     - 186
      - fails, case 5
    * - own_restore
      - restore the raw base
@@ -222,13 +347,47 @@ settled runs and one for the replays.
      - 0
      - fails, case 6
    * - pipe_held
-     - held beats at host priority
-     - 9,194,571
-     - 64
+     - held beats at host priority, no read in the close cycle
+     - 39,737
+     - 1
      - fails, case 8
+   * - pipe_close
+     - no read in the close cycle
+     - 23,152
+     - 0
+     - fails, case 9
+   * - pipe_pair_rmw
+     - chain gap of 2 cycles in every case
+     - 22,823
+     - 0
+     - fails, case 10
+   * - pipe_chain_held
+     - continuation ahead of held beats
+     - 19,637
+     - 0
+     - fails, case 11
+   * - pipe_chain_wait
+     - continuation waits on host beats
+     - 966
+     - 0
+     - fails, case 12
+   * - pipe_chain_bank
+     - other sequences open in the gap
+     - 716,024
+     - 11
+     - fails, case 13
+   * - pipe_pair_chain
+     - none (a pair and a repair chain in one bank)
+     - 404,985
+     - 5
+     - fails, case 14
 
-The whole target took about ten minutes on a loaded machine. Times depend on
-the load, and a run past five minutes fails the target.
+The table gives the runs of the current models. The ownership model is
+unchanged, and its state count is the one it reached when it last completed,
+in 223 seconds. On the loaded machine of these runs (load average 40 to 54
+on eight cores) it ran past five minutes with about 5,700,000 states
+explored and fails the target. The other cases took 11 minutes in all. Times depend
+on the load, and a run past five minutes fails the target.
 
 6 Decisions for the specification
 =================================
@@ -265,6 +424,39 @@ takes over:
 8. The scrub verify read and the RMW write-back of another word can wait up to
    8 cycles behind the priority-1 steps of an element, which the latency
    budgets must allow for.
+9. A chain continuation takes the lock without waiting for host beats to
+   its word, as a repair-path request does, and beats offered at the take
+   are held. Otherwise element 1 of a pair waits up to the 16 cycles of the
+   pass element's lock count (case 12).
+10. While a chain continuation is offered, no other sequence opens in the
+    bank, even when the continuation itself is blocked. Otherwise a scrub
+    slot or another request opens in the gap and the chain loses its place
+    (case 13).
+11. The chain gap is 2 cycles, and 6 cycles when a host partial write to the
+    continuation's word passes L in the gap. The held partial write must pass
+    in the gap to keep its 12-cycle hold, and its in-flight entry keeps the
+    continuation off the word until its write-back (case 10). Only a pair
+    meets this, because its continuation is on the word that element 0 held
+    locked, so a beat held by element 0 is on that word. In the repair chain
+    each continuation is on another row than the sequence before it, and the
+    run pipe_chain finds no gap above 2 cycles. With this rule the pair's
+    term from element 0's first access to element 1's close is 30 cycles,
+    not 26.
+12. The gap is counted from the close cycle of a sequence that ends with a
+    close pulse, because the continuation may take that cycle, and from the
+    cycle after the last access of one that ends with ``last``. Cycles in
+    which held beats pass count as gap.
+13. The lock count of a pass element counts every cycle in which a host beat
+    to its word is offered in L, whether or not the beat passes in that
+    cycle. A stream of one read a cycle to the word therefore holds the
+    element back for 16 cycles, after which it takes the lock and the read
+    then offered is held.
+
+Decisions 9, 10, 12 and 13 settle what the redesign leaves open. Decision 11
+changes a figure of the redesign (the 2-cycle chain gap and with it the
+26-cycle pair term), and case 14 shows a fault in its budget that no rule of
+the model fixes. Both go back to the owners of the redesign, and the
+specification takes over the figures they settle.
 
 7 Counterexamples
 =================
@@ -337,13 +529,90 @@ is released at slot 11, alternation passes the partial write first at slot 12,
 and its in-flight entry holds the read until the write-back, so the read is
 still waiting at slot 13. With an element on the other word starting in the
 meantime, its priority-1 steps also keep the write-back out of L until its
-slot 10. Violated: host hold of at most 12 cycles. Fixed by decision 7.
+slot 10. Violated: host hold of at most 12 cycles. Fixed by decision 7. The
+read that may pass in the close cycle (architecture, section 4.5) also
+prevents this case, so its replay sets both rules back to the plan's.
+
+The cases below come from the repair-bound redesign. Slot 0 is the cycle in
+which element 0 of a diagnostic pair takes the lock on word W, which it does
+without waiting for host beats. A top-level test builds each case with a
+pair requested for W (two stuck cells placed in W and an uncorrectable host
+read of W) and host beats offered to W from the AXI port at the stated
+slots, and checks the hold of every beat and the cycle of element 1's first
+access with the bank's assertions.
+
+**Case 9: a write taken with the lock waits 13 cycles.**
+Stimulus: a host read and a host full write of W are offered in slot 0.
+Expected: both are held from slot 0, the read passes in the close cycle at
+slot 11 and the write at slot 12. Seen without the read at close: the read
+passes at slot 12 and the write at slot 13. Violated: host hold of at most 12
+cycles. Fixed by the read in the close cycle (architecture, section 4.5),
+which the model now checks.
+
+**Case 10: a held partial write stretches the pair's gap.**
+Stimulus: a host partial write of W is offered in slot 0. Expected under the
+redesign: element 1's first access by slot 13, two cycles after element 0's
+close. Seen: the write is held, cannot pass in the close cycle, and passes
+at slot 12. Its in-flight entry keeps element 1 off W until the write-back
+at slot 16 (or, when the read was uncorrectable because element 0 left the
+pair unlisted, until the entry is freed for slot 17), so element 1 passes at
+slot 17, six cycles after the close. Violated: chain gap of at most 2
+cycles. Fixed by decision 11, which the designers of the redesign must take
+over or replace, since the figure of 2 cycles is the redesign's own.
+
+**Case 11: a continuation ahead of a held write.**
+Stimulus: a host full write of W is offered in slot 0. Expected: the write
+passes at slot 12 and element 1 follows at slot 13. Seen when the
+continuation may take the close cycle although a beat is held: element 1
+takes W at slot 11 and the write waits through element 1 until slot 23.
+Violated: host hold of at most 12 cycles. Fixed by the redesign's rule that
+a chain continues only behind held beats.
+
+**Case 12: element 1 waits on host reads.**
+Stimulus: one host read of W offered in every cycle from slot 0 on. Expected:
+element 1 passes L at slot 11 or 12 (the held read passes in the close
+cycle). Seen when a chain continuation waits on host beats like a pass
+element: every new read to W passes ahead of element 1 for up to 16
+cycles. Violated: chain gap of at most 2 cycles. Fixed by decision 9.
+
+**Case 13: a scrub slot opens in the pair's gap.**
+Stimulus: a host partial write of W offered in slot 0 and a scrub slot on
+another word Y requested during element 0. Expected: element 1 passes at
+slot 17 as in case 10, with the scrub slot after it. Seen when other
+sequences may open while the continuation is blocked: the partial write
+passes at slot 12, the scrub read opens its slot at slot 13 while element 1
+waits on the in-flight entry, and element 1 has to wait for the scrub slot
+to end and then loses its rank as a continuation. Violated: a chain runs its
+sequences back to back (the model's order property), and with it the chain
+gap. Fixed by decision 10.
+
+**Case 14: a repair chain waits behind a whole pair.**
+Stimulus: a diagnostic pair on word W of a bank, and the remap command of a
+repair chain for another word of the same bank, whose copy-back is offered
+in the cycle in which element 0 of the pair takes the lock, with no host
+writes. Expected under
+the repair budget: the chain's first access passes L within 20 cycles of
+its offer (T8), because the work ahead of it is one open sequence. Seen: the
+pair's element 1 is a chain continuation and ranks above the chain's start,
+so the copy-back waits for element 0 and for element 1 and passes after
+more than 20 cycles. Held beats and a held partial write in
+the pair's gap add up to 6 more. The same holds the other way round: a pair
+offered just after a repair chain started waits for the copy-back, the
+spare test and the migration. Without host writes the model finds no start
+that waits 32 cycles or more. Violated:
+repair start within 20 cycles. Not fixed. It goes back to the owners of the
+redesign, whose budget counts one open sequence ahead of a pair start (T4)
+and of a chain start (T8) but not a pair or a chain that has started. The
+replay fails on purpose until the budget or the rule is changed.
 
 8 Running
 =========
 
 ``make model`` needs the Debian package rumur and gcc. Rumur translates each
-model to C, which is compiled with ``-O2 -mcx16`` and run. Outputs, logs and
+model to C, which is compiled with ``-O2 -mcx16`` and run with its
+seen-state set allocated whole (1 GiB), because growing the set stops every
+thread and on a loaded machine stretched a one-minute run past five minutes.
+Outputs, logs and
 one result line per case go to ``build/model/``. A missing rumur, a failed
 property in a settled run, a replay that does not fail as expected, or a run
 past five minutes fails the target. The target runs outside CI.

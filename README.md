@@ -167,8 +167,12 @@ tools/README.rst.
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- The protocol models of `make model` predate the lock count, the held-beat
-  rules and the scrub slot, which they do not model.
+- The bank pipeline model finds two open faults in the repair-bound
+  arbitration. A held partial write on a diagnostic pair's word stretches
+  the gap before element 1 from 2 to 6 cycles, and a pair and a repair
+  chain started in one bank delay each other's start past 20 cycles. The
+  second is replayed by `make model` as an expected failure (protocol
+  models, cases 10 and 14).
 - `scrub_rmw_race` flips and finally compares the home row of each of its
   words, so a word that a repair moves into a spare during the test would be
   checked against the wrong row and the test would fail without a design
