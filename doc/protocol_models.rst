@@ -598,8 +598,8 @@ so the copy-back waits for element 0 and for element 1 and passes after
 more than 20 cycles. Held beats and a held partial write in
 the pair's gap add up to 6 more. The same holds the other way round: a pair
 offered just after a repair chain started waits for the copy-back, the
-spare test and the migration. Without host writes the model finds no start
-that waits 32 cycles or more. Violated:
+spare test and the migration. Without host writes the longest start wait
+that the model finds is 30 cycles, a pair behind a repair chain. Violated:
 repair start within 20 cycles. Not fixed. It goes back to the owners of the
 redesign, whose budget counts one open sequence ahead of a pair start (T4)
 and of a chain start (T8) but not a pair or a chain that has started. The
