@@ -383,11 +383,12 @@ settled runs and one for the replays.
      - fails, case 14
 
 The table gives the runs of the current models. The ownership model is
-unchanged, and its state count is the one it reached when it last completed,
-in 223 seconds. On the loaded machine of these runs (load average 40 to 54
-on eight cores) it ran past five minutes with about 5,700,000 states
-explored and fails the target. The other cases took 11 minutes in all. Times depend
-on the load, and a run past five minutes fails the target.
+unchanged. It last completed within the target in 223 seconds. On the
+loaded machine of these runs (load average 27 to 54 on eight cores) it ran
+past five minutes under ``make model``, so the target fails, and a run
+without the time limit explored all 9,537,834 states in 335 seconds and
+found no error. The other cases took 11 minutes in all. Times depend on the
+load, and a run past five minutes fails the target.
 
 6 Decisions for the specification
 =================================
