@@ -385,10 +385,10 @@ settled runs and one for the replays.
 The table gives the runs of the current models. The ownership model is
 unchanged. It last completed within the target in 223 seconds. On the
 loaded machine of these runs (load average 27 to 54 on eight cores) it ran
-past five minutes under ``make model``, so the target fails, and a run
-without the time limit explored all 9,537,834 states in 335 seconds and
-found no error. The other cases took 11 minutes in all. Times depend on the
-load, and a run past five minutes fails the target.
+past five minutes under ``make model``, so the target fails. A run without
+the time limit and with state packing off explored all 9,537,834 states in
+335 seconds and found no error. The other cases took 11 minutes in all.
+Times depend on the load, and a run past five minutes fails the target.
 
 6 Decisions for the specification
 =================================
