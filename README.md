@@ -174,8 +174,6 @@ tools/README.rst.
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- The protocol models of `make model` predate the lock count, the held-beat
-  rules and the scrub slot, which they do not model.
 - `repair_worst_case` fails. With the CAM full no free spare is left, so no
   background spare test can wait in the bank during the repair, and the
   worst case of the repair budget cannot be built in full on this build. Its
@@ -183,6 +181,12 @@ tools/README.rst.
 - `repair_queued_bank` fails. Each diagnostic pair gives two element reports
   instead of one merged report, so `MARCH_FAIL_COUNT` rises by 8 for four
   pairs. The four words were served within their queued bounds.
+- The bank pipeline model finds two open faults in the repair-bound
+  arbitration. A held partial write on a diagnostic pair's word stretches
+  the gap before element 1 from 2 to 6 cycles, and a pair and a repair
+  chain started in one bank delay each other's start past 20 cycles. The
+  second is replayed by `make model` as an expected failure (protocol
+  models, cases 10 and 14).
 - Before buffering, the worst register-to-register path misses 2,353 ps by
   160 ps. It runs from the scrub's request register through the remap
   lookups and the arbitration of every bank to the boot March's request
