@@ -143,17 +143,23 @@ module hf_bisr
   logic         [NumBanks-1:0] elem_rpt_valid;
   elem_rpt_t    [NumBanks-1:0] elem_rpt;
   logic         [NumBanks-1:0] elem_rpt_ready;
+  logic         [NumBanks-1:0] pair_valid;
+  row_t         [NumBanks-1:0] pair_row;
+  logic         [NumBanks-1:0] pair_ready;
+  logic         [NumBanks-1:0] pair_rpt_valid;
+  elem_rpt_t    [NumBanks-1:0] pair_rpt;
+  logic         [NumBanks-1:0] pair_rpt_ready;
   logic         [NumBanks-1:0] retire_valid;
   spare_t       [NumBanks-1:0] retire_index;
   logic                        remap_hold;
   logic                        pass_start;
 
-  logic                        diag_req_valid;
-  diag_req_t                   diag_req;
-  logic                        diag_req_ready;
   logic                        march_event_valid;
   march_event_t                march_event;
   logic                        march_event_ready;
+  logic                        pair_event_valid;
+  march_event_t                pair_event;
+  logic                        pair_event_ready;
 
   logic                        alloc_valid;
   alloc_req_t                  alloc;
@@ -312,6 +318,12 @@ module hf_bisr
       .elem_rpt_o         (elem_rpt[b]),
       .elem_rpt_ready_i   (elem_rpt_ready[b]),
       .march_busy_o       (march_busy),
+      .pair_valid_i       (pair_valid[b]),
+      .pair_row_i         (pair_row[b]),
+      .pair_ready_o       (pair_ready[b]),
+      .pair_rpt_valid_o   (pair_rpt_valid[b]),
+      .pair_rpt_o         (pair_rpt[b]),
+      .pair_rpt_ready_i   (pair_rpt_ready[b]),
       .lock_valid_o       (lock_valid),
       .lock_row_o         (lock_row),
       .seq_open_o         (seq_open)
@@ -346,16 +358,19 @@ module hf_bisr
     .elem_rpt_valid_i (elem_rpt_valid),
     .elem_rpt_i       (elem_rpt),
     .elem_rpt_ready_o (elem_rpt_ready),
+    .pair_rpt_valid_i (pair_rpt_valid),
+    .pair_rpt_i       (pair_rpt),
+    .pair_rpt_ready_o (pair_rpt_ready),
     .retire_valid_o   (retire_valid),
     .retire_index_o   (retire_index),
     .remap_hold_o     (remap_hold),
     .pass_start_o     (pass_start),
-    .diag_req_valid_i (diag_req_valid),
-    .diag_req_i       (diag_req),
-    .diag_req_ready_o (diag_req_ready),
-    .event_valid_o    (march_event_valid),
-    .event_o          (march_event),
-    .event_ready_i    (march_event_ready),
+    .event_valid_o      (march_event_valid),
+    .event_o            (march_event),
+    .event_ready_i      (march_event_ready),
+    .pair_event_valid_o (pair_event_valid),
+    .pair_event_o       (pair_event),
+    .pair_event_ready_i (pair_event_ready),
     .boot_done_o      (boot_done),
     .boot_ran_o       (boot_ran),
     .pass_count_o     (pass_count),
@@ -406,9 +421,12 @@ module hf_bisr
     .march_event_valid_i (march_event_valid),
     .march_event_i       (march_event),
     .march_event_ready_o (march_event_ready),
-    .diag_req_valid_o    (diag_req_valid),
-    .diag_req_o          (diag_req),
-    .diag_req_ready_i    (diag_req_ready),
+    .pair_event_valid_i  (pair_event_valid),
+    .pair_event_i        (pair_event),
+    .pair_event_ready_o  (pair_event_ready),
+    .pair_valid_o        (pair_valid),
+    .pair_row_o          (pair_row),
+    .pair_ready_i        (pair_ready),
     .alloc_valid_i       (alloc_valid),
     .alloc_i             (alloc),
     .alloc_ready_o       (alloc_ready),

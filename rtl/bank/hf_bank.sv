@@ -106,6 +106,14 @@ module hf_bank
     input  logic      elem_rpt_ready_i,
     output logic      march_busy_o,
 
+    // Diagnostic pair request and merged report
+    input  logic      pair_valid_i,
+    input  row_t      pair_row_i,
+    output logic      pair_ready_o,
+    output logic      pair_rpt_valid_o,
+    output elem_rpt_t pair_rpt_o,
+    input  logic      pair_rpt_ready_i,
+
     // Sequence and lock status
     output logic lock_valid_o,
     output row_t lock_row_o,
@@ -138,7 +146,10 @@ module hf_bank
     mnt_close           = '0;
     mnt_valid[MntInit]  = init_valid_i;
     mnt_req[MntInit]    = init_req_i;
-    mnt_valid[MntMarch] = march_valid;
+    // A chained element is offered from its predecessor's close cycle, in
+    // which the arbiter would take a first request of the owner as a step of
+    // the closing sequence, so it reaches the arbiter from the next cycle
+    mnt_valid[MntMarch] = march_valid && !march_close;
     mnt_req[MntMarch]   = march_req;
     mnt_close[MntMarch] = march_close;
     mnt_valid[MntRemap] = remap_valid;
@@ -325,6 +336,12 @@ module hf_bank
       .elem_rpt_valid_o (elem_rpt_valid_o),
       .elem_rpt_o       (elem_rpt_o),
       .elem_rpt_ready_i (elem_rpt_ready_i),
+      .pair_valid_i     (pair_valid_i),
+      .pair_row_i       (pair_row_i),
+      .pair_ready_o     (pair_ready_o),
+      .pair_rpt_valid_o (pair_rpt_valid_o),
+      .pair_rpt_o       (pair_rpt_o),
+      .pair_rpt_ready_i (pair_rpt_ready_i),
       .mnt_valid_o      (march_valid),
       .mnt_req_o        (march_req),
       .mnt_ready_i      (mnt_ready[MntMarch]),

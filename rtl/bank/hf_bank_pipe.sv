@@ -586,8 +586,14 @@ module hf_bank_pipe
   // ==========================================================================
 
   for (genvar i = 0; i < NumMntSrc; i++) begin : g_mnt_sva
+    // A first request off the repair path may give way to one on it, which
+    // is how the March parks a pass element for a diagnostic pair
     `HF_ASSERT(MntHold_A,
-               mnt_valid_i[i] && !mnt_ready_o[i] |=> mnt_valid_i[i] && $stable(mnt_req_i[i]))
+               mnt_valid_i[i] && !mnt_ready_o[i] |=> mnt_valid_i[i] && ($stable(
+                   mnt_req_i[i]
+               ) || ($past(
+                   mnt_req_i[i].first && !mnt_req_i[i].repair
+               ) && mnt_req_i[i].first && mnt_req_i[i].repair)))
     `HF_ASSERT(
         MntAnswer_A,
         mnt_valid_i[i] && mnt_ready_o[i] |-> ##3 mnt_rsp_valid_o && mnt_rsp_o.src == mnt_src_e'(i))

@@ -30,10 +30,15 @@ module hf_diag
     input  march_event_t march_event_i,
     output logic         march_event_ready_o,
 
-    // Diagnostic element pair
-    output logic      diag_req_valid_o,
-    output diag_req_t diag_req_o,
-    input  logic      diag_req_ready_i,
+    // Merged reports of diagnostic pairs
+    input  logic         pair_event_valid_i,
+    input  march_event_t pair_event_i,
+    output logic         pair_event_ready_o,
+
+    // Diagnostic pairs, one per bank
+    output logic [NumBanks-1:0] pair_valid_o,
+    output row_t [NumBanks-1:0] pair_row_o,
+    input  logic [NumBanks-1:0] pair_ready_i,
 
     // Software allocation
     input  logic       alloc_valid_i,
@@ -62,9 +67,9 @@ module hf_diag
     output fault_entry_t                fault_set_o,
 
     // Results
-    output logic  repair_done_o,
-    output logic  unrepaired_o,
-    output logic  deferred_o,
+    output logic repair_done_o,
+    output logic unrepaired_o,
+    output logic deferred_o,
 
     // Error-log records, port 0 ahead of port 1
     output logic     [LogPorts-1:0] log_valid_o,
@@ -90,6 +95,9 @@ module hf_diag
       .march_event_valid_i(march_event_valid_i),
       .march_event_i      (march_event_i),
       .march_event_ready_o(march_event_ready_o),
+      .pair_event_valid_i (pair_event_valid_i),
+      .pair_event_i       (pair_event_i),
+      .pair_event_ready_o (pair_event_ready_o),
       .rep_done_valid_i   (rep_done_valid_i),
       .rep_done_i         (rep_done_i),
       .rep_done_ready_o   (rep_done_ready_o),
@@ -119,6 +127,7 @@ module hf_diag
   row_t       [DiagEntries-1:0] entry_row;
   entry_vec_t [DiagEntries-1:0] older_than;
   entry_vec_t                   hold;
+  entry_vec_t                   pair_hold;
   logic                         single_hold;
   logic       [   NumBanks-1:0] bank_hold;
   entry_vec_t                   dispatch;
@@ -152,6 +161,7 @@ module hf_diag
       .entry_row_o      (entry_row),
       .older_than_o     (older_than),
       .hold_o           (hold),
+      .pair_hold_o      (pair_hold),
       .single_hold_o    (single_hold),
       .room_o           (room),
       .march_room_o     (march_room),
@@ -177,32 +187,43 @@ module hf_diag
   // Dispatch
   // ==========================================================================
 
+  logic                pair_done;
+  logic [NumBanks-1:0] rep_busy;
+  logic [NumBanks-1:0] pair_busy;
+
+  assign pair_done = pair_event_valid_i && pair_event_ready_o;
+
   hf_diag_dispatch u_dispatch (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .policy_i        (policy_i),
-      .boot_done_i     (boot_done_i),
-      .pending_i       (pending),
-      .multi_i         (multi),
-      .forced_i        (forced),
-      .spare_i         (spare),
-      .diag_want_i     (diag_want),
-      .entry_bank_i    (entry_bank),
-      .entry_row_i     (entry_row),
-      .older_than_i    (older_than),
-      .hold_i          (hold),
-      .single_hold_i   (single_hold),
-      .bank_hold_i     (bank_hold),
-      .done_valid_i    (done_valid),
-      .done_bank_i     (done_bank),
-      .dispatch_o      (dispatch),
-      .diag_pick_o     (diag_pick),
-      .rep_valid_o     (rep_valid_o),
-      .rep_o           (rep_o),
-      .rep_ready_i     (rep_ready_i),
-      .diag_req_valid_o(diag_req_valid_o),
-      .diag_req_o      (diag_req_o),
-      .diag_req_ready_i(diag_req_ready_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .policy_i         (policy_i),
+      .boot_done_i      (boot_done_i),
+      .pending_i        (pending),
+      .multi_i          (multi),
+      .forced_i         (forced),
+      .spare_i          (spare),
+      .diag_want_i      (diag_want),
+      .entry_bank_i     (entry_bank),
+      .entry_row_i      (entry_row),
+      .older_than_i     (older_than),
+      .hold_i           (hold),
+      .pair_hold_i      (pair_hold),
+      .single_hold_i    (single_hold),
+      .bank_hold_i      (bank_hold),
+      .done_valid_i     (done_valid),
+      .done_bank_i      (done_bank),
+      .pair_done_valid_i(pair_done),
+      .pair_done_bank_i (pair_event_i.bank),
+      .dispatch_o       (dispatch),
+      .diag_pick_o      (diag_pick),
+      .rep_valid_o      (rep_valid_o),
+      .rep_o            (rep_o),
+      .rep_ready_i      (rep_ready_i),
+      .rep_busy_o       (rep_busy),
+      .pair_valid_o     (pair_valid_o),
+      .pair_row_o       (pair_row_o),
+      .pair_ready_i     (pair_ready_i),
+      .pair_busy_o      (pair_busy)
   );
 
   // ==========================================================================
@@ -329,5 +350,53 @@ module hf_diag
   `HF_ASSERT(OutcomeOfEvent_A, outcome |-> result_log_valid_q)
   `HF_ASSERT(OutcomeWord_A,
              outcome |-> result_log_q.bank == unrepaired_bank && result_log_q.row == unrepaired_row)
+
+  // A merged pair report with two or more bits, taken while its bank has no
+  // repair pending or running, has its repair command accepted at most
+  // DispatchMax cycles after the take. The report sits in the intake
+  // register one cycle after it. The count is the testbench's own.
+  localparam int unsigned DispatchW = $clog2(DispatchMax + 2);
+
+  typedef logic [DispatchW-1:0] dispatch_age_t;
+
+  logic [NumBanks-1:0] rep_pending_bank;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_dispatch_bound
+    logic          armed_q;
+    dispatch_age_t age_q;
+    logic          report_multi;
+    entry_vec_t    in_bank;
+
+    for (genvar i = 0; i < DiagEntries; i++) begin : g_entry
+      assign in_bank[i] = (entry_bank[i] == bank_t'(b));
+    end
+
+    assign rep_pending_bank[b] = |(pending & multi & in_bank);
+    assign report_multi = event_valid && (event_data.kind == EvPair) && event_data.multi
+                       && (event_data.bank == bank_t'(b));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        armed_q <= 1'b0;
+        age_q   <= '0;
+      end else if (report_multi) begin
+        armed_q <= !rep_busy[b] && !rep_valid_o[b] && !rep_pending_bank[b];
+        age_q   <= dispatch_age_t'(2);
+      end else if (rep_valid_o[b] && rep_ready_i[b]) begin
+        armed_q <= 1'b0;
+      end else if (age_q != '1) begin
+        age_q <= age_q + dispatch_age_t'(1);
+      end
+    end
+
+    `HF_ASSERT(
+        DispatchBound_A,
+        armed_q && !(rep_valid_o[b] && rep_ready_i[b]) |-> age_q < dispatch_age_t'(DispatchMax))
+    `HF_ASSERT(
+        DispatchBoundAt_A,
+        armed_q && rep_valid_o[b] && rep_ready_i[b] |-> age_q <= dispatch_age_t'(DispatchMax))
+  end
+
+  `HF_ASSERT(PairOnlyToFreeBank_A, (pair_valid_o & ~pair_busy) == '0)
 
 endmodule : hf_diag

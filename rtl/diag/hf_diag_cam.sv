@@ -29,6 +29,7 @@ module hf_diag_cam
     output row_t       [DiagEntries-1:0] entry_row_o,
     output entry_vec_t [DiagEntries-1:0] older_than_o,
     output entry_vec_t                   hold_o,
+    output entry_vec_t                   pair_hold_o,
     output logic                         single_hold_o,
 
     // Room for an event that may need a new entry, registered
@@ -68,9 +69,9 @@ module hf_diag_cam
   // Events that make an entry when their key is not in the CAM
   function automatic logic creates_entry(event_kind_e kind, code_t mask);
     unique case (kind)
-      EvUncorr, EvRecur, EvAlloc:            return 1'b1;
-      EvElement, EvDiag, EvDiagLast, EvBoot: return |mask;
-      default:                               return 1'b0;
+      EvUncorr, EvRecur, EvAlloc: return 1'b1;
+      EvElement, EvPair, EvBoot:  return |mask;
+      default:                    return 1'b0;
     endcase
   endfunction
 
@@ -92,7 +93,6 @@ module hf_diag_cam
   entry_vec_t                     held_vec;
   entry_vec_t                     unrepaired_vec;
   entry_vec_t                     diag_want_vec;
-  entry_vec_t                     diag_wait_vec;
   entry_vec_t                     record_vec;
   entry_count_t                   record_count_q;
 
@@ -111,7 +111,6 @@ module hf_diag_cam
     assign forced_o[i]       = forced_vec[i];
     assign spare_o[i]        = data_q[i].phys[PhysRowW-1];
     assign diag_want_vec[i]  = ctl_q[i].valid && (ctl_q[i].state == StDiagWant);
-    assign diag_wait_vec[i]  = ctl_q[i].valid && (ctl_q[i].state == StDiagWait);
     assign record_vec[i]     = idle_vec[i] && unrepaired_vec[i];
     assign diag_want_o[i]    = diag_want_vec[i];
     assign entry_bank_o[i]   = data_q[i].bank;
@@ -203,10 +202,22 @@ module hf_diag_cam
   assign event_creates = event_valid_i && creates_entry(event_i.kind, event_i.mask);
   assign claim = (event_creates && !lookup_any) ? victim : '0;
 
-  // Dispatch leaves alone the slot being updated and, while a new entry may
-  // displace a pending single, every pending single. The second hold is
-  // taken before the lookup result so that no compare feeds the dispatch.
-  assign hold_o = update_slot_q;
+  // Dispatch leaves alone the slot being updated by an event that can
+  // rewrite a pending entry and, while a new entry may displace a pending
+  // single, every pending single. Pair picks leave alone only a slot that a
+  // report is merged into, the one event that changes an entry waiting for
+  // a pair. The holds are decoded from the registered event kind, so that
+  // no merge or compare feeds the dispatch, and other events of the word
+  // never hold it back.
+  logic update_report;
+  logic update_rewrites;
+
+  assign update_report = update_event_q.kind inside {EvElement, EvPair, EvBoot};
+  assign update_rewrites = update_report || (update_event_q.kind == EvAlloc);
+
+  assign hold_o = update_slot_q & ({DiagEntries{update_rewrites}}
+                | ({DiagEntries{update_event_q.kind == EvUncorr}} & ~multi_vec));
+  assign pair_hold_o = update_slot_q & {DiagEntries{update_report}};
   assign single_hold_o = event_creates && !(|free_vec) && !(|idle_free);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,11 +257,11 @@ module hf_diag_cam
       open_vec
   ) > entry_count_t'(EventsInFlight)) || (record_count_q >= entry_count_t'(RecordsKept));
 
-  // A running diagnostic pair, or a held multi-fault word, waits for an
-  // element report that may sit behind a stalled one on the same port, so
-  // the March stall is lifted while either exists. A report may then find no
-  // room and is deferred.
-  assign march_wait_vec = diag_wait_vec | (held_vec & multi_vec);
+  // A held multi-fault word waits for an element report that may sit behind
+  // a stalled one on the same port, so the March stall is lifted while one
+  // exists. A report may then find no room and is deferred. Pair reports
+  // have a port of their own and never wait for room.
+  assign march_wait_vec = held_vec & multi_vec;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -336,7 +347,7 @@ module hf_diag_cam
 
   // Diagnosis still owes the verdict on this entry
   assign report_wait = (old_ctl.state == StDiagWant)
-                    || (old_ctl.state == StDiagWait && update_event_q.kind != EvDiagLast);
+                    || (old_ctl.state == StDiagWait && update_event_q.kind != EvPair);
 
   always_comb begin
     update_write  = 1'b0;
@@ -443,8 +454,9 @@ module hf_diag_cam
           end
         end
 
-        // Reports merge into the mask of the physical row
-        EvElement, EvDiag, EvDiagLast, EvBoot: begin
+        // Reports merge into the mask of the physical row. The merged report
+        // of a pair gives the verdict the entry waits for.
+        EvElement, EvPair, EvBoot: begin
           update_write   = 1'b1;
           next_data.phys = update_event_q.phys;
           next_data.mask = merged_mask;
@@ -467,7 +479,7 @@ module hf_diag_cam
               end
             end
             StDiagWait: begin
-              if (update_event_q.kind == EvDiagLast) begin
+              if (update_event_q.kind == EvPair) begin
                 next_ctl.state   = merged_any ? need_state : StIdle;
                 next_ctl.flagged = !merged_any;
               end
@@ -703,10 +715,14 @@ module hf_diag_cam
   `HF_ASSERT(LookupOneHot_A, $onehot0(lookup_hit))
   `HF_ASSERT(ClaimOneHot_A, $onehot0(claim))
   `HF_ASSERT(SlotOneHot_A, $onehot0(update_slot_q))
-  `HF_ASSERT(DispatchOneHot_A, $onehot0(dispatch_i))
-  `HF_ASSERT(DiagPickOneHot_A, $onehot0(diag_pick_i))
   `HF_ASSERT(DispatchPending_A, (dispatch_i & ~pending_vec) == '0)
-  `HF_ASSERT(DispatchNotHeld_A, ((dispatch_i | diag_pick_i) & (claim | update_slot_q)) == '0)
+  `HF_ASSERT(DispatchNotHeld_A, ((dispatch_i | diag_pick_i) & claim) == '0)
+  // A pick never meets a write of its entry at the same edge
+  `HF_ASSERT(DispatchNotRewritten_A, update_write |-> (dispatch_i & update_slot_q) == '0)
+  `HF_ASSERT(PairPickNotRewritten_A, update_write |-> (diag_pick_i & update_slot_q) == '0)
+  `HF_ASSERT(
+      PairReportWaited_A,
+      update_valid_q && (update_event_q.kind == EvPair) |-> update_hit_q && old_ctl.state == StDiagWait)
   // Every finding lands in an entry or is deferred, never counted unrepaired
   `HF_ASSERT(FindingKept_A, update_valid_q && creates |-> update_hit_q || allocate || deferred)
   `HF_ASSERT(UnrepairedOnlyDone_A, update_valid_q && unrepaired |-> update_event_q.kind == EvDone)

@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hf_diag_dispatch.sv : repair dispatch and diagnostic element requests
+// hf_diag_dispatch.sv : repair dispatch and diagnostic pair requests
 // ----------------------------------------------------------------------------
 
 `include "hf_assert.svh"
@@ -30,12 +30,15 @@ module hf_diag_dispatch
     input row_t       [DiagEntries-1:0] entry_row_i,
     input entry_vec_t [DiagEntries-1:0] older_than_i,
     input entry_vec_t                   hold_i,
+    input entry_vec_t                   pair_hold_i,
     input logic                         single_hold_i,
     input logic       [   NumBanks-1:0] bank_hold_i,
 
-    // Completion taken by the CAM
+    // Completion taken by the CAM, and pair report taken by the intake
     input logic  done_valid_i,
     input bank_t done_bank_i,
+    input logic  pair_done_valid_i,
+    input bank_t pair_done_bank_i,
 
     // Picks, applied by the CAM at the next edge
     output entry_vec_t dispatch_o,
@@ -45,12 +48,26 @@ module hf_diag_dispatch
     output logic     [NumBanks-1:0] rep_valid_o,
     output rep_req_t [NumBanks-1:0] rep_o,
     input  logic     [NumBanks-1:0] rep_ready_i,
+    output logic     [NumBanks-1:0] rep_busy_o,
 
-    // Diagnostic element pair
-    output logic      diag_req_valid_o,
-    output diag_req_t diag_req_o,
-    input  logic      diag_req_ready_i
+    // Diagnostic pairs, one per bank
+    output logic [NumBanks-1:0] pair_valid_o,
+    output row_t [NumBanks-1:0] pair_row_o,
+    input  logic [NumBanks-1:0] pair_ready_i,
+    output logic [NumBanks-1:0] pair_busy_o
 );
+
+  // ==========================================================================
+  // Entries by bank
+  // ==========================================================================
+
+  entry_vec_t [NumBanks-1:0] in_bank;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_in_bank
+    for (genvar i = 0; i < DiagEntries; i++) begin : g_entry
+      assign in_bank[b][i] = (entry_bank_i[i] == bank_t'(b));
+    end
+  end
 
   // ==========================================================================
   // Repair dispatch
@@ -61,7 +78,6 @@ module hf_diag_dispatch
   entry_vec_t bank_free;
   entry_vec_t eligible;
   entry_vec_t candidate;
-  entry_vec_t multi_candidate;
   entry_vec_t choice;
   entry_vec_t choice_q;
   entry_vec_t pick;
@@ -83,17 +99,24 @@ module hf_diag_dispatch
     assign bank_free[i] = !busy_q[entry_bank_i[i]] && !bank_hold_i[entry_bank_i[i]];
   end
 
-  assign eligible = forced_i | multi_i | {DiagEntries{single_allowed}};
+  assign eligible  = forced_i | multi_i | {DiagEntries{single_allowed}};
   assign candidate = pending_i & eligible & bank_free & ~hold_i & ~(single_hold_i ? ~multi_i : '0);
 
-  // The oldest candidate is chosen in one cycle and dispatched in the next,
-  // which keeps the age compare and the command multiplexer in separate
-  // cycles. A choice that is no longer a candidate then is dropped, and the
-  // entry being tried is left out of the next choice.
-  assign multi_candidate = candidate & multi_i & ~choice_q;
-  assign choice = oldest_of(
-      (|multi_candidate) ? multi_candidate : (candidate & ~choice_q), older_than_i
-  );
+  // Each bank chooses its oldest candidate, multi-fault first, in one cycle
+  // and dispatches it in the next, which keeps the age compare and the
+  // command multiplexer in separate cycles. A choice that is no longer a
+  // candidate then is dropped, and the entry being tried is left out of the
+  // next choice.
+  always_comb begin
+    entry_vec_t members;
+    entry_vec_t multi_members;
+    choice = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      members       = candidate & ~choice_q & in_bank[b];
+      multi_members = members & multi_i;
+      choice        = choice | oldest_of((|multi_members) ? multi_members : members, older_than_i);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,20 +128,22 @@ module hf_diag_dispatch
 
   assign pick = choice_q & candidate;
 
-  // Bank and row are selected by the registered choice, which equals the
-  // pick whenever there is one, so that the candidate check only gates them
-  bank_t    pick_bank;
-  rep_req_t pick_req;
+  // Row and class of each bank's command are selected by the registered
+  // choice, which equals the pick whenever there is one, so that the
+  // candidate check only gates them
+  logic     [NumBanks-1:0] pick_bank;
+  rep_req_t [NumBanks-1:0] pick_req;
 
   always_comb begin
-    pick_bank = '0;
-    pick_req  = '0;
-    for (int i = 0; i < DiagEntries; i++) begin
-      pick_bank    = pick_bank | (entry_bank_i[i] & {BankW{choice_q[i]}});
-      pick_req.row = pick_req.row | (entry_row_i[i] & {RowW{choice_q[i]}});
+    for (int b = 0; b < NumBanks; b++) begin
+      pick_bank[b] = |(pick & in_bank[b]);
+      pick_req[b]  = '0;
+      for (int i = 0; i < DiagEntries; i++) begin
+        pick_req[b].row = pick_req[b].row | (entry_row_i[i] & {RowW{choice_q[i] && in_bank[b][i]}});
+      end
+      pick_req[b].multi  = |(pick & in_bank[b] & multi_i);
+      pick_req[b].rehome = |(pick & in_bank[b] & spare_i & ~forced_i);
     end
-    pick_req.multi  = |(pick & multi_i);
-    pick_req.rehome = |(pick & spare_i & ~forced_i);
   end
 
   assign dispatch_o = pick;
@@ -133,10 +158,8 @@ module hf_diag_dispatch
     if (done_valid_i) begin
       busy_d[done_bank_i] = 1'b0;
     end
-    if (|pick) begin
-      busy_d[pick_bank]      = 1'b1;
-      rep_valid_d[pick_bank] = 1'b1;
-    end
+    busy_d      = busy_d | pick_bank;
+    rep_valid_d = rep_valid_d | pick_bank;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,84 +174,132 @@ module hf_diag_dispatch
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_rep
     always_ff @(posedge clk_i) begin
-      if (|pick && pick_bank == bank_t'(b)) begin
-        rep_q[b] <= pick_req;
+      if (pick_bank[b]) begin
+        rep_q[b] <= pick_req[b];
       end
     end
   end
 
   assign rep_valid_o = rep_valid_q;
   assign rep_o       = rep_q;
+  assign rep_busy_o  = busy_q;
 
   // ==========================================================================
-  // Diagnostic requests
+  // Diagnostic pairs
   // ==========================================================================
 
-  // Chosen a cycle ahead of the request, as for repairs. A picked entry
-  // leaves the wanted set at once, so no entry is requested twice.
-  entry_vec_t diag_candidate;
-  entry_vec_t diag_choice_q;
-  entry_vec_t diag_pick;
-  logic       diag_valid_q;
-  diag_req_t  diag_req_q;
-  diag_req_t  diag_pick_req;
+  // Each bank runs one pair at a time, from the pick until the intake takes
+  // its merged report. The oldest entry of a bank that wants a pair is
+  // chosen a cycle ahead of its request, as for repairs, and a picked entry
+  // leaves the wanted set at once.
+  logic [NumBanks-1:0] pair_busy_d, pair_busy_q;
+  logic [NumBanks-1:0] pair_valid_d, pair_valid_q;
+  row_t       [NumBanks-1:0] pair_row_q;
+  entry_vec_t                pair_free;
+  entry_vec_t                diag_candidate;
+  entry_vec_t                diag_choice;
+  entry_vec_t                diag_choice_q;
+  entry_vec_t                diag_pick;
+  logic       [NumBanks-1:0] diag_pick_bank;
+  row_t       [NumBanks-1:0] diag_pick_row;
 
-  assign diag_candidate = diag_want_i & ~hold_i;
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_pair_free
+    assign pair_free[i] = !pair_busy_q[entry_bank_i[i]];
+  end
+
+  assign diag_candidate = diag_want_i & pair_free;
+
+  always_comb begin
+    diag_choice = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      diag_choice = diag_choice | oldest_of(diag_candidate & in_bank[b], older_than_i);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       diag_choice_q <= '0;
     end else begin
-      diag_choice_q <= oldest_of(diag_candidate, older_than_i);
+      diag_choice_q <= diag_choice;
     end
   end
 
-  assign diag_pick = diag_valid_q ? '0 : (diag_choice_q & diag_candidate);
+  // Only a report merged into the entry in this cycle can change its state
+  // at the same edge, so only that passes it over
+  assign diag_pick = diag_choice_q & diag_candidate & ~pair_hold_i;
 
   always_comb begin
-    diag_pick_req = '0;
-    for (int i = 0; i < DiagEntries; i++) begin
-      diag_pick_req.bank = diag_pick_req.bank | (entry_bank_i[i] & {BankW{diag_choice_q[i]}});
-      diag_pick_req.row  = diag_pick_req.row | (entry_row_i[i] & {RowW{diag_choice_q[i]}});
+    for (int b = 0; b < NumBanks; b++) begin
+      diag_pick_bank[b] = |(diag_pick & in_bank[b]);
+      diag_pick_row[b]  = '0;
+      for (int i = 0; i < DiagEntries; i++) begin
+        diag_pick_row[b] = diag_pick_row[b] | (entry_row_i[i] & {RowW{diag_choice_q[i] && in_bank[b][i]}});
+      end
+    end
+  end
+
+  always_comb begin
+    pair_busy_d  = pair_busy_q | diag_pick_bank;
+    pair_valid_d = (pair_valid_q & ~pair_ready_i) | diag_pick_bank;
+    if (pair_done_valid_i) begin
+      pair_busy_d[pair_done_bank_i] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      diag_valid_q <= 1'b0;
-    end else if (|diag_pick) begin
-      diag_valid_q <= 1'b1;
-    end else if (diag_req_ready_i) begin
-      diag_valid_q <= 1'b0;
+      pair_busy_q  <= '0;
+      pair_valid_q <= '0;
+    end else begin
+      pair_busy_q  <= pair_busy_d;
+      pair_valid_q <= pair_valid_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (|diag_pick) begin
-      diag_req_q <= diag_pick_req;
+  for (genvar b = 0; b < NumBanks; b++) begin : g_pair
+    always_ff @(posedge clk_i) begin
+      if (diag_pick_bank[b]) begin
+        pair_row_q[b] <= diag_pick_row[b];
+      end
     end
   end
 
-  assign diag_pick_o      = diag_pick;
-  assign diag_req_valid_o = diag_valid_q;
-  assign diag_req_o       = diag_req_q;
+  assign diag_pick_o  = diag_pick;
+  assign pair_valid_o = pair_valid_q;
+  assign pair_row_o   = pair_row_q;
+  assign pair_busy_o  = pair_busy_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `HF_ASSERT(PickOneHot_A, $onehot0(pick))
-  `HF_ASSERT(ChoiceOneHot_A, $onehot0(choice))
-  `HF_ASSERT(PickBankFree_A, |pick |-> !busy_q[pick_bank])
+  logic [NumBanks-1:0] pick_twice;
+  logic [NumBanks-1:0] diag_pick_twice;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_one_per_bank
+    assign pick_twice[b]      = !$onehot0(pick & in_bank[b]);
+    assign diag_pick_twice[b] = !$onehot0(diag_pick & in_bank[b]);
+  end
+
+  `HF_ASSERT(PickOnePerBank_A, pick_twice == '0)
+  `HF_ASSERT(PickBankFree_A, (pick_bank & busy_q) == '0)
   `HF_ASSERT(CommandWhileBusy_A, (rep_valid_q & ~busy_q) == '0)
   `HF_ASSERT(DoneWhileBusy_A, done_valid_i |-> busy_q[done_bank_i] && !rep_valid_q[done_bank_i])
-  `HF_ASSERT(MultiFirst_A, |(candidate & multi_i & ~choice_q) |-> |(choice & multi_i))
-  `HF_ASSERT(DiagPickOneHot_A, $onehot0(diag_pick))
+  `HF_ASSERT(DiagPickOnePerBank_A, diag_pick_twice == '0)
+  `HF_ASSERT(PairPickBankFree_A, (diag_pick_bank & pair_busy_q) == '0)
+  `HF_ASSERT(PairWhileBusy_A, (pair_valid_q & ~pair_busy_q) == '0)
+  `HF_ASSERT(PairDoneWhileBusy_A,
+             pair_done_valid_i |-> pair_busy_q[pair_done_bank_i] && !pair_valid_q[pair_done_bank_i])
 
-  // Pairs are served in request order, so an entry that wants one is picked
-  // before PairWaitBound pairs of other entries. A pick chosen while the
-  // entry was under update passed it over and is not counted. The count is
-  // the testbench's own.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_multi_first
+    `HF_ASSERT(MultiFirst_A,
+               |(candidate & multi_i & ~choice_q & in_bank[b]) |-> |(choice & multi_i & in_bank[b]))
+  end
+
+  // Pairs are served in request order within a bank, so an entry that wants
+  // one is picked before PairWaitBound pairs of other entries of its bank.
+  // A pick chosen while a report was merged into the entry passed it over
+  // and is not counted. The count is the testbench's own.
   typedef logic [PairWaitW-1:0] pair_wait_t;
 
   pair_wait_t [DiagEntries-1:0] pairs_passed_q;
@@ -238,7 +309,7 @@ module hf_diag_dispatch
     if (!rst_ni) begin
       passed_over_q <= '0;
     end else begin
-      passed_over_q <= hold_i;
+      passed_over_q <= pair_hold_i;
     end
   end
 
@@ -248,7 +319,7 @@ module hf_diag_dispatch
         pairs_passed_q[i] <= '0;
       end else if (!diag_want_i[i]) begin
         pairs_passed_q[i] <= '0;
-      end else if (|diag_pick && !diag_pick[i] && !passed_over_q[i]
+      end else if (|(diag_pick & in_bank[entry_bank_i[i]]) && !diag_pick[i] && !passed_over_q[i]
                    && (pairs_passed_q[i] != pair_wait_t'(PairWaitBound))) begin
         pairs_passed_q[i] <= pairs_passed_q[i] + pair_wait_t'(1);
       end
@@ -257,16 +328,64 @@ module hf_diag_dispatch
     `HF_ASSERT(PairWaitBounded_A, pairs_passed_q[i] < pair_wait_t'(PairWaitBound))
   end
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_rep_held
-    `HF_ASSERT(RepHeld_A, rep_valid_o[b] && !rep_ready_i[b] |=> rep_valid_o[b] && $stable(rep_o[b]))
+  // An entry of a bank with no pair pending is picked, and its pair offered,
+  // at most PairIssueMax cycles after the intake took the event that asked
+  // for it. The entry shows the request PairAskDelay cycles after the take.
+  // The count is the testbench's own.
+  localparam int unsigned PairAskDelay = 3;
+  localparam int unsigned IssueW = $clog2(PairIssueMax + 2);
+
+  typedef logic [IssueW-1:0] issue_age_t;
+
+  entry_vec_t want_q;
+  entry_vec_t issue_armed_q;
+  issue_age_t [DiagEntries-1:0] issue_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q <= '0;
+    end else begin
+      want_q <= diag_want_i;
+    end
   end
 
-  `HF_ASSERT(DiagReqHeld_A, diag_req_valid_o && !diag_req_ready_i |=> diag_req_valid_o && $stable
-                            (diag_req_o))
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_issue
+    logic bank_clear;
+
+    assign bank_clear = !pair_busy_q[entry_bank_i[i]]
+                     && !(|(diag_want_i & in_bank[entry_bank_i[i]] & ~(entry_vec_t'(1) << i)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        issue_armed_q[i] <= 1'b0;
+        issue_age_q[i]   <= '0;
+      end else if (diag_want_i[i] && !want_q[i]) begin
+        issue_armed_q[i] <= bank_clear;
+        issue_age_q[i]   <= issue_age_t'(PairAskDelay + 1);
+      end else if (!diag_want_i[i]) begin
+        issue_armed_q[i] <= 1'b0;
+      end else if (issue_age_q[i] != '1) begin
+        issue_age_q[i] <= issue_age_q[i] + issue_age_t'(1);
+      end
+    end
+
+    // The pair leaves the register one cycle after the pick
+    `HF_ASSERT(PairIssueBound_A,
+               issue_armed_q[i] && diag_want_i[i] |-> issue_age_q[i] + issue_age_t'(1) <=
+               issue_age_t'(PairIssueMax))
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_rep_held
+    `HF_ASSERT(RepHeld_A, rep_valid_o[b] && !rep_ready_i[b] |=> rep_valid_o[b] && $stable(rep_o[b]))
+    `HF_ASSERT(PairHeld_A,
+               pair_valid_o[b] && !pair_ready_i[b] |=> pair_valid_o[b] && $stable(pair_row_o[b]))
+  end
+
   `HF_ASSERT_KNOWN(RepValidKnown_A, rep_valid_o)
-  `HF_ASSERT_KNOWN(DiagValidKnown_A, diag_req_valid_o)
+  `HF_ASSERT_KNOWN(PairValidKnown_A, pair_valid_o)
 
   `HF_COVER(AllBanksBusy_C, &busy_q)
+  `HF_COVER(PairsInTwoBanks_C, $countones(pair_busy_q) > 1)
   `HF_COVER(PairPassedOver_C, |(diag_want_i & passed_over_q & ~diag_pick) && |diag_pick)
   `HF_COVER(SingleHeldByPolicy_C, |(pending_i & ~multi_i & ~forced_i) && !single_allowed)
 

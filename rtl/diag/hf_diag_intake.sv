@@ -26,6 +26,11 @@ module hf_diag_intake
     input  march_event_t march_event_i,
     output logic         march_event_ready_o,
 
+    // Merged reports of diagnostic pairs
+    input  logic         pair_event_valid_i,
+    input  march_event_t pair_event_i,
+    output logic         pair_event_ready_o,
+
     // Remap completions
     input  logic      [NumBanks-1:0] rep_done_valid_i,
     input  rep_done_t [NumBanks-1:0] rep_done_i,
@@ -59,7 +64,8 @@ module hf_diag_intake
   // ==========================================================================
 
   // A source offers while it holds an event, and requests while it may also
-  // be taken. The March and software requests wait for room in the CAM.
+  // be taken. The March and software requests wait for room in the CAM. A
+  // pair report always finds its entry, which waits for it.
   source_vec_t offer;
   source_vec_t request;
   source_vec_t urgent;
@@ -71,6 +77,7 @@ module hf_diag_intake
     offer[SrcDoneBase+:NumBanks] = rep_done_valid_i;
     offer[SrcAlloc]              = alloc_valid_i;
     offer[SrcScrub]              = scrub_event_valid_i;
+    offer[SrcPair]               = pair_event_valid_i;
 
     request                      = offer;
     request[SrcMarch]            = march_event_valid_i && march_room_i;
@@ -111,9 +118,9 @@ module hf_diag_intake
   // Arbitration
   // ==========================================================================
 
-  // Three levels, each a round robin: overdue sources, then uncorrectable
-  // events, then every request. Each pointer is a mask of the requesters
-  // after the last grant of its level.
+  // Pair reports first, then three levels, each a round robin: overdue
+  // sources, then uncorrectable events, then every request. Each pointer is
+  // a mask of the requesters after the last grant of its level.
   function automatic source_vec_t round_robin(source_vec_t members, source_vec_t after);
     source_vec_t upper;
     upper = members & after;
@@ -129,15 +136,12 @@ module hf_diag_intake
   logic        overdue_any;
   logic        urgent_any;
 
-  // The March goes first among overdue sources, because the reports of a
-  // diagnostic pair lie on the path of the repair bound. It is overdue at
-  // most once in OverdueAfter + 1 cycles, so the others keep their bound.
-  source_vec_t march_only;
+  source_vec_t pair_only;
 
-  assign march_only    = source_vec_t'(1) << SrcMarch;
+  assign pair_only     = source_vec_t'(1) << SrcPair;
   assign overdue_any   = |overdue;
   assign urgent_any    = |urgent;
-  assign overdue_grant = overdue[SrcMarch] ? march_only : round_robin(overdue, overdue_mask_q);
+  assign overdue_grant = round_robin(overdue, overdue_mask_q);
   assign urgent_grant  = round_robin(urgent, urgent_mask_q);
   assign all_grant     = round_robin(request, all_mask_q);
 
@@ -145,11 +149,11 @@ module hf_diag_intake
     overdue_mask_d = overdue_mask_q;
     urgent_mask_d  = urgent_mask_q;
     all_mask_d     = all_mask_q;
-    if (overdue_any) begin
-      grant = overdue_grant;
-      if (!overdue[SrcMarch]) begin
-        overdue_mask_d = ~((overdue_grant << 1) - 1'b1);
-      end
+    if (request[SrcPair]) begin
+      grant = pair_only;
+    end else if (overdue_any) begin
+      grant          = overdue_grant;
+      overdue_mask_d = ~((overdue_grant << 1) - 1'b1);
     end else if (urgent_any) begin
       grant         = urgent_grant;
       urgent_mask_d = ~((urgent_grant << 1) - 1'b1);
@@ -178,6 +182,7 @@ module hf_diag_intake
   assign rep_done_ready_o    = grant[SrcDoneBase+:NumBanks];
   assign alloc_ready_o       = grant[SrcAlloc];
   assign scrub_event_ready_o = grant[SrcScrub];
+  assign pair_event_ready_o  = grant[SrcPair];
 
   // ==========================================================================
   // Normalization
@@ -211,15 +216,16 @@ module hf_diag_intake
     end
   end
 
-  // Element reports without a failing bit only arrive for diagnosis, and
-  // boot reads carry no first-read status. The lowest failing bit of a
-  // report is found after the intake register, from the event mask.
+  // Pass reports carry a failing bit, and boot reads carry no first-read
+  // status. A pair report may have none. The lowest failing bit of a report
+  // is found after the intake register, from the event mask.
   logic march_boot;
 
   assign march_boot = (march_event_i.origin == MarchBoot);
 
   always_comb begin
     candidate[SrcMarch]          = '0;
+    candidate[SrcMarch].kind     = march_boot ? EvBoot : EvElement;
     candidate[SrcMarch].bank     = march_event_i.bank;
     candidate[SrcMarch].row      = march_event_i.rpt.row;
     candidate[SrcMarch].phys     = march_event_i.rpt.phys;
@@ -227,22 +233,32 @@ module hf_diag_intake
     candidate[SrcMarch].multi    = at_least_two(march_event_i.rpt.fail_mask);
     candidate[SrcMarch].pair_set = march_event_i.rpt.pair_set;
     candidate[SrcMarch].readable = (march_event_i.rpt.r1_status != EccUncorr);
-    if (march_boot) begin
-      candidate[SrcMarch].kind = EvBoot;
-    end else if (march_event_i.rpt.diag) begin
-      candidate[SrcMarch].kind = march_event_i.rpt.second ? EvDiagLast : EvDiag;
-    end else if (|march_event_i.rpt.fail_mask) begin
-      candidate[SrcMarch].kind = EvElement;
-    end else begin
-      candidate[SrcMarch].kind = EvReadable;
-    end
 
-    record[SrcMarch]       = '0;
-    record[SrcMarch].kind  = march_boot ? LogBoot : LogMarch;
-    record[SrcMarch].bank  = march_event_i.bank;
-    record[SrcMarch].spare = !march_boot && march_event_i.rpt.phys[PhysRowW-1];
-    record[SrcMarch].row   = march_event_i.rpt.row;
-    record[SrcMarch].count = LogCountW'(march_event_i.rpt.fail_count);
+    record[SrcMarch]             = '0;
+    record[SrcMarch].kind        = march_boot ? LogBoot : LogMarch;
+    record[SrcMarch].bank        = march_event_i.bank;
+    record[SrcMarch].spare       = !march_boot && march_event_i.rpt.phys[PhysRowW-1];
+    record[SrcMarch].row         = march_event_i.rpt.row;
+    record[SrcMarch].count       = LogCountW'(march_event_i.rpt.fail_count);
+  end
+
+  always_comb begin
+    candidate[SrcPair]          = '0;
+    candidate[SrcPair].kind     = EvPair;
+    candidate[SrcPair].bank     = pair_event_i.bank;
+    candidate[SrcPair].row      = pair_event_i.rpt.row;
+    candidate[SrcPair].phys     = pair_event_i.rpt.phys;
+    candidate[SrcPair].mask     = pair_event_i.rpt.fail_mask;
+    candidate[SrcPair].multi    = at_least_two(pair_event_i.rpt.fail_mask);
+    candidate[SrcPair].pair_set = pair_event_i.rpt.pair_set;
+    candidate[SrcPair].readable = (pair_event_i.rpt.r1_status != EccUncorr);
+
+    record[SrcPair]             = '0;
+    record[SrcPair].kind        = LogMarch;
+    record[SrcPair].bank        = pair_event_i.bank;
+    record[SrcPair].spare       = pair_event_i.rpt.phys[PhysRowW-1];
+    record[SrcPair].row         = pair_event_i.rpt.row;
+    record[SrcPair].count       = LogCountW'(pair_event_i.rpt.fail_count);
   end
 
   // Completions log their outcome later and carry the entry for it
@@ -357,13 +373,15 @@ module hf_diag_intake
   `HF_ASSERT(GrantOneHot_A, $onehot0(grant))
   `HF_ASSERT(GrantRequested_A, (grant & ~request) == '0)
   `HF_ASSERT(WorkConserving_A, (|request) == (|grant))
-  `HF_ASSERT(OverdueFirst_A, overdue_any |-> ((grant & overdue) != '0))
-  `HF_ASSERT(MarchOverdueFirst_A, overdue[SrcMarch] |-> grant[SrcMarch])
+  `HF_ASSERT(PairFirst_A, request[SrcPair] |-> grant[SrcPair])
+  `HF_ASSERT(OverdueFirst_A, overdue_any && !request[SrcPair] |-> ((grant & overdue) != '0))
   // An uncorrectable event is taken before any source that is not overdue
-  `HF_ASSERT(UncorrFirst_A, urgent_any && !overdue_any |-> ((grant & urgent) != '0))
+  `HF_ASSERT(UncorrFirst_A,
+             urgent_any && !overdue_any && !request[SrcPair] |-> ((grant & urgent) != '0))
 
-  // Every source with an event is taken within WaitBound cycles in which it
-  // may be taken. The count is the testbench's own and not the design's.
+  // Every source with an event is taken after at most WaitMax cycles in
+  // which it may be taken. The count is the testbench's own and not the
+  // design's.
   wait_t [NumSources-1:0] age_q;
 
   for (genvar s = 0; s < NumSources; s++) begin : g_age
@@ -380,6 +398,50 @@ module hf_diag_intake
     `HF_ASSERT(WaitBounded_A, age_q[s] < wait_t'(WaitBound))
   end
 
+  // An uncorrectable event at the head of its bank queue is taken after at
+  // most WaitMax cycles, whatever the other sources offer
+  for (genvar b = 0; b < NumBanks; b++) begin : g_ue_wait
+    wait_t ue_wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ue_wait_q <= '0;
+      end else if (!urgent[b] || grant[b]) begin
+        ue_wait_q <= '0;
+      end else if (ue_wait_q != wait_t'(WaitBound)) begin
+        ue_wait_q <= ue_wait_q + wait_t'(1);
+      end
+    end
+
+    `HF_ASSERT(UeIntakeBound_A, ue_wait_q <= wait_t'(WaitMax))
+  end
+
+  // The wait bound counts on pair reports of one bank being PairSpacing
+  // cycles apart or more
+  typedef logic [$clog2(PairSpacing + 1)-1:0] spacing_t;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_pair_spacing
+    logic     pair_seen_q;
+    spacing_t since_q;
+    logic     pair_taken;
+
+    assign pair_taken = grant[SrcPair] && (pair_event_i.bank == bank_t'(b));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pair_seen_q <= 1'b0;
+        since_q     <= '0;
+      end else if (pair_taken) begin
+        pair_seen_q <= 1'b1;
+        since_q     <= '0;
+      end else if (since_q != spacing_t'(PairSpacing)) begin
+        since_q <= since_q + spacing_t'(1);
+      end
+    end
+
+    `HF_ASSERT(PairSpacing_A, pair_taken && pair_seen_q |-> since_q >= spacing_t'(PairSpacing - 1))
+  end
+
   // The March, remap, software and scrub requesters hold their offer until
   // taken. Bank heads are exempt: an uncorrectable event may displace a
   // queued one.
@@ -387,6 +449,9 @@ module hf_diag_intake
              (march_event_valid_i && !march_event_ready_o) |=> (march_event_valid_i && $stable
              (march_event_i)))
   `HF_ASSERT(AllocHeld_A, (alloc_valid_i && !alloc_ready_o) |=> (alloc_valid_i && $stable(alloc_i)))
+  `HF_ASSERT(PairHeld_A,
+             (pair_event_valid_i && !pair_event_ready_o) |=> (pair_event_valid_i && $stable
+             (pair_event_i)))
   `HF_ASSERT(ScrubHeld_A,
              (scrub_event_valid_i && !scrub_event_ready_o) |=> (scrub_event_valid_i && $stable
              (scrub_event_i)))

@@ -13,19 +13,33 @@ package hf_diag_pkg;
 
   localparam int unsigned DiagEntries = 32;
 
-  // Intake requesters: bank FIFOs, hf_tmarch, remap completions, software,
-  // hf_scrub
+  // Intake requesters: bank FIFOs, hf_tmarch pass and boot reports, remap
+  // completions, software, hf_scrub, hf_tmarch pair reports
   localparam int unsigned SrcMarch = NumBanks;
   localparam int unsigned SrcDoneBase = NumBanks + 1;
   localparam int unsigned SrcAlloc = 2 * NumBanks + 1;
   localparam int unsigned SrcScrub = 2 * NumBanks + 2;
-  localparam int unsigned NumSources = 2 * NumBanks + 3;
+  localparam int unsigned SrcPair = 2 * NumBanks + 3;
+  localparam int unsigned NumSources = 2 * NumBanks + 4;
 
-  // Intake wait bound: a source that has waited OverdueAfter cycles goes
-  // ahead of uncorrectable events, so no source waits WaitBound cycles
+  // Intake wait bound. Pair reports go first, at most one per bank in any
+  // PairSpacing cycles. A source that has waited OverdueAfter cycles goes
+  // ahead of uncorrectable events and is served after at most every other
+  // overdue source once, so it waits OverdueAfter + OverdueOthers cycles
+  // plus the pair reports taken in between, WaitMax in all.
   localparam int unsigned OverdueAfter = 8;
-  localparam int unsigned WaitBound = 40;
+  localparam int unsigned PairSpacing = 24;
+  localparam int unsigned OverdueOthers = NumSources - 2;
+  localparam int unsigned PairGrantsMax = 2 * NumBanks;
+  localparam int unsigned WaitMax = OverdueAfter + OverdueOthers + PairGrantsMax;
+  localparam int unsigned WaitBound = WaitMax + 1;
   localparam int unsigned WaitW = $clog2(WaitBound + 1);
+
+  // Cycles from the intake taking the event that asks for a pair to the pair
+  // offered to its bank, and from a multi-fault pair report taken to its
+  // repair command accepted, for a bank with nothing pending before them
+  localparam int unsigned PairIssueMax = 6;
+  localparam int unsigned DispatchMax = 9;
 
   // Unrepaired entries are replaced only while this many are held
   localparam int unsigned RecordsKept = 16;
@@ -45,8 +59,7 @@ package hf_diag_pkg;
     EvReadable = 4'd0,  // host read corrected, or element report without bits
     EvUncorr   = 4'd1,  // host, RMW or scrub read uncorrectable
     EvElement  = 4'd2,  // transparent element with a failing bit
-    EvDiag     = 4'd3,  // first diagnostic element of a pair
-    EvDiagLast = 4'd4,  // second diagnostic element of a pair
+    EvPair     = 4'd3,  // merged report of a diagnostic pair
     EvBoot     = 4'd5,  // failing boot read of a home row
     EvDone     = 4'd6,  // remap completion
     EvAlloc    = 4'd7,  // software allocation

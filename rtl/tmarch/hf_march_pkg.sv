@@ -20,6 +20,10 @@ package hf_march_pkg;
   localparam int unsigned WordW = RowW + BankW;
   localparam int unsigned BootFifoDepth = 2;
 
+  // Diagnostic pair: cycles from element 0's close to element 1's first
+  // access that the bank may spend on held beats
+  localparam int unsigned PairChainGap = 2;
+
   typedef logic [FailCountW-1:0] fail_count_t;
   typedef logic [MarchIntervalW-1:0] interval_t;
   typedef logic [PassCountW-1:0] pass_count_t;
@@ -40,7 +44,7 @@ package hf_march_pkg;
   typedef struct packed {
     row_t row;
     logic second;
-    logic diag;    // requested by diagnosis, always reported
+    logic diag;    // element of a diagnostic pair
   } elem_cmd_t;
 
   typedef struct packed {
@@ -52,7 +56,7 @@ package hf_march_pkg;
     fail_count_t fail_count;  // bits set in fail_mask
     fail_count_t count0;      // expected 0, read 1
     fail_count_t count1;      // expected 1, read 0
-    ecc_status_e r1_status;
+    ecc_status_e r1_status;   // of element 0 in a pair report
     logic        pair_set;    // fault table written with the first two failing bits
   } elem_rpt_t;
 
@@ -70,12 +74,6 @@ package hf_march_pkg;
     bank_t         bank;
     elem_rpt_t     rpt;
   } march_event_t;
-
-  // Diagnostic element pair on one word
-  typedef struct packed {
-    bank_t bank;
-    row_t  row;
-  } diag_req_t;
 
   // ==========================================================================
   // Status

@@ -38,6 +38,9 @@ module hf_tmarch
     input  logic      [NumBanks-1:0] elem_rpt_valid_i,
     input  elem_rpt_t [NumBanks-1:0] elem_rpt_i,
     output logic      [NumBanks-1:0] elem_rpt_ready_o,
+    input  logic      [NumBanks-1:0] pair_rpt_valid_i,
+    input  elem_rpt_t [NumBanks-1:0] pair_rpt_i,
+    output logic      [NumBanks-1:0] pair_rpt_ready_o,
 
     // Remap units
     output logic   [NumBanks-1:0] retire_valid_o,
@@ -45,13 +48,13 @@ module hf_tmarch
     output logic                  remap_hold_o,
     output logic                  pass_start_o,
 
-    // Diagnosis
-    input  logic         diag_req_valid_i,
-    input  diag_req_t    diag_req_i,
-    output logic         diag_req_ready_o,
+    // Diagnosis: pass reports and boot events, and merged pair reports
     output logic         event_valid_o,
     output march_event_t event_o,
     input  logic         event_ready_i,
+    output logic         pair_event_valid_o,
+    output march_event_t pair_event_o,
+    input  logic         pair_event_ready_i,
 
     // Status
     output logic        boot_done_o,
@@ -279,21 +282,14 @@ module hf_tmarch
   elem_cmd_t   offer_cmd_q;
   logic        offer_pass_end_q;
   logic        offer_take;
-  logic        load_diag;
   logic        load_pass;
-  logic        diag_valid_q;
-  logic        diag_second_q;
-  diag_req_t   diag_q;
   word_t       word_q;
   logic        second_q;
   logic        pass_start_q;
   pass_count_t pass_count_q;
 
   assign offer_take = offer_valid_q && elem_ready_i[offer_bank_q];
-  assign load_diag = !offer_valid_q && diag_valid_q;
-  assign load_pass = !offer_valid_q && !diag_valid_q && pass_due;
-
-  assign diag_req_ready_o = init_done_o && !diag_valid_q;
+  assign load_pass  = !offer_valid_q && pass_due;
 
   // Counts down from the interval loaded at each start
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,22 +299,6 @@ module hf_tmarch
       timer_q <= limit_q;
     end else if (timer_q != '0) begin
       timer_q <= timer_q - interval_t'(1);
-    end
-  end
-
-  // Diagnostic pair: both elements on one word, ahead of the pass
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      diag_valid_q  <= 1'b0;
-      diag_second_q <= 1'b0;
-      diag_q        <= '0;
-    end else if (diag_req_valid_i && diag_req_ready_o) begin
-      diag_valid_q  <= 1'b1;
-      diag_second_q <= 1'b0;
-      diag_q        <= diag_req_i;
-    end else if (load_diag) begin
-      diag_valid_q  <= !diag_second_q;
-      diag_second_q <= 1'b1;
     end
   end
 
@@ -343,12 +323,7 @@ module hf_tmarch
         end
       end
 
-      if (load_diag) begin
-        offer_valid_q    <= 1'b1;
-        offer_bank_q     <= diag_q.bank;
-        offer_cmd_q      <= '{row: diag_q.row, second: diag_second_q, diag: 1'b1};
-        offer_pass_end_q <= 1'b0;
-      end else if (load_pass) begin
+      if (load_pass) begin
         offer_valid_q    <= 1'b1;
         offer_bank_q     <= word_q[BankW-1:0];
         offer_cmd_q      <= '{row: word_q[WordW-1:BankW], second: second_q, diag: 1'b0};
@@ -502,22 +477,85 @@ module hf_tmarch
   assign event_o       = event_q;
 
   // ==========================================================================
+  // Pair reports
+  // ==========================================================================
+
+  // Merged pair reports have a register of their own and the top level of
+  // the diagnosis intake, so no pass report or boot event delays them. Banks
+  // with a report take turns.
+  logic         [NumBanks-1:0] pair_pick;
+  rr_t                         pair_rr_q;
+  rr_t                         pair_index;
+  elem_rpt_t                   pair_rpt_pick;
+  logic                        pair_load;
+  logic                        pair_valid_q;
+  march_event_t                pair_q;
+
+  assign pair_pick = rr_pick(pair_rpt_valid_i, pair_rr_q);
+  assign pair_load = (pair_rpt_valid_i != '0) && (!pair_valid_q || pair_event_ready_i);
+
+  always_comb begin
+    pair_index    = '0;
+    pair_rpt_pick = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      pair_index    = pair_index | (pair_pick[b] ? rr_t'(b) : '0);
+      pair_rpt_pick = pair_rpt_pick | (pair_pick[b] ? pair_rpt_i[b] : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+      pair_rr_q    <= '0;
+    end else begin
+      if (pair_load) begin
+        pair_valid_q <= 1'b1;
+        pair_rr_q    <= pair_index + rr_t'(1);
+      end else if (pair_event_ready_i) begin
+        pair_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_load) begin
+      pair_q <= '{origin: MarchElement, bank: bank_t'(pair_index), rpt: pair_rpt_pick};
+    end
+  end
+
+  assign pair_rpt_ready_o   = pair_load ? pair_pick : '0;
+  assign pair_event_valid_o = pair_valid_q;
+  assign pair_event_o       = pair_q;
+
+  // ==========================================================================
   // Element statistics
   // ==========================================================================
 
+  // The intake takes at most one of the two registers in a cycle
+  logic         pass_taken;
+  logic         pair_taken;
   logic         element_taken;
+  // verilator lint_off UNUSEDSIGNAL
+  // The statistics keep the row, the count and the first-read status
+  elem_rpt_t    taken;
+  // verilator lint_on UNUSEDSIGNAL
+  bank_t        taken_bank;
   logic         fail_pulse_q;
   march_last_t  last_q;
   march_class_e last_class;
 
-  assign element_taken = event_valid_q && event_ready_i && (event_q.origin == MarchElement);
+  assign pass_taken    = event_valid_q && event_ready_i && (event_q.origin == MarchElement);
+  assign pair_taken    = pair_valid_q && pair_event_ready_i;
+  assign element_taken = pass_taken || pair_taken;
+  assign taken         = pair_taken ? pair_q.rpt : event_q.rpt;
+  assign taken_bank    = pair_taken ? pair_q.bank : event_q.bank;
 
   always_comb begin
-    if (event_q.rpt.fail_count >= fail_count_t'(2)) begin
+    if (taken.fail_count >= fail_count_t'(2)) begin
       last_class = ClassMulti;
-    end else if (event_q.rpt.r1_status == EccUncorr) begin
+    end else if (taken.r1_status == EccUncorr) begin
       last_class = ClassUncorr;
-    end else if (event_q.rpt.fail_count != '0) begin
+    end else if (taken.fail_count != '0) begin
       last_class = ClassSingle;
     end else begin
       last_class = ClassNone;
@@ -529,14 +567,9 @@ module hf_tmarch
       fail_pulse_q <= 1'b0;
       last_q       <= '0;
     end else begin
-      fail_pulse_q <= element_taken && (event_q.rpt.fail_count != '0);
+      fail_pulse_q <= element_taken && (taken.fail_count != '0);
       if (element_taken) begin
-        last_q <= '{
-            cls: last_class,
-            count: event_q.rpt.fail_count,
-            row: event_q.rpt.row,
-            bank: event_q.bank
-        };
+        last_q <= '{cls: last_class, count: taken.fail_count, row: taken.row, bank: taken_bank};
       end
     end
   end
@@ -572,17 +605,67 @@ module hf_tmarch
   `HF_ASSERT(ElemHold_A, (elem_valid_o & ~elem_ready_i) != '0 |=> $stable(elem_valid_o) && $stable
                          (elem_o))
   `HF_ASSERT(ElemAfterInit_A, (elem_valid_o != '0) |-> init_done_o)
-  `HF_ASSERT(DiagReqHold_A, diag_req_valid_i && !diag_req_ready_o |=> diag_req_valid_i && $stable
-                            (diag_req_i))
   `HF_ASSERT(EventHold_A, event_valid_o && !event_ready_i |=> event_valid_o && $stable(event_o))
+  `HF_ASSERT(PairEventHold_A,
+             pair_event_valid_o && !pair_event_ready_i |=> pair_event_valid_o && $stable
+             (pair_event_o))
+  `HF_ASSERT(OneTaken_A, !(pass_taken && pair_taken))
+  `HF_ASSERT(PairPickOneHot_A, pair_load |-> $onehot(pair_pick))
+  `HF_ASSERT(PairEventMerged_A,
+             pair_event_valid_o |-> pair_event_o.rpt.diag && pair_event_o.rpt.second)
+  `HF_ASSERT(PassEventNoPair_A,
+             event_valid_o && (event_o.origin == MarchElement) |-> !event_o.rpt.diag)
   `HF_ASSERT(OneEventSource_A, $onehot0(boot_fail_ready | elem_rpt_ready_o))
   `HF_ASSERT(PickOneHot_A, stage_load |-> $onehot(pick))
   `HF_ASSERT(PassSpacing_A, load_pass |=> !load_pass [* MinInterval - 1])
   `HF_ASSERT(HoldWhileSpares_A, (retire_valid_o != '0) |-> remap_hold_o)
-  `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, elem_valid_o, event_valid_o, diag_req_ready_o,
-                                  elem_rpt_ready_o, pass_start_o})
+  `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, elem_valid_o, event_valid_o, pair_event_valid_o,
+                                  elem_rpt_ready_o, pair_rpt_ready_o, pass_start_o})
 
-  `HF_COVER(DiagPair_C, load_diag && diag_second_q)
+  for (genvar b = 0; b < NumBanks; b++) begin : g_pair_check
+    `HF_ASSERT(PairRptHold_A,
+               pair_rpt_valid_i[b] && !pair_rpt_ready_o[b] |=> pair_rpt_valid_i[b] && $stable(
+                   pair_rpt_i[b]
+               ))
+  end
+
+  // A merged report is offered by its engine two cycles after element 1's
+  // close, and the intake takes it at most PairReportMax cycles after that
+  // close: it waits in turn behind the reports of the seven other banks for
+  // the pair register, and the intake takes the register in the cycle it is
+  // offered. The count is the testbench's own.
+  localparam int unsigned PairReportDelay = 2;
+  localparam int unsigned PairReportMax = PairReportDelay + NumBanks;
+  localparam int unsigned ReportAgeW = $clog2(PairReportMax + 2);
+
+  typedef logic [ReportAgeW-1:0] report_age_t;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_pair_report
+    logic        waiting_q;
+    report_age_t age_q;
+    logic        taken_here;
+
+    assign taken_here = pair_taken && (pair_q.bank == bank_t'(b));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiting_q <= 1'b0;
+        age_q     <= '0;
+      end else if (pair_rpt_valid_i[b] && !waiting_q) begin
+        waiting_q <= 1'b1;
+        age_q     <= report_age_t'(PairReportDelay + 1);
+      end else if (taken_here) begin
+        waiting_q <= 1'b0;
+      end else if (waiting_q && (age_q != '1)) begin
+        age_q <= age_q + report_age_t'(1);
+      end
+    end
+
+    `HF_ASSERT(PairReportBound_A, waiting_q |-> age_q <= report_age_t'(PairReportMax))
+  end
+
+  `HF_COVER(PairAheadOfPass_C, pair_taken && event_valid_o)
+  `HF_COVER(PairReportsTwoBanks_C, $countones(pair_rpt_valid_i) > 1)
   `HF_COVER(PassWrap_C, offer_take && offer_pass_end_q)
   `HF_COVER(BootEvent_C, event_valid_o && event_ready_i && (event_o.origin == MarchBoot))
   `HF_COVER(EventStall_C, event_valid_o && !event_ready_i && (source != '0))
