@@ -561,14 +561,15 @@ spare with no faulty cell (case 5, decision 3).
 7.1 Element engine
 ==================
 
-``hf_march_elem`` in each bank runs one element at a time on ``MntMarch``.
-Each element has two variants. With E the even bits and O the odd bits of
-the 72-bit codeword, element 0 writes B xor O, B xor all ones, B xor E and
-the restore value, and element 1 writes B xor E, B xor all ones, B xor O and
-the restore value. A read follows every write. Neighbouring bits have
-opposite parity, so each pair sees every transition of either bit with the
-other held at either value, which idempotent, inversion and state coupling
-faults need.
+``hf_march_elem`` in each bank runs one element at a time on ``MntMarch``,
+either a transparent pass element from hf_tmarch or one of the two elements
+of a diagnostic pair from hf_diag. Each element has two variants. With E the
+even bits and O the odd bits of the 72-bit codeword, element 0 writes B xor
+O, B xor all ones, B xor E and the restore value, and element 1 writes B xor
+E, B xor all ones, B xor O and the restore value. A read follows every
+write. Neighbouring bits have opposite parity, so each pair sees every
+transition of either bit with the other held at either value, which
+idempotent, inversion and state coupling faults need.
 
 R1 passes L at slot 0 with ``first`` and ``lock`` set, on the row the lookup
 gives. The base B is the raw R1 word taken from the S tap at slot 2, where it
@@ -580,13 +581,65 @@ polarity. The R1 status is known at slot 3 and registered by slot 4, in time
 for the restore at slot 8. The engine closes at slot 11 after its last
 compare and, when two or more bits failed, writes the fault table in the
 same cycle with p < q the two lowest failing bits. The host is therefore held
-12 cycles at most. The engine then offers its report and takes no new
-element until it is taken, so the March stalls rather than drops.
+12 cycles at most. The close registers the failing bits, and the counts by
+polarity follow in the next cycle, so the engine can start its next element
+in the close cycle. A pass element with a failing bit is reported through
+the pass report register, and the engine takes no new pass element while
+that register or the count stage holds a pass report, so the March stalls
+rather than drops.
 
 The restore value is the corrected codeword when R1 was correctable (single
 bit or listed pair) and B otherwise (decision 4). The plan always restored B.
 A soft flip in B next to a no-rise cell then left two errors in a word that
 had been correctable (case 6, design rule S-4).
+
+A diagnostic pair arrives on ``pair_valid_i`` and ``pair_row_i`` and is held
+from the handshake until its report is taken, and ``pair_ready_o`` is low
+for that time. The engine starts element 0 in the cycle it takes the
+pair when it is idle. A pass element whose first read has not passed L is
+parked: its request is replaced by element 0's, and it starts again, with a
+new lock count, after the pair. A pass element that holds the lock runs to
+its close, and element 0 is offered in that close cycle with ``chain`` set.
+Element 1 follows element 0 in the same way, offered with ``chain`` set from
+element 0's close cycle. Both elements set ``repair`` on every request.
+
+Element 1 accumulates its failing bits on top of element 0's, so its close
+sees the merged mask. Element 0 writes the fault table when it alone failed
+two or more bits, and element 1 writes it from the merged mask when element
+0 did not, with p < q the two lowest bits of both elements. The pair is
+therefore listed before the word is released. The pair has one report, with
+``diag`` and ``second`` set, the merged mask, its counts by expected
+polarity, the status of element 0's R1, and ``pair_set`` when either element
+wrote the table. It goes through the pair report register, separate from the
+pass report register, so a pass report that waits never delays a pair.
+
+The table below gives the cycles of a pair, counted from the pair taken by
+the engine and from element 0's first access, with the assertion of each.
+
++------------------------------------------+-------------------+----------------------+
+| Interval                                 | Cycles            | Assertion            |
++==========================================+===================+======================+
+| pair taken to element 0's first request  | 1                 | ``PairStartBound_A`` |
+| offered, engine idle or pass element     |                   |                      |
+| parked                                   |                   |                      |
++------------------------------------------+-------------------+----------------------+
+| the same, behind a pass element that     | 11 at most        | ``PairStartBound_A`` |
+| holds the lock or takes it in that cycle |                   |                      |
++------------------------------------------+-------------------+----------------------+
+| element 0's first access to element 1's  | 22 + chain wait   | ``PairLength_A``     |
+| close                                    |                   |                      |
++------------------------------------------+-------------------+----------------------+
+| element 1's close to its report offered  | 2                 | ``PairRptAtClose_A`` |
+| by the engine                            |                   |                      |
++------------------------------------------+-------------------+----------------------+
+
+The chain wait is the number of cycles from element 0's close to element
+1's first access, which the arbitration bounds (section 4.2). Behind a pass
+element the start takes longer, but that element is then the only sequence
+open in the bank, so the pair's first access follows its close as a chain.
+The arbitration still takes a first request of the owner in its close cycle
+as a step of the closing sequence, so hf_bank passes a chained request on
+from the cycle after the close.
 
 7.2 Pass scheduler
 ==================
@@ -594,14 +647,19 @@ had been correctable (case 6, design rule S-4).
 hf_tmarch starts one element every ``MARCH_CTRL.INTERVAL`` cycles (16 at the
 least) while ``ENABLE`` is set and ``INIT_DONE`` has risen. Word w is row w
 div 8 of bank w mod 8, computed with shifts, and each word gets element 0
-and then element 1. Diagnostic pairs from hf_diag wait in a one-entry queue
-and go ahead of the pass, both elements back to back on one word, whatever
-``ENABLE`` says. A pair enters the offer register only when it is empty, so
-it can wait for two pass elements of its bank, one in the engine and one in
-the register. Diagnostic elements set ``repair`` on their requests (section
-4.5). Each pass start pulses ``pass_start`` to every hf_remap, and the end
-of a pass advances ``PASS_COUNT``. Element reports go to hf_diag in order,
-and each taken report drives ``MARCH_FAIL_COUNT`` and ``DIAG_LAST``.
+and then element 1. Each pass start pulses ``pass_start`` to every hf_remap,
+and the end of a pass advances ``PASS_COUNT``. Diagnostic pairs do not pass
+through hf_tmarch, because hf_diag sends them to each bank's engine
+directly (section 9.3), whatever ``ENABLE`` says.
+
+Reports go to hf_diag on two ports. Pass reports and boot events share one,
+through the pick and count stages of the boot events. Merged pair reports
+take a register of their own, loaded from the banks in turn, and have the
+top level of the diagnosis intake (section 9.1). A pair report is therefore
+offered to the intake one cycle after the engine offers it, or up to 7
+cycles later when every other bank offers one first. Each report taken on
+either port drives ``MARCH_FAIL_COUNT`` and ``DIAG_LAST``, and the intake
+takes at most one of them in a cycle.
 
 A transparent pass covers every logical word (home rows in service and
 mapped spares) and, through the remap retests, every free spare. Retired
@@ -801,36 +859,48 @@ The table below gives the nets of hf_scrub at the top level.
 9.1 Intake
 ==========
 
-hf_diag takes one event per cycle from 19 sources: the eight bank event
-queues, hf_tmarch (element reports and boot events), the eight remap
-completions, the software allocation from hf_regs and hf_scrub. Every source
-except the bank queues holds its offer until it is taken, so the intake
-itself drops nothing.
+hf_diag takes one event per cycle from 20 sources: the eight bank event
+queues, hf_tmarch (pass reports and boot events on one port, merged pair
+reports on another), the eight remap completions, the software allocation
+from hf_regs and hf_scrub. Every source except the bank queues holds its
+offer until it is taken, so the intake itself drops nothing.
 
 Each source has a wait counter that counts the cycles in which it requests
 without a grant. It saturates at 8 and clears on a grant or when the offer
 goes away. The levels below are served in order, and the first level with a
-member wins. Each level has a round-robin arbiter with its own pointer.
+member wins. Levels 1 to 3 each have a round-robin arbiter with its own
+pointer.
 
 =====  ====================================================================
 Level  Members
 =====  ====================================================================
-1      overdue sources, whose counter stands at 8, the March first
+0      the pair report port of hf_tmarch
+1      overdue sources, whose counter stands at 8
 2      uncorrectable events: bank heads with an uncorrectable status and
        scrub reads found uncorrectable
 3      every request
 =====  ====================================================================
 
-The March is taken as soon as it is overdue, so it waits 8 cycles at most,
-which keeps the reports of a diagnostic pair within the repair budget of
-section 12. Any other source becomes overdue after 8 cycles. The overdue
-round robin then serves at most the 17 other sources before it, and the
-March, which needs 8 cycles of waiting between two overdue grants, at most 3
-times in that window. No source therefore waits more than 28 cycles, within
-the 40 of the interface specification (section 8.2). The overdue flags come
-from registered counters compared with a constant, so the bound adds one
-gate level ahead of the intake register. ``WaitBounded_A`` checks the bound
-with a counter of its own for every source.
+A pair report is taken in the cycle it is offered, so it never waits at the
+intake. Each bank runs one pair at a time, and its next pair is requested
+only after the intake has taken the report of the one before, so two pair
+reports of one bank are at least 24 cycles apart (``PairSpacing_A``). Level
+0 therefore takes at most 8 grants in any 24 cycles, and at most 16 in any
+48.
+
+Any other source becomes overdue after 8 cycles of waiting. The overdue
+round robin then serves at most the 18 other sources of levels 1 to 3 once
+each before it. Counting the pair reports taken in between, it is taken
+within the first 35 cycles after it became overdue, because 35 cycles hold
+at most 16 pair reports (two per bank) and leave 19 grants for the overdue
+sources. No source therefore waits more than 8 + 18 + 16 = 42 cycles, the
+bound of the interface specification (section 8.2). The same holds for an
+uncorrectable event at the head of a bank queue, whose level 2 can only
+shorten its wait. The overdue flags come from registered counters compared
+with a constant, so the bound adds one gate level ahead of the intake
+register. ``WaitBounded_A`` checks the 42 cycles with a counter of its own
+for every source, and ``UeIntakeBound_A`` for every uncorrectable bank head,
+counted from the cycle in which it is at the head.
 
 The March and the software allocation request only while the room flags of
 the CAM allow (section 9.2). Their counters hold while they are held back,
@@ -842,12 +912,10 @@ physical row, mask of failing bits and a kind, as the table below gives.
 ==============  ==========================================================
 Kind            Source
 ==============  ==========================================================
-``EvReadable``  corrected host or partial-write read, or a diagnostic
-                element without failing bits
+``EvReadable``  corrected host or partial-write read
 ``EvUncorr``    uncorrectable host, partial-write or scrub read
 ``EvElement``   transparent element with a failing bit
-``EvDiag``      first element of a diagnostic pair
-``EvDiagLast``  second element of a diagnostic pair
+``EvPair``      merged report of a diagnostic pair
 ``EvBoot``      failing boot read of a home row
 ``EvDone``      remap completion
 ``EvAlloc``     software allocation
@@ -868,16 +936,18 @@ contents, so back-to-back events on one word never make two entries.
 An entry holds the physical row, the mask of distinct failing bits proven on
 it (so the count is exact), a class (hard single, hard multi, pair owed,
 unrepaired) and a state (idle, diagnostic pair wanted, pair running, repair
-pending, repair dispatched, held until readable). Reports of the two elements
-of a word merge into one mask. When a merge reaches a second bit and the
-element has not listed the pair, hf_diag sets the bank's fault table with the
-two lowest bits.
+pending, repair dispatched, held until readable). Reports of the two
+transparent elements of a word merge into one mask, and a diagnostic pair
+arrives already merged. When a merge reaches a second bit and the report has
+not listed the pair, hf_diag sets the bank's fault table with the two lowest
+bits.
 
 An uncorrectable read of a word without a fault-table entry, from the host or
 the scrub, puts the entry in the pair-wanted state (design rule S-1,
 integrated as the diagnostic pair). A recurring scrub error does the same for
 a new or idle entry, and releases a repair held until the word is readable.
-The class then comes from the bits the pair proves: two or more make a
+The merged pair report ends the pair-running state, and the class comes
+from the bits the pair proves: two or more make a
 multi-fault repair with the pair already listed, one a single-fault repair
 once the word is readable, and none no repair. For a mapped word the pair
 runs on the spare, and proven bits make a re-home. A completion that reports
@@ -912,10 +982,11 @@ registers two room flags for the intake. ``room`` is set while more than 4
 entries are free, idle or pending single-fault repairs that are not software
 allocations, unrepaired entries left out, or while 16 or more unrepaired
 entries are held. The margin covers the events already between the
-arbiter and the update stage. ``march_room`` is also set while a diagnostic
-pair runs or a multi-fault repair is held, because the report that either
-needs can sit behind the stalled one. A March report can then find no room,
-and it is deferred.
+arbiter and the update stage. ``march_room`` is also set while a
+multi-fault repair is held, because the report it needs can sit behind the
+stalled one. A March report can then find no room, and it is deferred. Pair
+reports always find their entry, which waits for them and cannot be
+replaced, so they never wait for room.
 
 9.3 Policy and dispatch
 =======================
@@ -926,31 +997,62 @@ single-fault word that the remap reports unrepaired is left to ECC without a
 count. Software allocations are dispatched whatever the policy and never as a
 re-home. The policy and ``boot_done`` are registered, so a change acts from
 the decision after the next cycle. hf_diag dispatches one repair per bank at
-a time, multi-fault entries first, and frees the entry on completion. A
-completion for a word whose home row meanwhile proved multi-fault marks the
-remap entry not cancellable.
+a time, multi-fault entries first and then by age, and frees the entry on
+completion. Banks dispatch independently, so up to eight commands can leave
+in one cycle. A completion for a word whose home row meanwhile proved
+multi-fault marks the remap entry not cancellable.
 
-Dispatch takes two cycles. In the first, the candidates (pending, allowed by
-the policy, bank free, not under update and not open to replacement by the
-event in lookup) give the oldest one, multi-fault first, and it is
-registered. In the second, the registered choice is dispatched if it is
-still a candidate, and its row and class are multiplexed into the bank's
-command register. A choice that lost its place in between is dropped, and
-the entry being dispatched is left out of the choice made in the same cycle.
-This keeps the age compare and the command multiplexer, which together made
-the longest path of the design, in separate cycles, at the cost of one cycle
-against the 256-cycle repair bound. Diagnostic pair requests are chosen a cycle ahead in
-the same way.
+Dispatch takes two cycles. In the first, each bank chooses among its
+candidates (pending, allowed by the policy, bank free, not held by the
+update stage and not open to replacement by the event in lookup) the oldest
+one, multi-fault first, and the choice is registered. In the second, the
+registered choice is dispatched if it is still a candidate, and its row and
+class are multiplexed into the bank's command register. A choice that lost
+its place in between is dropped, and the entry being dispatched is left out
+of the choice made in the same cycle. This keeps the age compare and the
+command multiplexer, which together made the longest path of the design, in
+separate cycles. Entries are compared by age only with entries of their own
+bank. The update stage holds an entry back only while it merges an event
+that can rewrite a pending entry (a March report, a software allocation, or
+an uncorrectable read of a single-fault word), so the corrected reads of a
+word listed in the fault table never delay its repair.
 
-Pair requests go to the oldest entry that wants a pair and is not under
-update. An entry that asks for a pair again after its allocation becomes the
-youngest in the same cycle, as a new entry does, so the age order is the
-order of the requests and an entry is picked before 31 others. An entry
-under update in the cycle of the choice is passed over for that choice,
-because its state may change at the same edge. ``PairWaitBounded_A`` counts,
-for every entry that wants a pair, the pairs of other entries picked while
-it waits, leaving out those that passed it over, and fails when the count
-reaches ``PairWaitBound`` (32).
+Diagnostic pairs are requested per bank, one at a time, on ``pair_valid_o``
+and ``pair_row_o`` with ``pair_ready_i`` from the bank's element engine. A
+bank's pair is running from its pick until the intake takes its merged
+report, and no other pair of that bank is picked meanwhile. Each bank
+chooses the oldest of its entries that want a pair, a cycle ahead of the
+pick, in the same way as for repairs. An entry that asks for a pair again
+after its allocation becomes the youngest in the same cycle, as a new entry
+does, so the age order is the order of the requests and an entry is picked
+before 31 others of its bank. Only a March report merged into the entry in
+the cycle of the pick can change its state at the same edge, so only that
+passes it over. ``PairWaitBounded_A`` counts, for every entry that wants a
+pair, the pairs of other entries of its bank picked while it waits, leaving
+out those that passed it over, and fails when the count reaches
+``PairWaitBound`` (32). ``PairPickNotRewritten_A`` and
+``DispatchNotRewritten_A`` check that no pick meets a write of its entry.
+
+The table below gives the cycles from the intake grant of an event to the
+request it leads to, for a bank with no earlier pair or repair pending.
+
++--------------------------------------+--------+---------+----------------------+
+| From, to                             | Cycles | At most | Assertion            |
++======================================+========+=========+======================+
+| grant of the event that asks for a   | 5      | 6       | ``PairIssueBound_A`` |
+| pair to the pair offered to its bank |        |         |                      |
++--------------------------------------+--------+---------+----------------------+
+| grant of a merged pair report with   | 5      | 9       | ``DispatchBound_A``  |
+| two or more bits to the repair       |        |         |                      |
+| command accepted                     |        |         |                      |
++--------------------------------------+--------+---------+----------------------+
+
+Both paths take the intake register, the lookup and the update stage, the
+registered choice and the pick, and the request register. A pair pick loses
+one cycle when a March report of the word is merged in the cycle of the
+pick. A repair loses two cycles when its entry is held in the cycle of the
+pick, because the entry is left out of the next choice, and two more when a
+fault-table set of the bank from diagnosis is under way.
 
 9.4 Error-log records
 =====================
@@ -959,15 +1061,15 @@ The intake builds an error-log record beside every event, with the kind,
 bank, row, spare flag, bit and syndrome of the interface specification
 (section 9.5). The lowest failing bit of a March or boot report is found
 after the intake register, from the event mask, to keep the priority tree
-out of the arbiter. The record then follows its event through the lookup and
-update stages. In the cycle after the update stage, port 0 carries the record
-of the event, and port 1 the record of its outcome (``REPAIRED`` with the
-remap entry, ``UNREPAIRED`` or ``DEFERRED``). One event has at most one
-outcome, so the two ports never need to wait, and records leave in intake
-order with port 0 ahead of port 1 in a cycle. Completions and software
-allocations have no record of their own and only an outcome. The counter
-pulses ``repair_done``, ``unrepaired`` and ``deferred`` leave in the same
-cycle as the records.
+out of the arbiter. A diagnostic pair has one record, with the merged count.
+The record then follows its event through the lookup and update stages. In
+the cycle after the update stage, port 0 carries the record of the event,
+and port 1 the record of its outcome (``REPAIRED`` with the remap entry,
+``UNREPAIRED`` or ``DEFERRED``). One event has at most one outcome, so the
+two ports never need to wait, and records leave in intake order with port 0
+ahead of port 1 in a cycle. Completions and software allocations have no
+record of their own and only an outcome. The counter pulses ``repair_done``,
+``unrepaired`` and ``deferred`` leave in the same cycle as the records.
 
 ------------------------------------------
 10 Registers, error log and interrupt
@@ -1266,7 +1368,7 @@ the section that now holds it.
 |                                | (4.9)                          |                        |
 +--------------------------------+--------------------------------+------------------------+
 | Uncorrectable events always    | sources waiting 8 cycles go    | completions and the    |
-| first at the intake (9.1)      | first, 40-cycle bound (9.1)    | March starved by a     |
+| first at the intake (9.1)      | first, 42-cycle bound (9.1)    | March starved by a     |
 |                                |                                | flood of uncorrectable |
 |                                |                                | reads                  |
 +--------------------------------+--------------------------------+------------------------+

@@ -512,6 +512,11 @@ wherever requests can meet.
 |                                  | re-home) take the lock without waiting for host beats, |
 |                                  | because they lie on the 256-cycle repair path.         |
 +----------------------------------+--------------------------------------------------------+
+| Diagnostic pair and transparent  | The pair goes first, unless the pass element has       |
+| pass element of one bank         | already locked its word and then finishes first. A     |
+|                                  | pass element that had not locked its word runs after   |
+|                                  | the pair.                                              |
++----------------------------------+--------------------------------------------------------+
 | Host write and March element on  | The write lands after the element's restore, so the    |
 | the locked word                  | word holds the written data afterwards. A read that    |
 |                                  | waited returns the word as restored, never a test      |
@@ -679,8 +684,10 @@ how each finding is handled.
 |                                | has a free entry, otherwise left to ECC.                 |
 +--------------------------------+----------------------------------------------------------+
 | Uncorrectable host read or     | A diagnostic pair (both elements, back to back, ahead of |
-| partial-write read of an       | the transparent pass) runs on the word first. With two   |
-| unmapped word                  | or more proven bits the word is repaired as multi-fault  |
+| partial-write read of an       | the transparent pass, reported once for both) runs on    |
+| unmapped word                  | the word first. With two or more proven bits, which the  |
+|                                | pair lists in the fault table before it releases the     |
+|                                | word, the word is repaired as multi-fault                |
 |                                | and migrates with corrected data. With one it is handled |
 |                                | as a single-fault word once it reads readable or is      |
 |                                | rewritten. With none it is not repaired and stays        |
@@ -721,13 +728,15 @@ mapped word whose home row is later proven multi-fault loses its
 cancellable flag. Each bank runs one repair at a time, and multi-fault words
 go before single-fault ones.
 
-Diagnostic pairs run one at a time and are requested in the order in which
-words asked for them. A word that asks for a pair therefore waits for at most
-31 pairs of other words. Not counted are pairs chosen in a cycle in which an
-event of the word itself was being merged into its entry, because the word is
-passed over for that one choice. The age of an entry, which also orders the
-replacement below, runs from its allocation or from its latest request for a
-pair.
+Each bank runs one diagnostic pair at a time, and pairs of different banks
+run at the same time. Within a bank, pairs are requested in the order in
+which words asked for them, so a word that asks for a pair waits for at most
+31 pairs of other words of its bank. Not counted are pairs chosen in a cycle
+in which a March report of the word itself was being merged into its entry,
+because the word is passed over for that one choice. The age of an entry,
+which also orders the replacement below, runs from its allocation or from
+its latest request for a pair. Repairs of one bank are dispatched
+multi-fault words first and then by age, and banks dispatch independently.
 
 A word whose pair proved no hard bit is flagged. Its later uncorrectable
 reads (host, partial-write or scrub) ask for no further pair, because the
@@ -765,23 +774,25 @@ uncorrectable read. A corrected event that finds the queue full is lost. Each
 lost event adds one to ``EVENT_DROP_COUNT``.
 
 Diagnosis takes one event a cycle from its sources: the eight bank event
-queues, the March (element reports and boot reads), the scrub, the eight
-remap completions and ``REMAP_ALLOC``. A source that has waited 8 cycles
-goes ahead of all others, and the March goes first among such sources.
-Otherwise uncorrectable events (host, partial-write and scrub reads) go
-first. Among the other sources of one level, each is taken in turn. Every
-source with an event waiting is taken before it has waited 40
-cycles, whatever the other sources offer, and the intake drops no event. The
-March and ``REMAP_ALLOC`` are held back while diagnosis lacks room for them,
-and for these two sources the 40 cycles count only the cycles in which they
-are not held back. ``REMAP_ALLOC`` is held back unless, in the cycle before,
+queues, the March (pass reports and boot reads), the merged reports of
+diagnostic pairs, the scrub, the eight remap completions and
+``REMAP_ALLOC``. A pair report is taken in the cycle it is offered, ahead of
+every other source. Next, a source that has waited 8 cycles goes ahead of
+the rest. Otherwise uncorrectable events (host, partial-write and scrub
+reads) go first. Among the other sources of one level, each is taken in
+turn. Every source with an event waiting, an uncorrectable event at the head
+of its bank queue included, is taken after it has waited at most 42 cycles,
+whatever the other sources offer, and the intake drops no event. The March
+and ``REMAP_ALLOC`` are held back while diagnosis lacks room for them, and
+for these two sources the 42 cycles count only the cycles in which they are
+not held back. ``REMAP_ALLOC`` is held back unless, in the cycle before,
 at least 5 entries were free, idle without an unrepaired word, or waiting
 single-fault repairs that are not software allocations, or diagnosis held 16
 or more unrepaired words. The March is held back under the same rule, except
-when in the cycle before a diagnostic pair was running or a multi-fault
-repair was waiting until its word reads correctable, because either waits
-for a report that may be queued behind the held one. A March report taken
-that way can find no room and is then deferred.
+when in the cycle before a multi-fault repair was waiting until its word
+reads correctable, because it waits for a report that may be queued behind
+the held one. A March report taken that way can find no room and is then
+deferred. Pair reports are never held back.
 
 8.3 Transparent March
 =====================
@@ -791,7 +802,14 @@ element starts every ``MARCH_CTRL.INTERVAL`` cycles. Word w, from 0 to
 32,767, is row w div 8 of bank w mod 8, which is address order, and each word
 gets element 0 and then element 1. A pass is 65,536 elements. It ends by
 adding one to ``MARCH_STATUS.PASS_COUNT``, and the next pass starts from word
-0. Diagnostic pairs run ahead of the pass and also while ``ENABLE`` is clear.
+0.
+
+A diagnostic pair runs element 0 and then element 1 on one word, back to
+back, in the March engine of the word's bank. It goes ahead of the pass: a
+pass element of that bank that has not yet locked its word waits until the
+pair is done, and one that has locked its word finishes first. Pairs of
+different banks run at the same time, and pairs also run while ``ENABLE``
+is clear.
 
 An element locks the word with its first read R1 on the row that serves it
 and takes the raw R1 codeword as its base B. E is the set of even and O the
@@ -822,9 +840,14 @@ counted from R1.
 The restore value is the corrected codeword when R1 was corrected (single
 bit or known pair) and B otherwise, so an uncorrectable word keeps its error.
 A bit that reads wrong is a hard fault in the polarity that was expected.
-Each element with at least one failing bit adds one to
-``MARCH_FAIL_COUNT``. It is reported to diagnosis and updates ``DIAG_LAST``,
-and so is every diagnostic element, with or without a failing bit.
+Each transparent element with at least one failing bit adds one to
+``MARCH_FAIL_COUNT``, is reported to diagnosis and updates ``DIAG_LAST``. A
+diagnostic pair is reported once, after element 1, with the failing bits of
+both elements merged. Its report updates ``DIAG_LAST`` with or without a
+failing bit, and adds one to ``MARCH_FAIL_COUNT`` when it has one. When
+element 0 alone fails two or more bits it lists the first two in the fault
+table at slot 11. Otherwise element 1 lists the two lowest failing bits of
+both elements at its slot 11 when there are two or more.
 
 One pass must detect at least 99% of single-cell stuck-at and transition
 faults and at least 90% of intra-word coupling faults (inversion,
@@ -1060,9 +1083,10 @@ A write to ``REMAP_ALLOC`` while ``BUSY`` reads 0 places an allocation request
 ``SCRUB_STATUS.PASS_COUNT`` wraps at 16 bits.
 
 ``DIAG_LAST`` describes the last element report sent to diagnosis. ``COUNT``
-is the number of failing bits of that element, and ``CLASS`` is 0 for none, 1
-for one bit, 2 for two or more and 3 when R1 was uncorrectable and fewer than
-two bits failed.
+is the number of failing bits of that element, or of the two elements of a
+diagnostic pair merged, and ``CLASS`` is 0 for none, 1 for one bit, 2 for
+two or more and 3 when R1 (element 0's for a pair) was uncorrectable and
+fewer than two bits failed.
 
 9.4 APB behaviour
 =================
@@ -1116,7 +1140,7 @@ DATA0     [7]      SPARE, the word was read from a spare row
 DATA0     [19:8]   ROW, the logical row
 DATA0     [26:20]  BIT, the corrected bit, or the lowest failing bit
 DATA1     [7:0]    SYNDROME
-DATA1     [15:8]   COUNT, the failing bits of an element or boot read
+DATA1     [15:8]   COUNT, the failing bits of an element, pair or boot read
 DATA1     [21:16]  ENTRY, the remap entry that now serves the word
 ========  =======  ==========================================================
 
@@ -1133,8 +1157,8 @@ KIND  Name             Written when                                         Fiel
 4     SCRUB_UE         a scrub read was uncorrectable                       SPARE, SYNDROME
 5     SCRUB_RECUR      a scrub verify read was corrected again              SPARE, BIT, SYNDROME
 6     MARCH            an element report reaches diagnosis (a transparent   SPARE, BIT, COUNT
-                       element with a failing bit, or a diagnostic
-                       element)
+                       element with a failing bit, or a diagnostic pair,
+                       one record for both elements)
 7     BOOT             a boot March read of a home row failed               BIT, COUNT
 8     REPAIRED         a migration, re-home or software allocation put the  ENTRY
                        word in a spare

@@ -43,7 +43,7 @@ tests.
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release | built, tested |
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
 | Patrol and demand scrub: patrol walk at a set interval, 4-entry demand queue of corrected host reads, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested |
-| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement, intake wait bound of 40 cycles, scrub findings, deferral of findings without room, error-log records | built, tested |
+| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement, per-bank diagnostic pairs, intake wait bound of 42 cycles, scrub findings, deferral of findings without room, error-log records | built, tested |
 | APB4 registers: controls, status, eleven event counters, remap read-out, allocation requests for restore, `init_hold_i` strap, 32-record error log, nine interrupt sources with enables | built, tested |
 
 ## Measured results
