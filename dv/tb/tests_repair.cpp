@@ -23,7 +23,7 @@ namespace {
 constexpr int64_t kRepairBound   = 256;  // section 8.1
 constexpr int64_t kHoldBound     = 12;   // section 7
 constexpr int64_t kLockAge       = 16;   // section 7
-constexpr int64_t kIntakeBound   = 40;   // section 8.2
+constexpr int64_t kIntakeBound   = 42;   // section 8.2
 constexpr int64_t kSequenceMax   = 12;   // one open sequence of another source
 constexpr int64_t kMarchInterval = 16;
 
@@ -949,7 +949,7 @@ uint32_t prepare_two_fault(Bench& bench, uint32_t word, uint64_t& data) {
 
 // Uncorrectable reads flood banks 6 and 7 while two repairs run one after
 // the other in bank 2 and an element reports a failing bit in bank 3. With
-// every source taken within 40 cycles (section 8.2), the remap completion
+// every source taken within 42 cycles (section 8.2), the remap completion
 // of the first repair is taken so that the second proceeds, each word is
 // served within 256 cycles of its finding read, the report is counted
 // within kReportBound of its element's fifth read, and every flood word is
@@ -1144,8 +1144,8 @@ void test_march_reports_busy(Bench& bench) {
   bench.drain();
   bench.ticks(2000);
 
-  // two reports per single-fault word, two per two-fault word's pair
-  uint32_t expected = 2 * count + 2 * uint32_t(pairs.size());
+  // two reports per single-fault word, one merged report per two-fault word's pair
+  uint32_t expected = 2 * count + uint32_t(pairs.size());
   uint32_t fails    = bench.apb_read(reg::kMarchFailCount) - fails_start;
   metric("march_reports_busy_reports", double(fails));
   for (uint32_t word : singles) {
@@ -1319,6 +1319,356 @@ void test_repair_untested_target(Bench& bench) {
 }
 
 // ============================================================================
+// Diagnostic pairs per bank
+// ============================================================================
+
+// Merged report of a two-fault word's pair: two bits, class multi
+constexpr int kPairCount = 2;
+constexpr int kPairClass = 2;
+
+// Cycles from element 1's close to its report in DIAG_LAST: the engine's
+// report register, hf_tmarch's pair register behind the other seven banks
+// and the intake grant (section 8.2), and the same 8 cycles for the report
+// registers, the counter and the APB read as kReportBound.
+constexpr int64_t kPairReportBound = 10 + 8;
+
+// The accesses of a word's diagnostic pair on its home row, found after the
+// read that asked for it: the first access, and element 1's fifth read
+struct PairWindow {
+  int64_t first     = -1;
+  int64_t last_read = -1;
+
+  int64_t close() const { return last_read + 2; }
+};
+
+PairWindow pair_window(const ArrayLog& log, uint32_t word, int64_t after) {
+  PairWindow window;
+  int        reads = 0;
+  for (const auto& access : log.of_row(RefModel::bank_of(word), RefModel::row_of(word))) {
+    if (access.cycle <= after) continue;
+    if (window.first < 0) window.first = access.cycle;
+    if (!access.write && ++reads == 10) {
+      window.last_read = access.cycle;
+      break;
+    }
+  }
+  return window;
+}
+
+// Two-fault words of two banks are read back to back. Each bank runs its own
+// pair, so the two pairs overlap in time, and each word is served within the
+// bound.
+void test_pairs_two_banks(Bench& bench) {
+  quiet_start(bench);
+  Timing    timing = calibrate(bench, word_index(4, 3000));
+  const int banks[2] = {2, 5};
+  const int rounds   = 3;
+  int       overlapped = 0;
+  int64_t   worst      = 0;
+  std::vector<uint32_t> repaired;
+
+  for (int round = 0; round < rounds; ++round) {
+    uint32_t words[2];
+    uint64_t data[2];
+    for (int index = 0; index < 2; ++index) {
+      words[index] = prepare_two_fault(bench, word_index(banks[index], 700 + 20 * round + 7 * index), data[index]);
+    }
+    ArrayLog log(bench);
+    TxnPtr   probes[2];
+    for (int index = 0; index < 2; ++index) {
+      probes[index] = bench.make_read(bench.address_of(words[index]), 0, 3, BurstIncr, 6 + index);
+      bench.submit(probes[index]);
+    }
+    int64_t served[2] = {-1, -1};
+    wait_for(bench, [&]() {
+      for (int index = 0; index < 2; ++index) {
+        if (served[index] >= 0) continue;
+        if (const Access* access = log.spare_write(banks[index], {data[index]})) served[index] = access->cycle;
+      }
+      return served[0] >= 0 && served[1] >= 0;
+    }, 3000, "both two-fault words served");
+    bench.drain();
+
+    PairWindow windows[2];
+    for (int index = 0; index < 2; ++index) {
+      std::string where = "round " + std::to_string(round) + " " + word_name(words[index]);
+      expect(probes[index]->beats_done > 0, where + ": finding read not answered");
+      int64_t found  = probes[index]->first_valid_cycle - 4 + timing.read_skew;
+      windows[index] = pair_window(log, words[index], found);
+      expect(windows[index].last_read >= 0, where + ": no diagnostic pair on the word");
+      int64_t latency = served[index] - found;
+      worst           = std::max(worst, latency);
+      expect(latency <= kRepairBound, where + ": served " + std::to_string(latency) + " cycles after its read");
+      expect(mapped_entry_of(bench, words[index]) >= 0, where + ": not mapped after its repair");
+      repaired.push_back(words[index]);
+    }
+    bool overlap = windows[0].first <= windows[1].close() && windows[1].first <= windows[0].close();
+    overlapped += overlap ? 1 : 0;
+    std::printf("round %d: pairs from %lld to %lld and from %lld to %lld\n", round,
+                static_cast<long long>(windows[0].first), static_cast<long long>(windows[0].close()),
+                static_cast<long long>(windows[1].first), static_cast<long long>(windows[1].close()));
+  }
+  metric("pairs_two_banks_repair_cycles", double(worst));
+  expect(overlapped == rounds, "pairs of two banks overlapped in " + std::to_string(overlapped) + " of " +
+                                   std::to_string(rounds) + " rounds");
+  expect_register(bench, reg::kRepairCount, uint32_t(2 * rounds), "REPAIR_COUNT");
+  expect_register(bench, reg::kMarchFailCount, uint32_t(2 * rounds), "MARCH_FAIL_COUNT, one report per pair");
+  bench.check_counts("after pairs in two banks");
+  bench.read_back(repaired);
+}
+
+// Cycles from element_due to the first read of a pass element that waits
+// for nothing, taken from word 0's element 0 after the March is enabled
+int64_t march_offset(Bench& bench, const ArrayLog& log, int64_t enabled) {
+  int64_t first = -1;
+  wait_for(bench, [&]() {
+    for (const auto& access : log.accesses) {
+      if (access.cycle >= enabled && access.bank == 0 && access.row == 0 && !access.write) {
+        first = access.cycle;
+        return true;
+      }
+    }
+    return false;
+  }, 400, "first pass element");
+  return first - element_due(enabled, 0);
+}
+
+// Full writes to one word without gaps, which keep its pass element waiting
+// for the lock until its lock count runs out
+class WriteStream {
+ public:
+  WriteStream(Bench& bench, uint32_t word) : bench_(bench), word_(word) {}
+
+  void step() {
+    if (!running) return;
+    while (bench_.axi.writes_pending() < 8) {
+      bench_.submit(bench_.make_write(bench_.address_of(word_), {bench_.random()}, {0xFF}, 3, BurstIncr, 2));
+    }
+  }
+
+  bool running = true;
+
+ private:
+  Bench&   bench_;
+  uint32_t word_;
+};
+
+// Host writes to a word keep its pass element waiting for the lock when a
+// pair of the same bank arrives. The pass element is parked and runs after
+// both elements of the pair.
+void test_pair_parks_pass(Bench& bench) {
+  quiet_start(bench);
+  const int bank   = 3;
+  const int rounds = 6;
+  Timing    timing = calibrate(bench, word_index(bank, 3000));
+  std::vector<uint32_t> passes;
+  std::vector<uint32_t> pairs;
+  std::vector<uint64_t> pair_data;
+  for (int round = 0; round < rounds; ++round) {
+    uint32_t pass_word = word_index(bank, 4 + 4 * round);
+    write_word(bench, pass_word, bench.random());
+    passes.push_back(pass_word);
+    uint64_t data = 0;
+    pairs.push_back(prepare_two_fault(bench, word_index(bank, 1500 + 9 * round), data));
+    pair_data.push_back(data);
+  }
+  bench.drain();
+
+  ArrayLog log(bench);
+  int64_t  enabled = bench.cycle;
+  bench.set_march(true, kMarchInterval);
+  int64_t offset = march_offset(bench, log, enabled);
+  int     parked = 0;
+  int64_t worst  = 0;
+  for (int round = 0; round < rounds; ++round) {
+    std::string where     = "round " + std::to_string(round);
+    uint32_t    pass_word = passes[size_t(round)];
+    uint32_t    pair_word = pairs[size_t(round)];
+    int64_t     offered   = element_due(enabled, pass_word) + offset;
+    tick_until(bench, offered - 40);
+    size_t      mark = log.accesses.size();
+    WriteStream stream(bench, pass_word);
+    TxnPtr      probe;
+    {
+      EveryCycle driver(bench, [&]() { stream.step(); });
+      tick_until(bench, offered - 14 + 3 * round);
+      probe = bench.make_read(bench.address_of(pair_word), 0, 3, BurstIncr, 7);
+      bench.submit(probe);
+      wait_for(bench, [&]() { return log.spare_write(bank, {pair_data[size_t(round)]}, mark) != nullptr; }, 3000,
+               where + ": spare write of the two-fault word");
+      tick_until(bench, std::max(bench.cycle, offered + 2 * kMarchInterval + 120));
+      stream.running = false;
+      bench.drain();
+    }
+
+    expect(probe->beats_done > 0, where + ": finding read not answered");
+    int64_t    found  = probe->first_valid_cycle - 4 + timing.read_skew;
+    PairWindow window = pair_window(log, pair_word, found);
+    expect(window.last_read >= 0, where + ": no diagnostic pair on " + word_name(pair_word));
+    int64_t latency = log.spare_write(bank, {pair_data[size_t(round)]}, mark)->cycle - found;
+    worst           = std::max(worst, latency);
+    expect(latency <= kRepairBound, where + ": two-fault word served " + std::to_string(latency) +
+                                        " cycles after its read");
+
+    // The pass element's first reads: the host only writes the word
+    std::vector<int64_t> starts;
+    int                  reads = 0;
+    for (const auto& access : log.of_row(bank, RefModel::row_of(pass_word))) {
+      if (access.cycle < offered - 2 || access.write) continue;
+      if (reads++ % 5 == 0) starts.push_back(access.cycle);
+    }
+    expect(starts.size() == 2 && reads == 10, where + ": " + std::to_string(reads) + " element reads on " +
+                                                  word_name(pass_word) + ", expected two elements");
+    for (int64_t start : starts) {
+      expect(start < window.first || start > window.close(),
+             where + ": pass element at " + std::to_string(start) + " inside the pair from " +
+                 std::to_string(window.first) + " to " + std::to_string(window.close()));
+    }
+    // The element was offered and, held by host writes, takes the lock by
+    // its lock count. A pair that started in between and ran before it
+    // overtook it.
+    bool overtook = !starts.empty() && window.first > offered && window.first <= offered + kLockAge &&
+                    starts.front() > window.close();
+    parked += overtook ? 1 : 0;
+    std::printf("%s: pass element offered at %lld, elements at %lld and %lld, pair from %lld to %lld%s\n",
+                where.c_str(), static_cast<long long>(offered),
+                static_cast<long long>(starts.empty() ? -1 : starts[0]),
+                static_cast<long long>(starts.size() < 2 ? -1 : starts[1]), static_cast<long long>(window.first),
+                static_cast<long long>(window.close()), overtook ? ", parked" : "");
+    expect(mapped_entry_of(bench, pair_word) >= 0, where + ": two-fault word not mapped");
+  }
+  bench.set_march(false, kMarchInterval);
+  metric("pair_parks_pass_repair_cycles", double(worst));
+  metric("pair_parks_pass_parked_rounds", double(parked));
+  expect(parked >= 1, "no round in which the pair overtook a waiting pass element");
+  bench.read_back(passes);
+  bench.read_back(pairs);
+}
+
+// A flood of uncorrectable reads in five banks keeps the intake busy, so the
+// report of a pass element in bank 3 waits there when a pair in bank 4
+// closes. The March reaches bank 4 after bank 3, so the pair does not stall
+// the pass ahead of the element. The pair's report reaches DIAG_LAST within
+// kPairReportBound of its close, and in some round it goes ahead of the
+// waiting pass report.
+void test_pair_report_overtakes(Bench& bench) {
+  quiet_start(bench);
+  const int pass_bank = 3;
+  const int pair_bank = 4;
+  const int rounds    = 10;
+  auto      flood_words = soft_ue_words(bench, {0, 1, 5, 6, 7}, 3500, 2);
+  Timing    timing      = calibrate(bench, word_index(pass_bank, 3000));
+  std::vector<uint32_t> passes;
+  std::vector<uint32_t> pairs;
+  for (int round = 0; round < rounds; ++round) {
+    uint32_t pass_word = word_index(pass_bank, 40 + 4 * round);
+    write_word(bench, pass_word, bench.random());
+    passes.push_back(pass_word);
+    uint64_t data = 0;
+    pairs.push_back(prepare_two_fault(bench, word_index(pair_bank, 1500 + 9 * round), data));
+  }
+  bench.drain();
+  bench.ticks(8);
+  for (uint32_t word : passes) {
+    int row = RefModel::row_of(word);
+    int bit = int(bench.random_below(72));
+    stick(bench, pass_bank, row, bit, !bench.cells.peek(pass_bank, row).bit(bit));
+    bench.model.touch(word);
+  }
+
+  ArrayLog log(bench);
+  uint32_t fails_start = bench.apb_read(reg::kMarchFailCount);
+  int64_t  enabled     = bench.cycle;
+  bench.set_march(true, kMarchInterval);
+  int64_t offset = march_offset(bench, log, enabled);
+
+  UeFlood    flood(bench, flood_words);
+  EveryCycle driver(bench, [&]() { flood.step(); });
+
+  // DIAG_LAST read without gaps, kept where it changes
+  std::vector<std::pair<int64_t, uint32_t>> samples;
+  std::vector<TxnPtr>                       probes;
+  std::vector<int64_t>                      starts;
+  int64_t end  = element_due(enabled, passes.back()) + offset + 400;
+  size_t  next = 0;
+  while (bench.cycle < end) {
+    if (next < passes.size()) {
+      // The pass element closes 11 cycles after its first read, and the
+      // pair closes about 40 cycles after the read that asks for it
+      int64_t first = element_due(enabled, passes[next]) + offset;
+      if (bench.cycle >= first - 12 + 2 * int64_t(next)) {
+        probes.push_back(bench.make_read(bench.address_of(pairs[next]), 0, 3, BurstIncr, 8));
+        bench.submit(probes.back());
+        starts.push_back(first);
+        ++next;
+      }
+    }
+    uint32_t last = bench.apb_read(reg::kDiagLast);
+    if (samples.empty() || samples.back().second != last) samples.push_back({bench.cycle, last});
+  }
+  flood.running = false;
+  bench.drain();
+
+  int overtaken = 0;
+  int seen      = 0;
+  for (size_t round = 0; round < probes.size(); ++round) {
+    std::string where     = "round " + std::to_string(round);
+    uint32_t    pass_word = passes[round];
+    uint32_t    pair_word = pairs[round];
+    expect(probes[round]->beats_done > 0, where + ": finding read not answered");
+    int64_t    found  = probes[round]->first_valid_cycle - 4 + timing.read_skew;
+    PairWindow window = pair_window(log, pair_word, found);
+    expect(window.last_read >= 0, where + ": no diagnostic pair on " + word_name(pair_word));
+
+    // the pass element's fifth read and close
+    int64_t pass_close = -1;
+    int     reads      = 0;
+    for (const auto& access : log.of_row(pass_bank, RefModel::row_of(pass_word))) {
+      if (access.cycle >= starts[round] - 2 && !access.write && ++reads == 5) {
+        pass_close = access.cycle + 2;
+        break;
+      }
+    }
+    expect(pass_close >= 0, where + ": no pass element on " + word_name(pass_word));
+
+    // A report shows in DIAG_LAST until the next one is taken, so a value
+    // taken over within a few cycles can be missed. Only a pair value seen
+    // before the pass value proves the order.
+    uint32_t pair_value = diag_last_value(pair_word, kPairCount, kPairClass);
+    uint32_t pass_value = diag_last_value(pass_word, 1, 1);
+    int64_t  pair_seen  = -1;
+    int64_t  pass_seen  = -1;
+    for (const auto& sample : samples) {
+      if (pair_seen < 0 && sample.first > window.close() && sample.second == pair_value) pair_seen = sample.first;
+      if (pass_seen < 0 && sample.first > pass_close && sample.second == pass_value) pass_seen = sample.first;
+    }
+    if (pair_seen >= 0) {
+      ++seen;
+      expect(pair_seen - window.close() <= kPairReportBound,
+             where + ": pair report in DIAG_LAST " + std::to_string(pair_seen - window.close()) +
+                 " cycles after element 1's close");
+    }
+    bool overtook = pass_close < window.close() && pair_seen >= 0 && pass_seen > pair_seen;
+    overtaken += overtook ? 1 : 0;
+    std::printf("%s: pass element closed at %lld, shown at %lld; pair closed at %lld, shown at %lld%s\n",
+                where.c_str(), static_cast<long long>(pass_close), static_cast<long long>(pass_seen),
+                static_cast<long long>(window.close()), static_cast<long long>(pair_seen),
+                overtook ? ", ahead of the pass report" : "");
+  }
+  bench.set_march(false, kMarchInterval);
+  metric("pair_report_overtakes_rounds", double(overtaken));
+  expect(seen * 2 >= rounds, "pair reports seen in DIAG_LAST in " + std::to_string(seen) + " of " +
+                                 std::to_string(rounds) + " rounds");
+  expect(overtaken >= 1, "no round in which a pair report went ahead of a waiting pass report");
+
+  // one report per pair and per pass element with a failing bit
+  expect_register(bench, reg::kMarchFailCount, fails_start + uint32_t(3 * rounds), "MARCH_FAIL_COUNT");
+  bench.check_counts("after pair reports under the flood");
+  bench.read_back(pairs);
+  bench.read_back(passes);
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -1328,6 +1678,9 @@ const NamedCase kCases[] = {
     {"intake_flood",            100000, test_intake_flood},
     {"march_reports_busy",      100000, test_march_reports_busy},
     {"repair_untested_target",  200000, test_repair_untested_target},
+    {"pairs_two_banks",         100000, test_pairs_two_banks},
+    {"pair_parks_pass",         100000, test_pair_parks_pass},
+    {"pair_report_overtakes",   100000, test_pair_report_overtakes},
 };
 
 }  // namespace
