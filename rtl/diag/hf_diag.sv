@@ -355,6 +355,8 @@ module hf_diag
   // repair pending or running, has its repair command accepted at most
   // DispatchMax cycles after the take. The report sits in the intake
   // register one cycle after it. The count is the testbench's own.
+`ifndef SYNTHESIS
+`ifndef HF_NO_SVA
   localparam int unsigned DispatchW = $clog2(DispatchMax + 2);
 
   typedef logic [DispatchW-1:0] dispatch_age_t;
@@ -396,6 +398,8 @@ module hf_diag
         DispatchBoundAt_A,
         armed_q && rep_valid_o[b] && rep_ready_i[b] |-> age_q <= dispatch_age_t'(DispatchMax))
   end
+`endif
+`endif
 
   `HF_ASSERT(PairOnlyToFreeBank_A, (pair_valid_o & ~pair_busy) == '0)
 

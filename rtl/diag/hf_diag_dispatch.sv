@@ -332,6 +332,8 @@ module hf_diag_dispatch
   // at most PairIssueMax cycles after the intake took the event that asked
   // for it. The entry shows the request PairAskDelay cycles after the take.
   // The count is the testbench's own.
+`ifndef SYNTHESIS
+`ifndef HF_NO_SVA
   localparam int unsigned PairAskDelay = 3;
   localparam int unsigned IssueW = $clog2(PairIssueMax + 2);
 
@@ -374,6 +376,8 @@ module hf_diag_dispatch
                issue_armed_q[i] && diag_want_i[i] |-> issue_age_q[i] + issue_age_t'(1) <=
                issue_age_t'(PairIssueMax))
   end
+`endif
+`endif
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_rep_held
     `HF_ASSERT(RepHeld_A, rep_valid_o[b] && !rep_ready_i[b] |=> rep_valid_o[b] && $stable(rep_o[b]))

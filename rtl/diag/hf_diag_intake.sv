@@ -400,6 +400,8 @@ module hf_diag_intake
 
   // An uncorrectable event at the head of its bank queue is taken after at
   // most WaitMax cycles, whatever the other sources offer
+`ifndef SYNTHESIS
+`ifndef HF_NO_SVA
   for (genvar b = 0; b < NumBanks; b++) begin : g_ue_wait
     wait_t ue_wait_q;
 
@@ -441,6 +443,8 @@ module hf_diag_intake
 
     `HF_ASSERT(PairSpacing_A, pair_taken && pair_seen_q |-> since_q >= spacing_t'(PairSpacing - 1))
   end
+`endif
+`endif
 
   // The March, remap, software and scrub requesters hold their offer until
   // taken. Bank heads are exempt: an uncorrectable event may displace a

@@ -702,6 +702,8 @@ module hf_march_elem
   // closes 22 cycles after element 0's first access plus the cycles its
   // chained first request waited in the bank, which the bank bounds by
   // PairChainGap. The counts are the testbench's own.
+`ifndef SYNTHESIS
+`ifndef HF_NO_SVA
   localparam int unsigned PairStartIdle = 1;
   localparam int unsigned PairStartLocked = MaxSeqLen - 1;
   localparam int unsigned PairOwnLength = 2 * CloseSlot;
@@ -761,11 +763,15 @@ module hf_march_elem
     end
   end
 
-  `HF_ASSERT(
-      PairStartBound_A,
-      pair_offer_wait_q |-> pair_offer_age_q <= pair_count_t'(pair_behind_q ? PairStartLocked : PairStartIdle))
+  pair_count_t pair_start_limit;
+
+  assign pair_start_limit = pair_count_t'(pair_behind_q ? PairStartLocked : PairStartIdle);
+
+  `HF_ASSERT(PairStartBound_A, pair_offer_wait_q |-> pair_offer_age_q <= pair_start_limit)
   `HF_ASSERT(PairLength_A,
              close && pair_second |-> pair_length_q == pair_count_t'(PairOwnLength) + chain_gap_q)
+`endif
+`endif
 
   // Restore of a corrected first read, and a two-bit element writing the table
   `HF_COVER(RestoreCorrected_C,

@@ -634,6 +634,8 @@ module hf_tmarch
   // close: it waits in turn behind the reports of the seven other banks for
   // the pair register, and the intake takes the register in the cycle it is
   // offered. The count is the testbench's own.
+`ifndef SYNTHESIS
+`ifndef HF_NO_SVA
   localparam int unsigned PairReportDelay = 2;
   localparam int unsigned PairReportMax = PairReportDelay + NumBanks;
   localparam int unsigned ReportAgeW = $clog2(PairReportMax + 2);
@@ -663,6 +665,8 @@ module hf_tmarch
 
     `HF_ASSERT(PairReportBound_A, waiting_q |-> age_q <= report_age_t'(PairReportMax))
   end
+`endif
+`endif
 
   `HF_COVER(PairAheadOfPass_C, pair_taken && event_valid_o)
   `HF_COVER(PairReportsTwoBanks_C, $countones(pair_rpt_valid_i) > 1)
