@@ -6,7 +6,8 @@
 """Draw one-line RTL faults into mutants.tsv.
 
 The first draw writes the table. Later draws only add rows (--add N) and
-never draw a line that the table already holds.
+never draw a line that the table already holds. A later draw may keep to
+some files and to the lines changed since a revision.
 """
 
 import argparse
@@ -261,6 +262,17 @@ def shuf(items, count):
     return [item for item in result.stdout.split("\n") if item]
 
 
+def changed_lines(path, revision):
+    """Line numbers of path added or changed since revision."""
+    output = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                            capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", output, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
 def read_table():
     rows = []
     if not os.path.exists(TABLE):
@@ -306,6 +318,9 @@ def main():
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
     parser.add_argument("--preview", action="store_true", help="count candidate lines only")
     parser.add_argument("--units", help="draw only in these units (comma separated)")
+    parser.add_argument("--files", help="draw only in these files (comma separated)")
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only lines added or changed since a git revision")
     options = parser.parse_args()
 
     rows = read_table()
@@ -322,9 +337,12 @@ def main():
                         for pattern in patterns
                         for path in glob.glob(os.path.join(ROOT, pattern))
                         if not path.endswith("_pkg.sv")})
+        if options.files:
+            files = [path for path in files if path in options.files.split(",")]
         for path in files:
+            changed = changed_lines(path, options.changed_since) if options.changed_since else None
             for number, line, code, kind, operators in candidates_of(path):
-                if (path, str(number)) in taken:
+                if (path, str(number)) in taken or (changed is not None and number not in changed):
                     continue
                 pool.setdefault(unit, {"control": [], "data": []})
                 pool[unit][kind].append((path, number, line, code, operators))
