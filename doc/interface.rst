@@ -799,10 +799,10 @@ deferred. Pair reports are never held back.
 
 While ``MARCH_CTRL.ENABLE`` is set and ``STATUS.INIT_DONE`` reads 1, one
 element starts every ``MARCH_CTRL.INTERVAL`` cycles. Word w, from 0 to
-32,767, is row w div 8 of bank w mod 8, which is address order, and each word
-gets element 0 and then element 1. A pass is 65,536 elements. It ends by
-adding one to ``MARCH_STATUS.PASS_COUNT``, and the next pass starts from word
-0.
+32,767, is row w div 8 of bank w mod 8, which is address order, and each
+word gets element 0 and then element 1. A pass is 65,536 elements. It ends
+by adding one to ``MARCH_STATUS.PASS_COUNT``, and the next pass starts from
+word 0.
 
 A diagnostic pair runs element 0 and then element 1 on one word, back to
 back, in the March engine of the word's bank. It goes ahead of the pass: a

@@ -373,7 +373,7 @@ module hf_diag
       assign in_bank[i] = (entry_bank[i] == bank_t'(b));
     end
 
-    assign rep_pending_bank[b] = |(pending & multi & in_bank);
+    assign rep_pending_bank[b] = |(pending & in_bank);
     assign report_multi = event_valid && (event_data.kind == EvPair) && event_data.multi
                        && (event_data.bank == bank_t'(b));
 
