@@ -1583,7 +1583,6 @@ void test_errlog_overflow(Bench& bench) {
   element.bank = 2;
   element.row  = 1111;
   expected.push_back(element);
-  expected.push_back(element);
 
   for (int index = 0; index < 38; ++index) {
     int bit = int(bench.random_below(72));
@@ -1597,12 +1596,12 @@ void test_errlog_overflow(Bench& bench) {
   check_source(bench, HF_BISR_IRQ_LOG_OVERFLOW, "LOG_OVERFLOW");
 
   // Five more uncorrectable words: the first four HOST_UE records take the
-  // kept places and the fifth finds the log full. The records of their
-  // diagnostic pairs are plain and dropped.
+  // kept places and the fifth finds the log full. The record of each
+  // diagnostic pair is plain and dropped.
   for (int index = 0; index < 5; ++index) {
     uint32_t word = flag_word(bench, word_index(index % kBanks, 3000 + index));
     if (index < int(kUrgentPlaces)) expected.push_back(host_ue_record(bench, word));
-    drops += index < int(kUrgentPlaces) ? 2 : 3;
+    drops += index < int(kUrgentPlaces) ? 1 : 2;
   }
   expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL after urgent records");
   expect_count(bench, reg::kErrlogDropCount, drops, "ERRLOG_DROP_COUNT after urgent records");
@@ -1620,7 +1619,7 @@ void test_errlog_overflow(Bench& bench) {
                "ERRLOG_STATUS.LEVEL after a corrected read with one place free");
   uint32_t last = flag_word(bench, word_index(4, 3600));
   expected.push_back(host_ue_record(bench, last));
-  drops += 2;
+  drops += 1;
   expect_count(bench, reg::kErrlogStatus, HF_BISR_ERRLOG_DEPTH, "ERRLOG_STATUS.LEVEL after the last HOST_UE");
   expect_count(bench, reg::kErrlogDropCount, drops, "ERRLOG_DROP_COUNT");
 
@@ -2336,14 +2335,14 @@ void test_demand_stuck_bit(Bench& bench) {
              std::to_string(end - elements.back().cycle) + " cycles before the window closed");
 
   // A recurring error starts a pair unless one is under way, and a pair
-  // takes far less than the 50 cycles between reads. Both elements of a
-  // pair fail on the stuck cell and count.
+  // takes far less than the 50 cycles between reads. A pair fails on the
+  // stuck cell and counts once.
   if (cam_full) {
     expect(reports >= uint32_t(stuck_backs) / 2,
-           std::to_string(reports) + " element reports for " + std::to_string(stuck_backs) +
+           std::to_string(reports) + " pair reports for " + std::to_string(stuck_backs) +
                " recurring errors of a word left to ECC");
   } else {
-    expect(reports >= 2, "no diagnostic pair on the recurring word");
+    expect(reports >= 1, "no diagnostic pair on the recurring word");
   }
   expect_count(bench, reg::kRepairCount, repairs, "REPAIR_COUNT after the window");
   expect(mapped_entry_of(bench, stuck) < 0, "stuck word moved to a spare");
