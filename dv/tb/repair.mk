@@ -9,7 +9,7 @@ TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repa
                   repair_flagged_syndrome:1 pairs_two_banks:1 pair_parks_pass:1 \
                   pair_report_overtakes:1
 
-TOP_KNOWN_FAIL += repair_worst_case repair_queued_bank
+TOP_KNOWN_FAIL += repair_worst_case
 
 # ============================================================================
 # Random repair seeds
