@@ -974,11 +974,24 @@ cycle as the records.
 ------------------------------------------
 
 hf_regs is an APB4 slave with 32-bit data and no wait states. It holds the
-registers of the interface specification, section 9.1, and is split into
-three modules: hf_regs for decode, controls, counters and read data,
-hf_reg_log for the error-log FIFO and hf_reg_irq for the interrupt status.
-Read data is a multiplexer on registered state and on the registered answers
-of other units, so a read never waits. ``apb_pready_o`` and
+registers of the interface specification, section 9.1. The table below
+lists its modules.
+
+===================  ===============================================================
+Module               Contents
+===================  ===============================================================
+``hf_regs``          address decode, controls, allocation request, response, ``irq_o``
+``hf_reg_counters``  event pulse registers, the eleven counters, interrupt events
+``hf_reg_counter``   one 32-bit saturating counter with clear
+``hf_reg_rdata``     read-data multiplexer and error-log record layout
+``hf_reg_log``       error-log FIFO
+``hf_reg_irq``       interrupt status
+===================  ===============================================================
+
+The decode is one flag per register, which ``hf_reg_pkg`` packs into
+``reg_hit_t`` for the counters and the multiplexer. Read data is a
+multiplexer on registered state and on the registered answers of other
+units, so a read never waits. ``apb_pready_o`` and
 ``apb_pslverr_o`` are gated by ``rst_ni``, so no transfer completes in
 reset.
 
@@ -1013,9 +1026,9 @@ remap read-out is ready for the APB transfer that follows the write of
 10.2 Event pulses and counters
 ==============================
 
-Every event input is registered once in hf_regs before it is used, and the
-per-bank pulses (``host_ce_i``, ``host_ue_i``, ``event_drop_i``) are summed
-by a population count ahead of that register. This keeps the long top-level
+Every event input is registered once in hf_reg_counters before it is used,
+and the per-bank pulses (``host_ce_i``, ``host_ue_i``, ``event_drop_i``) are
+summed by a population count ahead of that register. This keeps the long top-level
 wires and the adders out of one path. The counters and the interrupt status
 take the same registered pulses, so an event updates its counter and sets
 its status bit at the same clock edge, two edges after its pulse. Each of

@@ -4,6 +4,7 @@ rtl/ecc/hf_ecc_pkg.sv
 rtl/remap/hf_remap_pkg.sv
 rtl/tmarch/hf_march_pkg.sv
 rtl/diag/hf_diag_pkg.sv
+rtl/regs/hf_reg_pkg.sv
 rtl/axi/hf_axi_pkg.sv
 rtl/common/hf_fifo.sv
 rtl/ecc/hf_ecc_enc.sv
@@ -33,7 +34,9 @@ rtl/diag/hf_diag_cam.sv
 rtl/diag/hf_diag_dispatch.sv
 rtl/diag/hf_diag.sv
 rtl/regs/hf_reg_counter.sv
+rtl/regs/hf_reg_counters.sv
 rtl/regs/hf_reg_log.sv
 rtl/regs/hf_reg_irq.sv
+rtl/regs/hf_reg_rdata.sv
 rtl/regs/hf_regs.sv
 rtl/hf_bisr.sv

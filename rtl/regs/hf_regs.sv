@@ -6,6 +6,7 @@ module hf_regs
   import hf_pkg::*;
   import hf_remap_pkg::*;
   import hf_march_pkg::*;
+  import hf_reg_pkg::*;
 (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -57,13 +58,13 @@ module hf_regs
     input  change_count_t remap_changes_i,
 
     // Scrub
-    output logic            scrub_patrol_en_o,
-    output logic            scrub_demand_en_o,
-    output scrub_interval_t scrub_interval_o,
-    input  scrub_pass_t     scrub_pass_count_i,
-    input  logic            scrub_ce_i,
-    input  logic            scrub_ue_i,
-    input  logic [NumBanks-1:0] demand_drop_i,
+    output logic                           scrub_patrol_en_o,
+    output logic                           scrub_demand_en_o,
+    output scrub_interval_t                scrub_interval_o,
+    input  scrub_pass_t                    scrub_pass_count_i,
+    input  logic                           scrub_ce_i,
+    input  logic                           scrub_ue_i,
+    input  logic            [NumBanks-1:0] demand_drop_i,
 
     // Diagnosis and bank status
     input logic                deferred_i,
@@ -80,23 +81,13 @@ module hf_regs
   `include "hf_assert.svh"
 
   // ==========================================================================
-  // Widths and reset values
+  // Reset values
   // ==========================================================================
 
-  localparam int unsigned CountW = ApbDataW;
-  localparam int unsigned EventSumW = $clog2(NumBanks + 1);
-  localparam int unsigned LogLevelW = $clog2(LogDepth + 1);
-  localparam int unsigned LogDropW = $clog2(LogPorts + 1);
   localparam int unsigned IntervalLsb = 8;
 
   localparam interval_t IntervalReset = interval_t'(256);
   localparam scrub_interval_t ScrubIntervalReset = scrub_interval_t'(1024);
-
-  typedef logic [ApbDataW-1:0] word_t;
-  typedef logic [CountW-1:0] count_t;
-  typedef logic [EventSumW-1:0] event_sum_t;
-  typedef logic [LogLevelW-1:0] log_level_t;
-  typedef logic [LogDropW-1:0] log_drop_t;
 
   // ==========================================================================
   // Access decode
@@ -175,18 +166,50 @@ module hf_regs
   assign hit_log_data0 = (apb_paddr_i == RegLogData0);
   assign hit_log_data1 = (apb_paddr_i == RegLogData1);
 
-  assign mapped = hit_id || hit_version || hit_ecc_ctrl || hit_status || hit_ce_count ||
-                  hit_ue_count || hit_init_ctrl || hit_repair_ctrl || hit_march_ctrl ||
-                  hit_march_status || hit_remap_index || hit_remap_entry || hit_remap_change ||
-                  hit_remap_alloc || hit_repair_count || hit_unrep_count || hit_march_fails ||
-                  hit_diag_last || hit_scrub_ctrl || hit_scrub_status || hit_scrub_ce ||
-                  hit_scrub_ue || hit_demand_drop || hit_event_drop || hit_deferred ||
-                  hit_irq_status || hit_irq_enable || hit_log_status || hit_log_drop ||
-                  hit_log_data0 || hit_log_data1;
+  reg_hit_t hit;
+  reg_hit_t write_hit;
+
+  assign hit = '{
+          id: hit_id,
+          version: hit_version,
+          ecc_ctrl: hit_ecc_ctrl,
+          status: hit_status,
+          ce_count: hit_ce_count,
+          ue_count: hit_ue_count,
+          init_ctrl: hit_init_ctrl,
+          repair_ctrl: hit_repair_ctrl,
+          march_ctrl: hit_march_ctrl,
+          march_status: hit_march_status,
+          remap_index: hit_remap_index,
+          remap_entry: hit_remap_entry,
+          remap_change: hit_remap_change,
+          remap_alloc: hit_remap_alloc,
+          repair_count: hit_repair_count,
+          unrep_count: hit_unrep_count,
+          march_fails: hit_march_fails,
+          diag_last: hit_diag_last,
+          scrub_ctrl: hit_scrub_ctrl,
+          scrub_status: hit_scrub_status,
+          scrub_ce: hit_scrub_ce,
+          scrub_ue: hit_scrub_ue,
+          demand_drop: hit_demand_drop,
+          event_drop: hit_event_drop,
+          deferred: hit_deferred,
+          irq_status: hit_irq_status,
+          irq_enable: hit_irq_enable,
+          log_status: hit_log_status,
+          log_drop: hit_log_drop,
+          log_data0: hit_log_data0,
+          log_data1: hit_log_data1
+      };
+
+  assign mapped = (hit != '0);
+  assign write_hit = write_access ? hit : '0;
 
   // Byte-lane write data merged onto the current value
-  function automatic word_t lane_merge(word_t current, word_t data, logic [ApbDataW/8-1:0] strb);
-    word_t merged;
+  function automatic reg_word_t lane_merge(reg_word_t current, reg_word_t data,
+                                           logic [ApbDataW/8-1:0] strb);
+    reg_word_t merged;
     for (int lane = 0; lane < ApbDataW / 8; lane++) begin
       merged[lane*8+:8] = strb[lane] ? data[lane*8+:8] : current[lane*8+:8];
     end
@@ -208,16 +231,16 @@ module hf_regs
   logic            scrub_demand_en_q;
   scrub_interval_t scrub_interval_q;
   irq_vec_t        irq_enable_q;
-  word_t           march_ctrl_word;
-  word_t           scrub_ctrl_word;
-  word_t           irq_enable_word;
+  reg_word_t       march_ctrl_word;
+  reg_word_t       scrub_ctrl_word;
+  reg_word_t       irq_enable_word;
   // Reserved bits of the merged words are dropped
   // verilator lint_off UNUSEDSIGNAL
-  word_t           march_ctrl_next;
-  word_t           remap_index_word;
-  word_t           remap_index_next;
-  word_t           scrub_ctrl_next;
-  word_t           irq_enable_next;
+  reg_word_t       march_ctrl_next;
+  reg_word_t       remap_index_word;
+  reg_word_t       remap_index_next;
+  reg_word_t       scrub_ctrl_next;
+  reg_word_t       irq_enable_next;
   // verilator lint_on UNUSEDSIGNAL
 
   assign march_ctrl_word  = {march_interval_q, 7'd0, march_enable_q};
@@ -226,7 +249,7 @@ module hf_regs
   assign remap_index_next = lane_merge(remap_index_word, apb_pwdata_i, apb_pstrb_i);
   assign scrub_ctrl_word  = {scrub_interval_q, 6'd0, scrub_demand_en_q, scrub_patrol_en_q};
   assign scrub_ctrl_next  = lane_merge(scrub_ctrl_word, apb_pwdata_i, apb_pstrb_i);
-  assign irq_enable_word  = word_t'(irq_enable_q);
+  assign irq_enable_word  = reg_word_t'(irq_enable_q);
   assign irq_enable_next  = lane_merge(irq_enable_word, apb_pwdata_i, apb_pstrb_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,192 +342,31 @@ module hf_regs
   assign alloc_o       = alloc_q;
 
   // ==========================================================================
-  // Event pulses
+  // Event pulses and counters
   // ==========================================================================
 
-  // Bank pulses and their sum are registered ahead of the adder to keep the
-  // long top-level wires and the population count out of the counter path.
-  // The interrupt status takes the same registered pulses, so a counter and
-  // its status bit change in the same cycle.
-  event_sum_t ce_sum_q;
-  event_sum_t ue_sum_q;
-  event_sum_t event_drop_sum_q;
-  logic       repair_done_q;
-  logic       unrepaired_q;
-  logic       march_fail_q;
-  logic       scrub_ce_q;
-  logic       scrub_ue_q;
-  event_sum_t demand_drop_sum_q;
-  logic       deferred_q;
-  logic       fault_full_q;
-  log_drop_t  log_drop_q;
-  log_drop_t  log_drop;
+  reg_counts_t counts;
+  log_drop_t   log_drop;
+  irq_vec_t    irq_event;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ce_sum_q         <= '0;
-      ue_sum_q         <= '0;
-      event_drop_sum_q <= '0;
-      repair_done_q    <= 1'b0;
-      unrepaired_q     <= 1'b0;
-      march_fail_q     <= 1'b0;
-      scrub_ce_q       <= 1'b0;
-      scrub_ue_q       <= 1'b0;
-      demand_drop_sum_q <= '0;
-      deferred_q       <= 1'b0;
-      fault_full_q     <= 1'b0;
-      log_drop_q       <= '0;
-    end else begin
-      ce_sum_q         <= event_sum_t'($countones(host_ce_i));
-      ue_sum_q         <= event_sum_t'($countones(host_ue_i));
-      event_drop_sum_q <= event_sum_t'($countones(event_drop_i));
-      repair_done_q    <= repair_done_i;
-      unrepaired_q     <= unrepaired_i;
-      march_fail_q     <= march_fail_i;
-      scrub_ce_q       <= scrub_ce_i;
-      scrub_ue_q       <= scrub_ue_i;
-      demand_drop_sum_q <= event_sum_t'($countones(demand_drop_i));
-      deferred_q       <= deferred_i;
-      fault_full_q     <= |fault_full_i;
-      log_drop_q       <= log_drop;
-    end
-  end
-
-  // ==========================================================================
-  // Counters
-  // ==========================================================================
-
-  count_t ce_count;
-  count_t ue_count;
-  count_t repair_count;
-  count_t unrep_count;
-  count_t march_fails;
-  count_t scrub_ce_count;
-  count_t scrub_ue_count;
-  count_t demand_drop_count;
-  count_t event_drop_count;
-  count_t deferred_count;
-  count_t log_drop_count;
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(EventSumW)
-  ) u_ce_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (ce_sum_q),
-      .clear_i(write_access && hit_ce_count),
-      .count_o(ce_count)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(EventSumW)
-  ) u_ue_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (ue_sum_q),
-      .clear_i(write_access && hit_ue_count),
-      .count_o(ue_count)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(1)
-  ) u_repair_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (repair_done_q),
-      .clear_i(write_access && hit_repair_count),
-      .count_o(repair_count)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(1)
-  ) u_unrep_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (unrepaired_q),
-      .clear_i(write_access && hit_unrep_count),
-      .count_o(unrep_count)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(1)
-  ) u_march_fails (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (march_fail_q),
-      .clear_i(write_access && hit_march_fails),
-      .count_o(march_fails)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(1)
-  ) u_scrub_ce_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (scrub_ce_q),
-      .clear_i(write_access && hit_scrub_ce),
-      .count_o(scrub_ce_count)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(1)
-  ) u_scrub_ue_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (scrub_ue_q),
-      .clear_i(write_access && hit_scrub_ue),
-      .count_o(scrub_ue_count)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(EventSumW)
-  ) u_demand_drop_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (demand_drop_sum_q),
-      .clear_i(write_access && hit_demand_drop),
-      .count_o(demand_drop_count)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(EventSumW)
-  ) u_event_drop_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (event_drop_sum_q),
-      .clear_i(write_access && hit_event_drop),
-      .count_o(event_drop_count)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(1)
-  ) u_deferred_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (deferred_q),
-      .clear_i(write_access && hit_deferred),
-      .count_o(deferred_count)
-  );
-
-  hf_reg_counter #(
-      .Width(CountW),
-      .StepW(LogDropW)
-  ) u_log_drop_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .step_i (log_drop_q),
-      .clear_i(write_access && hit_log_drop),
-      .count_o(log_drop_count)
+  hf_reg_counters u_counters (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .host_ce_i    (host_ce_i),
+      .host_ue_i    (host_ue_i),
+      .repair_done_i(repair_done_i),
+      .unrepaired_i (unrepaired_i),
+      .march_fail_i (march_fail_i),
+      .scrub_ce_i   (scrub_ce_i),
+      .scrub_ue_i   (scrub_ue_i),
+      .demand_drop_i(demand_drop_i),
+      .deferred_i   (deferred_i),
+      .event_drop_i (event_drop_i),
+      .fault_full_i (fault_full_i),
+      .log_drop_i   (log_drop),
+      .clear_i      (write_hit),
+      .counts_o     (counts),
+      .irq_event_o  (irq_event)
   );
 
   // ==========================================================================
@@ -514,8 +376,6 @@ module hf_regs
   log_rec_t   log_head;
   log_level_t log_level;
   logic       log_pop;
-  word_t      log_data0;
-  word_t      log_data1;
 
   // The read of ERRLOG_DATA1 removes the record in its own access phase
   assign log_pop = read_access && hit_log_data1;
@@ -534,43 +394,17 @@ module hf_regs
       .drop_o (log_drop)
   );
 
-  always_comb begin
-    log_data0               = '0;
-    log_data0[3:0]          = log_head.kind;
-    log_data0[4+:BankW]     = log_head.bank;
-    log_data0[7]            = log_head.spare;
-    log_data0[8+:RowW]      = log_head.row;
-    log_data0[20+:BitPosW]  = log_head.bitpos;
-    log_data1               = '0;
-    log_data1[CheckW-1:0]   = log_head.syndrome;
-    log_data1[8+:LogCountW] = log_head.count;
-    log_data1[16+:SpareW]   = log_head.entry;
-  end
-
   // ==========================================================================
   // Interrupt
   // ==========================================================================
 
-  irq_vec_t irq_event;
-  irq_vec_t irq_status;
-  irq_vec_t irq_enable;
+  irq_vec_t  irq_status;
+  irq_vec_t  irq_enable;
   // verilator lint_off UNUSEDSIGNAL
-  word_t    irq_clear_word;
+  reg_word_t irq_clear_word;
   // verilator lint_on UNUSEDSIGNAL
-  irq_vec_t irq_clear;
-  logic     irq_q;
-
-  always_comb begin
-    irq_event                 = '0;
-    irq_event[IrqHostUe]      = (ue_sum_q != '0);
-    irq_event[IrqUnrepaired]  = unrepaired_q;
-    irq_event[IrqDeferred]    = deferred_q;
-    irq_event[IrqLogOverflow] = (log_drop_q != '0);
-    irq_event[IrqScrubUe]     = scrub_ue_q;
-    irq_event[IrqRepaired]    = repair_done_q;
-    irq_event[IrqMarchFail]   = march_fail_q;
-    irq_event[IrqFaultFull]   = fault_full_q;
-  end
+  irq_vec_t  irq_clear;
+  logic      irq_q;
 
   // Ones written in enabled byte lanes clear their status bits
   assign irq_clear_word = lane_merge('0, apb_pwdata_i, apb_pstrb_i);
@@ -601,51 +435,34 @@ module hf_regs
   // Read data and response
   // ==========================================================================
 
-  word_t read_word;
+  reg_word_t read_word;
 
-  always_comb begin
-    read_word = '0;
-    unique case (1'b1)
-      hit_id:           read_word = IdValue;
-      hit_version:      read_word = VersionValue;
-      hit_ecc_ctrl:     read_word = word_t'(detect_only_q);
-      hit_status:       read_word = word_t'(init_done_i);
-      hit_ce_count:     read_word = ce_count;
-      hit_ue_count:     read_word = ue_count;
-      hit_init_ctrl:    read_word = word_t'(init_go_q);
-      hit_repair_ctrl:  read_word = word_t'(policy_q);
-      hit_march_ctrl:   read_word = march_ctrl_word;
-      hit_march_status: read_word = {pass_count_i, 14'd0, boot_ran_i, boot_done_i};
-      hit_remap_index:  read_word = remap_index_word;
-      hit_remap_entry:  read_word = {remap_rc1f_i, remap_rc2f_i, remap_entry_i};
-      hit_remap_change: read_word = word_t'(remap_changes_i);
-      hit_remap_alloc:  read_word = {alloc_valid_q, 31'd0};
-      hit_repair_count: read_word = repair_count;
-      hit_unrep_count:  read_word = unrep_count;
-      hit_march_fails:  read_word = march_fails;
-      hit_diag_last: begin
-        read_word                 = '0;
-        read_word[BankW-1:0]      = march_last_i.bank;
-        read_word[4+:RowW]        = march_last_i.row;
-        read_word[16+:FailCountW] = march_last_i.count;
-        read_word[24+:2]          = march_last_i.cls;
-      end
-      hit_scrub_ctrl:   read_word = scrub_ctrl_word;
-      hit_scrub_status: read_word = {scrub_pass_count_i, 16'd0};
-      hit_scrub_ce:     read_word = scrub_ce_count;
-      hit_scrub_ue:     read_word = scrub_ue_count;
-      hit_demand_drop:  read_word = demand_drop_count;
-      hit_event_drop:   read_word = event_drop_count;
-      hit_deferred:     read_word = deferred_count;
-      hit_irq_status:   read_word = word_t'(irq_status);
-      hit_irq_enable:   read_word = irq_enable_word;
-      hit_log_status:   read_word = word_t'(log_level);
-      hit_log_drop:     read_word = log_drop_count;
-      hit_log_data0:    read_word = log_data0;
-      hit_log_data1:    read_word = log_data1;
-      default:          read_word = '0;
-    endcase
-  end
+  hf_reg_rdata u_rdata (
+      .hit_i             (hit),
+      .detect_only_i     (detect_only_q),
+      .init_go_i         (init_go_q),
+      .policy_i          (policy_q),
+      .march_ctrl_i      (march_ctrl_word),
+      .remap_index_i     (remap_index_word),
+      .scrub_ctrl_i      (scrub_ctrl_word),
+      .irq_enable_i      (irq_enable_word),
+      .alloc_valid_i     (alloc_valid_q),
+      .init_done_i       (init_done_i),
+      .boot_done_i       (boot_done_i),
+      .boot_ran_i        (boot_ran_i),
+      .pass_count_i      (pass_count_i),
+      .march_last_i      (march_last_i),
+      .remap_entry_i     (remap_entry_i),
+      .remap_rc2f_i      (remap_rc2f_i),
+      .remap_rc1f_i      (remap_rc1f_i),
+      .remap_changes_i   (remap_changes_i),
+      .scrub_pass_count_i(scrub_pass_count_i),
+      .counts_i          (counts),
+      .irq_status_i      (irq_status),
+      .log_level_i       (log_level),
+      .log_head_i        (log_head),
+      .read_word_o       (read_word)
+  );
 
   // Reset gates the response combinationally, so nothing is acknowledged
   // while rst_ni is low and an access held across reset completes in the
