@@ -23,6 +23,7 @@ LINT_WAIVERS    := lint/waivers.vlt
 LINT_SLANG_ARGS := lint/slang.f
 TEST_TIMEOUT    ?= 1200
 COVERAGE_MIN    ?= 90
+COV_EXCLUSIONS  := dv/coverage/exclusions.txt
 MUTANT_TIMEOUT  ?= 600
 PYTHON          ?= python3
 
@@ -217,30 +218,26 @@ endef
 $(foreach bench,$(BENCHES),$(eval $(call cov_rules,$(bench))))
 $(foreach bench,$(BENCHES),$(foreach test,$(BENCH_TESTS_$(bench)),$(eval $(call cov_run_rule,$(bench),$(test)))))
 
+# Three gates, all run before the target fails: lines and branches of rtl/
+# with the exclusions of COV_EXCLUSIONS, every cover property of the
+# RTL hit in some run, and every cover point of the top-level testbench.
 coverage: $(COVERAGE_DATA)
 	@$(COV_MERGE) $(BUILD)/cov/coverage.info $(wildcard $(COVERAGE_DATA))
-	@awk -F '[:,]' -v minimum=$(COVERAGE_MIN) ' \
-	  /^SF:/ { keep = ($$2 ~ /^rtl\//); file = $$2 } \
-	  keep && /^DA:/ { lines[file]++; total_lines++; if ($$3 > 0) { hit[file]++; total_hit++ } } \
-	  keep && /^BRDA:/ { branches++; if ($$5 > 0) branches_hit++ } \
-	  END { \
-	    for (name in lines) printf "%6.1f%%  %s\n", 100 * hit[name] / lines[name], name; \
-	    line_share = total_lines ? 100 * total_hit / total_lines : 0; \
-	    branch_share = branches ? 100 * branches_hit / branches : 0; \
-	    printf "lines %.1f%% (%d of %d), branches %.1f%% (%d of %d)\n", \
-	      line_share, total_hit, total_lines, branch_share, branches_hit, branches; \
-	    exit (line_share < minimum || branch_share < minimum) \
-	  }' $(BUILD)/cov/coverage.info > $(BUILD)/cov/summary.txt; \
-	status=$$?; cat $(BUILD)/cov/summary.txt; exit $$status
-	@cat $(BUILD)/cov/top/*.log | awk ' \
+	@status=0; \
+	$(PYTHON) dv/coverage/gate.py --info $(BUILD)/cov/coverage.info \
+	  --exclusions $(COV_EXCLUSIONS) --minimum $(COVERAGE_MIN) --sources rtl \
+	  --data $(COVERAGE_DATA) > $(BUILD)/cov/summary.txt || status=1; \
+	cat $(BUILD)/cov/summary.txt; \
+	cat $(BUILD)/cov/top/*.log | awk ' \
 	  /^COVER / { seen = 1; count[$$2] += $$3 } \
 	  END { \
 	    if (!seen) { print "no cover points printed by the top-level runs"; exit 1 } \
 	    for (name in count) { points++; if (count[name] == 0) { missed++; print "cover point never hit: " name } } \
 	    printf "cover points %d, missed %d\n", points, missed; \
 	    exit (missed > 0) \
-	  }' > $(BUILD)/cov/cover_points.txt; \
-	status=$$?; cat $(BUILD)/cov/cover_points.txt; exit $$status
+	  }' > $(BUILD)/cov/cover_points.txt || status=1; \
+	cat $(BUILD)/cov/cover_points.txt; \
+	exit $$status
 
 # ============================================================================
 # Structural check
