@@ -1630,6 +1630,66 @@ void test_throughput(Bench& bench) {
   expect(worst >= 0.9, "mixed traffic with the March on: " + std::to_string(worst) + " beats per cycle");
 }
 
+// One whole fault-free pass at the shortest interval, with the host idle and
+// the scrub off: PASS_COUNT steps once, after every word had both elements,
+// and the next pass starts again from word 0.
+void test_pass_wrap(Bench& bench) {
+  const uint32_t interval = 16;
+  bench.power_up();
+  bench.ticks(2);
+  bench.apb_write(reg::kMarchCtrl, 0);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
+  bench.wait_init_done(8000);
+  expect(pass_count(bench) == 0, "PASS_COUNT not zero after reset");
+
+  // random contents at both ends of the pass and in between
+  std::vector<uint32_t> words = {0, 1, kBanks, kWords / 2, kWords - 2, kWords - 1};
+  for (uint32_t word : words) {
+    bench.submit(bench.make_write(bench.address_of(word), {bench.random()}, {0xFF}));
+  }
+  bench.drain();
+
+  BaseTracker bases(bench);
+  const int last_bank = RefModel::bank_of(kWords - 1);
+  const int last_row  = RefModel::row_of(kWords - 1);
+  bases.watch(0, 0);
+  bases.watch(last_bank, last_row);
+
+  int64_t start = bench.cycle;
+  bench.set_march(true, interval);
+  const int64_t elements = 2 * int64_t(kWords);
+  const int64_t nominal  = elements * int64_t(interval);
+  // Polled back to back near the end, so that the step is seen before the
+  // next pass can start its first element, one interval later.
+  while (pass_count(bench) == 0) {
+    expect(bench.cycle - start < 2 * nominal, "the transparent pass did not complete");
+    if (bench.cycle - start < nominal - 4096) bench.ticks(256);
+  }
+  int64_t pass_cycles = bench.cycle - start;
+  metric("march_pass_wrap_cycles", double(pass_cycles));
+  expect(pass_cycles >= (elements - 1) * int64_t(interval),
+         "the pass ended after " + std::to_string(pass_cycles) + " cycles, faster than one "
+         "element per interval");
+  expect(bases.count(0, 0) == 2, "word 0 had another element before the pass ended");
+
+  // the next pass starts from word 0
+  int64_t wrapped = bench.cycle;
+  while (bases.count(0, 0) < 3) {
+    expect(bench.cycle - wrapped < 64 * int64_t(interval), "the next pass did not start at word 0");
+    bench.tick();
+  }
+  bench.set_march(false, interval);
+  bench.ticks(64);
+  expect(bases.count(last_bank, last_row) == 2,
+         "the last word had " + std::to_string(bases.count(last_bank, last_row)) +
+             " elements in the pass");
+  expect(pass_count(bench) == 1, "PASS_COUNT stepped more than once");
+  expect(fail_count(bench) == 0, "MARCH_FAIL_COUNT not zero after a fault-free pass");
+  bench.ticks(200);
+  bench.read_back(words);
+}
+
 // ============================================================================
 // Test table
 // ============================================================================
@@ -1649,6 +1709,7 @@ const NamedCase kCases[] = {
     {"march_coupling_idempotent", 100000, test_coupling_idempotent},
     {"march_host_hold",          100000, test_host_hold},
     {"march_throughput",         200000, test_throughput},
+    {"march_pass_wrap",         2200000, test_pass_wrap},
 };
 
 }  // namespace
