@@ -1147,6 +1147,9 @@ void test_boot_repair_order(Bench& bench) {
   expect_zero_memory(bench, {}, "after_boot");
 }
 
+// unrepaired words that diagnosis keeps before replacing the oldest
+constexpr int kRecordsKept = 16;
+
 // A bit line stuck over one macro of one bank floods diagnosis with
 // single-fault rows while two-fault words of another bank wait for repair.
 // Every two-fault word must end in a spare or in UNREPAIRED_COUNT.
@@ -1198,9 +1201,22 @@ void run_stuck_column(Bench& bench, int two_fault_words, const std::string& name
          std::to_string(in_spare) + " of " + std::to_string(two_fault_words) +
              " two-fault words in a spare with " + std::to_string(unused) +
              " entries free, expected " + std::to_string(expected_in_spare));
-  expect(int(unrepaired) == two_fault_words - in_spare,
-         "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " with " +
-             std::to_string(two_fault_words - in_spare) + " two-fault words left unrepaired");
+  // From 16 unrepaired words on, the oldest of them may be replaced, and a
+  // word found again is then counted twice. A finding with no room is
+  // deferred and not counted, so every word left over is counted at least
+  // once or was deferred.
+  int left = two_fault_words - in_spare;
+  if (left < kRecordsKept) {
+    expect(int(unrepaired) == left, "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " with " +
+                                        std::to_string(left) + " two-fault words left unrepaired");
+  } else {
+    uint32_t deferred = bench.apb_read(reg::kDeferredCount);
+    metric(name + "_deferred_count", deferred);
+    expect(int(unrepaired + deferred) >= left,
+           "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " and DEFERRED_COUNT " +
+               std::to_string(deferred) + " with " + std::to_string(left) +
+               " two-fault words left unrepaired");
+  }
 
   auto column_table = read_cam_table(bench, column_bank);
   check_table(column_table, column_bank, "stuck-column bank after the boot");
@@ -1219,6 +1235,7 @@ void run_stuck_column(Bench& bench, int two_fault_words, const std::string& name
 
 void test_boot_stuck_column(Bench& bench) { run_stuck_column(bench, 1, "stuck_column"); }
 void test_boot_cam_overflow(Bench& bench) { run_stuck_column(bench, 70, "cam_overflow"); }
+void test_boot_cam_records(Bench& bench) { run_stuck_column(bench, 64 + 40, "cam_records"); }
 
 // ============================================================================
 // Transparent element on chosen words
@@ -1704,6 +1721,7 @@ const NamedCase kCases[] = {
     {"boot_march_repair_order", 600000, test_boot_repair_order},
     {"boot_march_stuck_column", 800000, test_boot_stuck_column},
     {"boot_march_cam_overflow", 800000, test_boot_cam_overflow},
+    {"boot_march_cam_records",  800000, test_boot_cam_records},
     {"march_transition_restore", 100000, test_transition_restore},
     {"march_correctable_restore", 100000, test_correctable_restore},
     {"march_coupling_idempotent", 100000, test_coupling_idempotent},
