@@ -405,6 +405,12 @@ source to the top-level build.
 |                                   | spares, the rest counted unrepaired    |             |
 |                                   | once each                              |             |
 +-----------------------------------+----------------------------------------+-------------+
+| ``boot_march_cam_records``        | 104 two-fault home rows at boot, so    | 8.2         |
+|                                   | that more unrepaired words arrive than |             |
+|                                   | diagnosis has entries: 64 in spares,   |             |
+|                                   | and every other word counted           |             |
+|                                   | unrepaired at least once or deferred   |             |
++-----------------------------------+----------------------------------------+-------------+
 | ``march_transition_restore``,     | the restore cases of section 6.2 on    | DR-2, S-4   |
 | ``march_correctable_restore``     | chosen words                           |             |
 +-----------------------------------+----------------------------------------+-------------+
@@ -413,6 +419,13 @@ source to the top-level build.
 +-----------------------------------+----------------------------------------+-------------+
 | ``march_throughput``              | mixed random traffic with the March at | 5.3         |
 |                                   | its reset interval and at 16           |             |
++-----------------------------------+----------------------------------------+-------------+
+| ``march_pass_wrap``               | one whole fault-free pass at interval  | 8.3         |
+|                                   | 16 with the host idle: ``PASS_COUNT``  |             |
+|                                   | steps once, no faster than one element |             |
+|                                   | per interval, after both elements of   |             |
+|                                   | the last word, and the next pass       |             |
+|                                   | starts at word 0                       |             |
 +-----------------------------------+----------------------------------------+-------------+
 
 6.4 Bound tests
@@ -914,9 +927,104 @@ traffic. An element starts 16 cycles after the one before, and it may wait
 for one open sequence of another source (12 cycles) and for the lock age
 (16 cycles), so two element starts must lie at most 44 cycles apart.
 
-----------------
-9 Cover points
-----------------
+---------------------------------
+9 Code coverage and cover points
+---------------------------------
+
+``make coverage`` builds every testbench under Verilator with line, branch
+and user coverage, runs every test of ``make test`` on it with ``+cover``,
+and checks three gates over all the runs together. The lines and branches of
+``rtl/`` must each reach 90%, every cover property of the RTL must be hit,
+and every cover point of the top-level testbench must be hit. All three are
+checked and reported before the target fails. A run that leaves no coverage
+data fails the target as well.
+
+9.1 Lines and branches
+======================
+
+Verilator counts one point for each block of straight code and one for each
+arm of a branch, in every instance. The lcov file of the merged runs gives a
+line as hit when any point on it was hit, and lists every point of a line
+that holds more than one point as a branch. A branch of a module with eight
+instances therefore counts eight times, once for each instance, and a cover
+property of such a module counts as one line and eight branches.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line with its
+reason, and ``dv/coverage/gate.py`` applies them. The kinds are given in the
+table below.
+
++--------------+---------------------------+-----------------------------------------+
+| Kind         | Target                    | Effect                                  |
++==============+===========================+=========================================+
+| ``function`` | ``<file>:<function>``     | the lines and branches of the function  |
+|              |                           | body leave the figures                  |
++--------------+---------------------------+-----------------------------------------+
+| ``cover``    | ``<module>.<label>``      | the cover property leaves the cover     |
+|              |                           | gate and its line leaves the figures,   |
+|              |                           | and a hit on it fails the target        |
++--------------+---------------------------+-----------------------------------------+
+
+An exclusion that matches nothing fails the target, so a renamed function or
+cover property cannot leave a stale exclusion behind. Only points that no
+input can reach are excluded. A point that the tests miss gets a test. The
+exclusions of this release are listed in the table below.
+
++-----------------------------------------+------------------------------------------+
+| Exclusion                               | Reason                                   |
++=========================================+==========================================+
+| ``hf_ecc_enc.sv:row_mask``,             | The functions compute the check-row and  |
+| ``hf_ecc_syndrome.sv:row_mask``,        | index masks of the ``localparam``        |
+| ``hf_ecc_correct.sv:index_mask``        | constants, so they run at elaboration    |
+|                                         | only. Verilator still counts their loop  |
+|                                         | bodies, and no input reaches them.       |
++-----------------------------------------+------------------------------------------+
+| ``hf_bank_arb.StaleClaim_C``            | Each arm of the host grant grants a beat |
+|                                         | that may go while ``host_go`` is set.    |
+|                                         | The held-beat arm grants the held read   |
+|                                         | or write, and the turn arm grants the    |
+|                                         | read unless the write may go and has the |
+|                                         | turn, and the write otherwise.           |
++-----------------------------------------+------------------------------------------+
+
+Without these exclusions, hf_ecc_enc and hf_ecc_syndrome show no branch hit
+and hf_ecc_correct shows 45 of 63. Every miss of the three files lies in the
+bodies of these functions, and every other branch of the ECC is hit.
+
+9.2 Cover properties of the RTL
+===============================
+
+Every ``HF_COVER`` of the RTL is a ``cover property`` that Verilator counts
+as one user point in each instance, under the module's name and the cover
+label. The gate takes the list of cover properties from the sources in
+``rtl/``, so a new one joins the gate without any list to update, and one
+that no coverage build contains fails. Each must be hit in at least one
+instance in one run, or be excluded with its reason.
+
+The table below lists the cover properties that the tests left unhit when
+this gate was added, and what was done for each. Every other cover property
+of the RTL is hit.
+
++----------------------------------+--------------------------------------------------+
+| Cover property                   | Outcome                                          |
++==================================+==================================================+
+| ``hf_tmarch.PassWrap_C``         | Hit by ``march_pass_wrap``, the only CI test     |
+|                                  | that runs a whole transparent pass.              |
++----------------------------------+--------------------------------------------------+
+| ``hf_bank_arb.StaleClaim_C``     | Excluded, as no input can reach it (section 9.1).|
++----------------------------------+--------------------------------------------------+
+| ``hf_bank.SetCollision_C``       | Not hit. An element's fault-table write must     |
+|                                  | meet a diagnosis fault-table set for the same    |
+|                                  | bank in one cycle, and no test places the two    |
+|                                  | findings that close. It stays in the gate.       |
++----------------------------------+--------------------------------------------------+
+| ``hf_diag_cam.RecordReplaced_C`` | Hit by ``boot_march_cam_records``. A finding     |
+|                                  | replaces an unrepaired record only when no entry |
+|                                  | is free, idle or a waiting single-fault word and |
+|                                  | 16 or more records are held.                     |
++----------------------------------+--------------------------------------------------+
+
+9.3 Cover points of the testbench
+=================================
 
 The cover points below are collected by the top-level tests and printed
 with ``+cover``. Each one must be hit at least once in ``make coverage``.
@@ -1521,8 +1629,9 @@ The table below lists the make targets, what each runs and when it joins CI.
 |                | mutant table                                       |                  |
 +----------------+----------------------------------------------------+------------------+
 | ``coverage``   | 90% of lines and branches under Verilator, every   | yes              |
-|                | exclusion with a reason, and the cover points of   |                  |
-|                | section 9                                          |                  |
+|                | exclusion with a reason, every cover property of   |                  |
+|                | the RTL and every cover point of the testbench     |                  |
+|                | (section 9)                                        |                  |
 +----------------+----------------------------------------------------+------------------+
 | ``formal``     | SymbiYosys proofs at small sizes of the remap CAM  | yes              |
 |                | rules and control, the scrub race with host        |                  |
@@ -1579,6 +1688,8 @@ The limits below hold for this release.
   and ``WifWaits`` prove.
 * The counters cannot reach saturation in simulation, so their saturating
   branch stays uncovered. No coverage exclusion is made.
+* ``hf_bank.SetCollision_C`` is never hit, so ``make coverage`` fails its
+  cover-property gate (section 9.2).
 * Verilator does not check the sequence operators ``or``, ``within`` and
   ``[->N]``, so the assertions do not use them.
 * The protocol models leave out full tables, the boot March, reset, the

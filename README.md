@@ -62,7 +62,7 @@ from the top-level tests on seed 1 unless stated.
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word | `make test` (`march_host_hold`, `repair_word_traffic`, `march_word_traffic`) |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +5 ps estimated after buffering and clock tree, -160 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 264,932 cells, 56 macros | `make synth` |
-| Line and branch coverage of the RTL, testbench cover points | 90%, every point hit | lines 97.2%, branches 96.0%, 106 of 106 points | `make coverage` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 97.8%, branches 97.1%, 81 of 83 properties (one more excluded), 106 of 106 points; `boot_march_cam_records`, added after that run and run alone, hits one more property | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 7 of 7 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 42 killed, 2 waived | `make mutants` |
 
@@ -132,7 +132,7 @@ tools/README.rst.
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL and the file lists (hf_bisr.f for synthesis) |
-| dv/ | testbenches, reference model, formal proofs, protocol models, mutants |
+| dv/ | testbenches, reference model, formal proofs, protocol models, mutants, coverage gate and exclusions |
 | doc/ | specification (interface.rst), architecture, design review, verification plan, protocol models |
 | syn/ | timing constraints, macro list and layout settings |
 | sw/ | register header |
@@ -181,5 +181,11 @@ tools/README.rst.
   path, which leaves no margin for layout.
 - The full design has not been placed and routed, and no equivalence check
   or gate-level test of its netlist has been run.
-- Only the testbench's cover points gate `make coverage`. The cover
-  properties of the RTL are counted in the coverage data but not checked.
+- `march_pass_wrap` runs one whole transparent pass of 1.05 million
+  cycles and is the longest test. The CI times above were measured before
+  it was added.
+- The cover property `hf_bank.SetCollision_C` is never hit, so
+  `make coverage` fails its cover-property gate. It needs an element's
+  fault-table write and a diagnosis fault-table set in one bank in the same
+  cycle, and no test builds that case yet (doc/verification.rst,
+  section 9.2).
