@@ -182,8 +182,11 @@ tools/README.rst.
 - The full design has not been placed and routed, and no equivalence check
   or gate-level test of its netlist has been run.
 - `march_pass_wrap` runs one whole transparent pass of 1.05 million
-  cycles and is the longest test. The CI times above were measured before
-  it was added.
+  cycles and is the longest test. On a heavily loaded machine it passed in
+  1,052 s in the simulator and in about 1,000 s under coverage, close to the
+  1,200-s time-out of each run, and one earlier simulator run under heavier
+  load hit that time-out. The CI times above were measured before it was
+  added.
 - The cover property `hf_bank.SetCollision_C` is never hit, so
   `make coverage` fails its cover-property gate. It needs an element's
   fault-table write and a diagnosis fault-table set in one bank in the same
