@@ -1147,6 +1147,9 @@ void test_boot_repair_order(Bench& bench) {
   expect_zero_memory(bench, {}, "after_boot");
 }
 
+// unrepaired words that diagnosis keeps before replacing the oldest
+constexpr int kRecordsKept = 16;
+
 // A bit line stuck over one macro of one bank floods diagnosis with
 // single-fault rows while two-fault words of another bank wait for repair.
 // Every two-fault word must end in a spare or in UNREPAIRED_COUNT.
@@ -1198,9 +1201,22 @@ void run_stuck_column(Bench& bench, int two_fault_words, const std::string& name
          std::to_string(in_spare) + " of " + std::to_string(two_fault_words) +
              " two-fault words in a spare with " + std::to_string(unused) +
              " entries free, expected " + std::to_string(expected_in_spare));
-  expect(int(unrepaired) == two_fault_words - in_spare,
-         "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " with " +
-             std::to_string(two_fault_words - in_spare) + " two-fault words left unrepaired");
+  // From 16 unrepaired words on, the oldest of them may be replaced, and a
+  // word found again is then counted twice. A finding with no room is
+  // deferred and not counted, so every word left over is counted at least
+  // once or was deferred.
+  int left = two_fault_words - in_spare;
+  if (left < kRecordsKept) {
+    expect(int(unrepaired) == left, "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " with " +
+                                        std::to_string(left) + " two-fault words left unrepaired");
+  } else {
+    uint32_t deferred = bench.apb_read(reg::kDeferredCount);
+    metric(name + "_deferred_count", deferred);
+    expect(int(unrepaired + deferred) >= left,
+           "UNREPAIRED_COUNT " + std::to_string(unrepaired) + " and DEFERRED_COUNT " +
+               std::to_string(deferred) + " with " + std::to_string(left) +
+               " two-fault words left unrepaired");
+  }
 
   auto column_table = read_cam_table(bench, column_bank);
   check_table(column_table, column_bank, "stuck-column bank after the boot");
@@ -1219,6 +1235,7 @@ void run_stuck_column(Bench& bench, int two_fault_words, const std::string& name
 
 void test_boot_stuck_column(Bench& bench) { run_stuck_column(bench, 1, "stuck_column"); }
 void test_boot_cam_overflow(Bench& bench) { run_stuck_column(bench, 70, "cam_overflow"); }
+void test_boot_cam_records(Bench& bench) { run_stuck_column(bench, 64 + 40, "cam_records"); }
 
 // ============================================================================
 // Transparent element on chosen words
@@ -1630,6 +1647,66 @@ void test_throughput(Bench& bench) {
   expect(worst >= 0.9, "mixed traffic with the March on: " + std::to_string(worst) + " beats per cycle");
 }
 
+// One whole fault-free pass at the shortest interval, with the host idle and
+// the scrub off: PASS_COUNT steps once, after every word had both elements,
+// and the next pass starts again from word 0.
+void test_pass_wrap(Bench& bench) {
+  const uint32_t interval = 16;
+  bench.power_up();
+  bench.ticks(2);
+  bench.apb_write(reg::kMarchCtrl, 0);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
+  bench.wait_init_done(8000);
+  expect(pass_count(bench) == 0, "PASS_COUNT not zero after reset");
+
+  // random contents at both ends of the pass and in between
+  std::vector<uint32_t> words = {0, 1, kBanks, kWords / 2, kWords - 2, kWords - 1};
+  for (uint32_t word : words) {
+    bench.submit(bench.make_write(bench.address_of(word), {bench.random()}, {0xFF}));
+  }
+  bench.drain();
+
+  BaseTracker bases(bench);
+  const int last_bank = RefModel::bank_of(kWords - 1);
+  const int last_row  = RefModel::row_of(kWords - 1);
+  bases.watch(0, 0);
+  bases.watch(last_bank, last_row);
+
+  int64_t start = bench.cycle;
+  bench.set_march(true, interval);
+  const int64_t elements = 2 * int64_t(kWords);
+  const int64_t nominal  = elements * int64_t(interval);
+  // Polled back to back near the end, so that the step is seen before the
+  // next pass can start its first element, one interval later.
+  while (pass_count(bench) == 0) {
+    expect(bench.cycle - start < 2 * nominal, "the transparent pass did not complete");
+    if (bench.cycle - start < nominal - 4096) bench.ticks(256);
+  }
+  int64_t pass_cycles = bench.cycle - start;
+  metric("march_pass_wrap_cycles", double(pass_cycles));
+  expect(pass_cycles >= (elements - 1) * int64_t(interval),
+         "the pass ended after " + std::to_string(pass_cycles) + " cycles, faster than one "
+         "element per interval");
+  expect(bases.count(0, 0) == 2, "word 0 had another element before the pass ended");
+
+  // the next pass starts from word 0
+  int64_t wrapped = bench.cycle;
+  while (bases.count(0, 0) < 3) {
+    expect(bench.cycle - wrapped < 64 * int64_t(interval), "the next pass did not start at word 0");
+    bench.tick();
+  }
+  bench.set_march(false, interval);
+  bench.ticks(64);
+  expect(bases.count(last_bank, last_row) == 2,
+         "the last word had " + std::to_string(bases.count(last_bank, last_row)) +
+             " elements in the pass");
+  expect(pass_count(bench) == 1, "PASS_COUNT stepped more than once");
+  expect(fail_count(bench) == 0, "MARCH_FAIL_COUNT not zero after a fault-free pass");
+  bench.ticks(200);
+  bench.read_back(words);
+}
+
 // ============================================================================
 // Test table
 // ============================================================================
@@ -1644,11 +1721,13 @@ const NamedCase kCases[] = {
     {"boot_march_repair_order", 600000, test_boot_repair_order},
     {"boot_march_stuck_column", 800000, test_boot_stuck_column},
     {"boot_march_cam_overflow", 800000, test_boot_cam_overflow},
+    {"boot_march_cam_records",  800000, test_boot_cam_records},
     {"march_transition_restore", 100000, test_transition_restore},
     {"march_correctable_restore", 100000, test_correctable_restore},
     {"march_coupling_idempotent", 100000, test_coupling_idempotent},
     {"march_host_hold",          100000, test_host_hold},
     {"march_throughput",         200000, test_throughput},
+    {"march_pass_wrap",         2200000, test_pass_wrap},
 };
 
 }  // namespace
