@@ -173,9 +173,10 @@ module hf_bank_race_sva
                          (mnt_logical && !mnt_owner && (mnt_row == lock_row_i)) ||
                          (grant_wb_i && (wif_row_i[wif_wb_index_i] == lock_row_i)));
 
-  // A lock is taken only by a new sequence, on a row with no entry
+  // A lock is taken only by a new sequence, on a row with no entry. A chain
+  // continuation of the owner may take it in the owner's close cycle.
   always_comb begin
-    lock_take_unsafe = lock_take_i && seq_open_i;
+    lock_take_unsafe = lock_take_i && seq_open_i && !(lock_closing_i && mnt_owner);
     for (int e = 0; e < WifDepth; e++) begin
       if (lock_take_i && wif_busy_i[e] && (wif_row_i[e] == mnt_row)) begin
         lock_take_unsafe = 1'b1;

@@ -32,6 +32,7 @@ module hf_bank_arb
 
     // In-flight write table
     input logic wif_full_i,
+    input logic wif_last_free_i,
     input logic wb_pending_i,
 
     // Grants
@@ -66,6 +67,10 @@ module hf_bank_arb
   src_idx_t rr_d, rr_q;
   logic host_last_wr_d, host_last_wr_q;
 
+  // Source of the sequence that ended last, while no other has opened since
+  logic chain_live_d, chain_live_q;
+  mnt_src_e chain_src_d, chain_src_q;
+
   // Host beats held by a lock
   logic rd_waiter_d, rd_waiter_q;
   logic wr_waiter_d, wr_waiter_q;
@@ -84,15 +89,21 @@ module hf_bank_arb
   // from a flop and carries no access of the owner. With an element that
   // closes at slot 11, a held read then passes at slot 11 and a held write at
   // slot 12. Writes still wait, so every host write lands after the close.
-  assign close_now = seq_open_q && mnt_close_i[seq_src_q];
+  assign close_now   = seq_open_q && mnt_close_i[seq_src_q];
   assign rd_lock_hit = lock_valid_q && !close_now && (host_rd_row_i == lock_row_q);
   assign wr_lock_hit = lock_valid_q && (host_wr_row_i == lock_row_q);
+
+  // While a lock is held a partial write that is not held leaves the last
+  // entry of the table free, so that a held partial write always finds one.
+  logic wr_room;
+
+  assign wr_room = !wif_full_i && !(lock_valid_q && wif_last_free_i && !wr_waiter_q);
 
   // Host reads never wait for event room, because a full event queue drops
   // or displaces an event instead of refusing it
   assign rd_ok = host_rd_valid_i && !rd_lock_hit && !host_rd_wif_hit_i;
   assign wr_ok = host_wr_valid_i && !wr_lock_hit && !host_wr_wif_hit_i &&
-                 !(host_wr_partial_i && wif_full_i);
+                 !(host_wr_partial_i && !wr_room);
 
   // ==========================================================================
   // Maintenance eligibility
@@ -108,11 +119,17 @@ module hf_bank_arb
   logic [NumMntSrc-1:0] takes_lock;
   logic [NumMntSrc-1:0] waits_host;
   logic [NumMntSrc-1:0] last_req;
+  logic [NumMntSrc-1:0] opens;
+  logic [NumMntSrc-1:0] step;
+  logic [NumMntSrc-1:0] chain_close;
+  logic [NumMntSrc-1:0] chain_req;
   logic [NumMntSrc-1:0] seq_busy;
   logic [NumMntSrc-1:0] repair_start;
   logic [NumMntSrc-1:0] aged;
   logic [NumMntSrc-1:0] lock_aged;
   logic [NumMntSrc-1:0] open_held;
+  logic [NumMntSrc-1:0] close_held;
+  logic [NumMntSrc-1:0] take_full;
   logic [NumMntSrc-1:0] mnt_ok;
   row_t [NumMntSrc-1:0] mnt_row;
 
@@ -124,24 +141,69 @@ module hf_bank_arb
       lock_same_row[i] = (mnt_row[i] == lock_row_q);
       lock_hit[i] = lock_valid_q && lock_same_row[i] && !owner[i];
       takes_lock[i] = mnt_req_i[i].first && mnt_req_i[i].lock && logical[i];
-      waits_host[i] = takes_lock[i] && !mnt_req_i[i].repair;
+      waits_host[i] = takes_lock[i] && !mnt_req_i[i].repair && !mnt_req_i[i].chain;
       last_req[i] = mnt_req_i[i].last;
-      seq_busy[i] = mnt_req_i[i].first && seq_open_q && !owner[i];
-      repair_start[i] = mnt_req_i[i].first && mnt_req_i[i].repair;
+      opens[i] = mnt_req_i[i].first && !mnt_req_i[i].last;
+      step[i] = owner[i] && !mnt_req_i[i].first;
+
+      // A chain continuation comes from the source whose sequence ended
+      // last, or from the owner in its own close cycle
+      chain_close[i] = owner[i] && close_now && mnt_req_i[i].first && mnt_req_i[i].chain;
+      chain_req[i] = chain_close[i] ||
+                     (mnt_req_i[i].first && mnt_req_i[i].chain && !seq_open_q && chain_live_q &&
+                      (chain_src_q == mnt_src_e'(i)));
+      seq_busy[i] = mnt_req_i[i].first && seq_open_q && !chain_close[i];
+      repair_start[i] = mnt_req_i[i].first && mnt_req_i[i].repair && !chain_req[i];
       aged[i] = (wait_age_q[i] >= AgeW'(AgeLimit));
       lock_aged[i] = (lock_wait_q[i] >= LockAgeW'(LockAgeLimit));
 
       // No sequence opens while a held host beat waits
-      open_held[i] = mnt_req_i[i].first && !mnt_req_i[i].last && (rd_waiter_q || wr_waiter_q);
+      open_held[i] = opens[i] && (rd_waiter_q || wr_waiter_q);
+
+      // A chain leaves the close cycle to a host write that the old lock
+      // refuses in it, which would otherwise be held through the new sequence
+      close_held[i] = chain_close[i] && host_wr_valid_i && wr_lock_hit;
 
       // Host beats to the row go before a new lock on it, until the lock
       // request has waited on them for LockAgeLimit cycles. Requests on the
-      // repair path take the lock at once.
+      // repair path, repair starts and chain continuations, take the lock at
+      // once.
       rd_same_row[i] = host_rd_valid_i && (host_rd_row_i == mnt_row[i]);
       wr_same_row[i] = host_wr_valid_i && (host_wr_row_i == mnt_row[i]);
       host_same_row[i] = rd_same_row[i] || wr_same_row[i];
 
-      mnt_ok[i] = mnt_valid_i[i] && !seq_busy[i] && !open_held[i] &&
+      // A lock is not taken over a partial write to its row while the table
+      // is full, because that write would be held with no entry to pass into
+      take_full[i] = takes_lock[i] && wr_same_row[i] && host_wr_partial_i && wif_full_i;
+    end
+  end
+
+  // A chain continuation or a repair start that waits keeps every request of
+  // a lower class from opening a sequence, so that it waits on at most the
+  // sequence that is open when it is first offered
+  logic [NumMntSrc-1:0] chain_wants;
+  logic [NumMntSrc-1:0] repair_wants;
+  logic [NumMntSrc-1:0] reserved;
+
+  assign chain_wants  = mnt_valid_i & chain_req;
+  assign repair_wants = mnt_valid_i & repair_start;
+
+  always_comb begin
+    for (int i = 0; i < NumMntSrc; i++) begin
+      reserved[i] = opens[i] && !chain_req[i] &&
+                    (((chain_wants & ~(NumMntSrc'(1) << i)) != '0) ||
+                     (!repair_start[i] && ((repair_wants & ~(NumMntSrc'(1) << i)) != '0)));
+    end
+  end
+
+  // Conditions worked out in the cycle itself, from flops and the host rows
+  logic [NumMntSrc-1:0] mnt_now_blocked;
+
+  assign mnt_now_blocked = seq_busy | open_held | reserved | close_held;
+
+  always_comb begin
+    for (int i = 0; i < NumMntSrc; i++) begin
+      mnt_ok[i] = mnt_valid_i[i] && !mnt_now_blocked[i] && !take_full[i] &&
                   !(logical[i] && (lock_hit[i] || mnt_wif_hit_i[i])) &&
                   !(waits_host[i] && host_same_row[i] && !lock_aged[i]);
     end
@@ -169,21 +231,30 @@ module hf_bank_arb
 
   // The host accept must not wait on the maintenance compares, so the
   // classes above the host claim the slot with a blocked flag worked out one
-  // cycle ahead against the next lock, sequence, held-beat and table state.
-  // The flag is exact for a request that keeps waiting. A claim whose
-  // request is blocked on arrival, or by a new host beat to the row of its
-  // lock, holds the host off for that cycle and leaves the slot to the round
-  // robin.
+  // cycle ahead against the next lock, sequence and table state. The flag is
+  // exact for a request that keeps waiting. A claim whose request is blocked
+  // on arrival, or by a new host beat to the row of its lock, holds the host
+  // off for that cycle and leaves the slot to the round robin.
   logic [NumMntSrc-1:0] mnt_blocked_d, mnt_blocked_q;
+  logic                 seq_late;
   logic [NumMntSrc-1:0] claim;
-  logic [NumMntSrc-1:0] claim_seq;
-  logic [NumMntSrc-1:0] claim_urgent;
+  logic [NumMntSrc-1:0] claim_step;
+  logic [NumMntSrc-1:0] claim_chain;
+  logic [NumMntSrc-1:0] claim_repair;
+  logic [NumMntSrc-1:0] claim_aged;
   logic                 host_go;
 
-  assign claim        = mnt_valid_i & ~mnt_blocked_q & ~seq_busy & ~open_held;
-  assign claim_seq    = claim & owner;
-  assign claim_urgent = claim & ~owner & (repair_start | aged);
-  assign host_go      = rst_ni && !wb_pending_i && (claim_seq == '0) && (claim_urgent == '0);
+  // A locked owner makes no access after slot 10, so from slot 11 its
+  // request does not claim the slot ahead of the held beats
+  assign seq_late = lock_valid_q && (seq_age_q >= SeqAgeW'(MaxSeqLen - 1));
+
+  assign claim = mnt_valid_i & ~mnt_blocked_q & ~mnt_now_blocked;
+  assign claim_step = claim & step & {NumMntSrc{!seq_late}};
+  assign claim_chain = claim & chain_req;
+  assign claim_repair = claim & repair_start;
+  assign claim_aged = claim & ~owner & ~chain_req & ~repair_start & aged;
+  assign host_go = rst_ni && !wb_pending_i && (claim_step == '0) && (claim_chain == '0) &&
+                   (claim_repair == '0) && (claim_aged == '0);
 
   // A host beat held by a lock ranks just below the steps of the sequence
   // that holds it, and no other sequence opens until it has passed. The
@@ -192,7 +263,7 @@ module hf_bank_arb
   logic rd_waiter_ok;
   logic wr_waiter_ok;
 
-  assign waiter_go    = rst_ni && (claim_seq == '0);
+  assign waiter_go    = rst_ni && (claim_step == '0);
   assign rd_waiter_ok = rd_waiter_q && rd_ok;
   assign wr_waiter_ok = wr_waiter_q && wr_ok;
 
@@ -211,12 +282,16 @@ module hf_bank_arb
 
   assign waiter_grant = (grant_host_rd_o && rd_waiter_q) || (grant_host_wr_o && wr_waiter_q);
 
-  logic [NumMntSrc-1:0] prio_seq;
-  logic [NumMntSrc-1:0] prio_urgent;
+  logic [NumMntSrc-1:0] prio_step;
+  logic [NumMntSrc-1:0] prio_chain;
+  logic [NumMntSrc-1:0] prio_repair;
+  logic [NumMntSrc-1:0] prio_aged;
   logic                 grant_rr;
 
-  assign prio_seq    = mnt_ok & claim_seq;
-  assign prio_urgent = mnt_ok & claim_urgent;
+  assign prio_step   = mnt_ok & claim_step;
+  assign prio_chain  = mnt_ok & claim_chain;
+  assign prio_repair = mnt_ok & claim_repair;
+  assign prio_aged   = mnt_ok & claim_aged;
 
   always_comb begin
     grant_wb_o  = 1'b0;
@@ -224,14 +299,19 @@ module hf_bank_arb
     grant_rr    = 1'b0;
     if (!rst_ni) begin
       grant_mnt_o = '0;
-    end else if (prio_seq != '0) begin
-      grant_mnt_o = prio_seq;
+    end else if (prio_step != '0) begin
+      grant_mnt_o = prio_step;
     end else if (waiter_grant) begin
       grant_mnt_o = '0;
+    end else if (prio_chain != '0) begin
+      grant_mnt_o = prio_chain;
     end else if (wb_pending_i) begin
       grant_wb_o = 1'b1;
-    end else if (prio_urgent != '0) begin
-      grant_mnt_o = rr_pick(prio_urgent, rr_q);
+    end else if (prio_repair != '0) begin
+      grant_mnt_o = rr_pick(prio_repair, rr_q);
+      grant_rr    = 1'b1;
+    end else if (prio_aged != '0) begin
+      grant_mnt_o = rr_pick(prio_aged, rr_q);
       grant_rr    = 1'b1;
     end else if (!grant_host_rd_o && !grant_host_wr_o && (mnt_ok != '0)) begin
       grant_mnt_o = rr_pick(mnt_ok, rr_q);
@@ -272,8 +352,14 @@ module hf_bank_arb
   // ==========================================================================
 
   logic owner_step;
+  logic chain_open;
+  logic seq_opens;
+  logic seq_ends;
 
-  assign owner_step = grant_any_mnt && ((grant_mnt_o & owner) != '0);
+  assign owner_step = ((grant_mnt_o & step) != '0);
+  assign chain_open = ((grant_mnt_o & chain_close & opens) != '0);
+  assign seq_opens  = grant_any_mnt && grant_first && !grant_last && (!seq_open_q || chain_open);
+  assign seq_ends   = (owner_step && grant_last) || close_now;
 
   always_comb begin
     seq_open_d     = seq_open_q;
@@ -281,6 +367,8 @@ module hf_bank_arb
     seq_age_d      = seq_age_q;
     lock_valid_d   = lock_valid_q;
     lock_row_d     = lock_row_q;
+    chain_live_d   = chain_live_q;
+    chain_src_d    = chain_src_q;
     rr_d           = rr_q;
     host_last_wr_d = host_last_wr_q;
 
@@ -288,22 +376,29 @@ module hf_bank_arb
       seq_age_d = seq_age_q + 1'b1;
     end
 
-    // Open, or close on the owner's last step
-    if (grant_any_mnt && grant_first && !seq_open_q && !grant_last) begin
+    // Close on the owner's last step, or after its access in the close cycle
+    if (seq_ends) begin
+      seq_open_d   = 1'b0;
+      lock_valid_d = 1'b0;
+      chain_live_d = 1'b1;
+      chain_src_d  = seq_src_q;
+    end
+
+    // A chain continuation may open in the close cycle of the sequence
+    // before, whose close pulse does not apply to it
+    if (seq_opens) begin
       seq_open_d   = 1'b1;
       seq_src_d    = mnt_src_e'(grant_idx);
       seq_age_d    = SeqAgeW'(1);
       lock_valid_d = lock_take_o;
       lock_row_d   = grant_row;
-    end else if (owner_step && grant_last) begin
-      seq_open_d   = 1'b0;
-      lock_valid_d = 1'b0;
-    end
-
-    // A close pulse takes effect after the owner's access of the same cycle
-    if (seq_open_d && mnt_close_i[seq_src_d]) begin
-      seq_open_d   = 1'b0;
-      lock_valid_d = 1'b0;
+      chain_live_d = 1'b0;
+      if (!chain_open && mnt_close_i[grant_idx]) begin
+        seq_open_d   = 1'b0;
+        lock_valid_d = 1'b0;
+        chain_live_d = 1'b1;
+        chain_src_d  = mnt_src_e'(grant_idx);
+      end
     end
 
     if (grant_rr) begin
@@ -337,7 +432,7 @@ module hf_bank_arb
   logic                 rd_take_hit;
   logic                 wr_take_hit;
 
-  assign keeps_lock = takes_lock & ~last_req & ~mnt_close_i;
+  assign keeps_lock = takes_lock & ~last_req & (~mnt_close_i | chain_close);
   assign rd_take_hit = ((grant_mnt_o & keeps_lock & rd_same_row) != '0);
   assign wr_take_hit = ((grant_mnt_o & keeps_lock & wr_same_row) != '0);
 
@@ -352,7 +447,6 @@ module hf_bank_arb
   // row of a new lock is compared as the granted request's row ahead of the
   // grant, so that neither the source encode nor the row mux is on this path.
   logic [NumMntSrc-1:0][NumMntSrc-1:0] same_mnt_row;
-  logic [NumMntSrc-1:0]                opens;
   logic                                owner_ends;
   logic                                lock_stays;
   logic [NumMntSrc-1:0]                owner_next;
@@ -362,15 +456,10 @@ module hf_bank_arb
   logic [NumMntSrc-1:0]                host_same_next;
   logic [NumMntSrc-1:0]                lock_aged_next;
 
-  always_comb begin
-    for (int i = 0; i < NumMntSrc; i++) begin
-      opens[i] = mnt_req_i[i].first && !mnt_req_i[i].last;
-    end
-  end
-
-  assign owner_ends = ((grant_mnt_o & owner & last_req) != '0);
+  assign owner_ends = ((grant_mnt_o & step & last_req) != '0);
   assign lock_stays = lock_valid_q && !owner_ends && !close_now;
   assign owner_next    = (owner & {NumMntSrc{!owner_ends && !close_now}}) |
+                         (grant_mnt_o & opens & chain_close) |
                          (grant_mnt_o & opens & ~mnt_close_i & {NumMntSrc{!seq_open_q}});
   assign seq_open_next = (owner_next != '0);
 
@@ -396,6 +485,8 @@ module hf_bank_arb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      chain_live_q   <= 1'b0;
+      chain_src_q    <= MntInit;
       seq_open_q     <= 1'b0;
       seq_src_q      <= MntInit;
       seq_age_q      <= '0;
@@ -409,6 +500,8 @@ module hf_bank_arb
       rd_waiter_q    <= 1'b0;
       wr_waiter_q    <= 1'b0;
     end else begin
+      chain_live_q   <= chain_live_d;
+      chain_src_q    <= chain_src_d;
       seq_open_q     <= seq_open_d;
       seq_src_q      <= seq_src_d;
       seq_age_q      <= seq_age_d;
@@ -438,18 +531,30 @@ module hf_bank_arb
   `HF_ASSERT(GrantWbValid_A, grant_wb_o |-> wb_pending_i)
   `HF_ASSERT(GrantMntValid_A, (grant_mnt_o & ~mnt_valid_i) == '0)
   `HF_ASSERT(GrantedIsOk_A, (grant_mnt_o & ~mnt_ok) == '0)
-  `HF_ASSERT(SeqFirst_A, prio_seq != '0 |-> grant_mnt_o == prio_seq)
+  `HF_ASSERT(SeqFirst_A, prio_step != '0 |-> grant_mnt_o == prio_step)
+  `HF_ASSERT(ChainBeforeWriteBack_A,
+             prio_chain != '0 && !waiter_grant |-> grant_mnt_o == prio_chain)
+  `HF_ASSERT(
+      RepairBeforeAged_A,
+      prio_repair != '0 && !waiter_grant && prio_chain == '0 && !wb_pending_i |-> (grant_mnt_o & prio_repair) != '0)
   `HF_ASSERT(
       HostBelowClaims_A,
-      grant_host_rd_o || grant_host_wr_o |-> prio_seq == '0 && (waiter_grant || prio_urgent == '0))
+      grant_host_rd_o || grant_host_wr_o |-> prio_step == '0 && (waiter_grant || (prio_chain == '0 && prio_repair == '0 && prio_aged == '0)))
   `HF_ASSERT(WbBeforeHost_A,
              wb_pending_i && !waiter_grant |-> !(grant_host_rd_o || grant_host_wr_o))
   `HF_ASSERT(WaiterReadFirst_A, rd_waiter_ok && waiter_go |-> !grant_host_wr_o)
   `HF_ASSERT(PartialNeedsEntry_A, grant_host_wr_o && host_wr_partial_i |-> !wif_full_i)
+  `HF_ASSERT(
+      HeldEntryKept_A,
+      grant_host_wr_o && host_wr_partial_i && lock_valid_q && !wr_waiter_q |-> !wif_last_free_i)
+  `HF_ASSERT(TakeRoom_A, lock_take_o |-> !take_full[grant_idx])
+  `HF_ASSERT(ChainOneSource_A, $onehot0(chain_req))
   `HF_ASSERT(CloseByOwner_A, (mnt_close_i & ~owner & ~(grant_first ? grant_mnt_o : '0)) == '0)
   `HF_ASSERT(LockInSeq_A, lock_valid_q |-> seq_open_q)
   `HF_ASSERT(SeqLength_A, seq_open_q |-> seq_age_q < SeqAgeW'(MaxSeqLen))
-  `HF_ASSERT(OwnerNoReopen_A, seq_open_q && mnt_valid_i[seq_src_q] |-> !mnt_req_i[seq_src_q].first)
+  `HF_ASSERT(
+      OwnerNoReopen_A,
+      seq_open_q && mnt_valid_i[seq_src_q] && mnt_req_i[seq_src_q].first |-> mnt_req_i[seq_src_q].chain && close_now)
   `HF_ASSERT(LockHostRd_A, grant_host_rd_o |-> !rd_lock_hit)
   `HF_ASSERT(LockHostWr_A, grant_host_wr_o |-> !wr_lock_hit)
   `HF_ASSERT(LockMnt_A, (grant_mnt_o & logical & lock_hit) == '0)
@@ -458,10 +563,14 @@ module hf_bank_arb
       lock_take_o |-> !waits_host[grant_idx] || !host_same_row[grant_idx] || lock_aged[grant_idx])
   `HF_ASSERT(NoOpenWhileHeld_A,
              grant_any_mnt && grant_first && !grant_last |-> !(rd_waiter_q || wr_waiter_q))
-  `HF_ASSERT(TakeDecode_A, ((grant_mnt_o & keeps_lock) != '0) == (lock_valid_d && !lock_valid_q))
+  `HF_ASSERT(TakeDecode_A,
+             ((grant_mnt_o & keeps_lock) != '0) == (lock_valid_d && (!lock_valid_q || chain_open)))
   `HF_ASSERT(LockLastAccess_A, owner_step && lock_valid_q |-> seq_age_q < SeqAgeW'(MaxSeqLen - 1))
   `HF_ASSERT(LockNoTable_A, lock_take_o |-> !mnt_wif_hit_i[grant_idx])
-  `HF_ASSERT(OneSequence_A, grant_any_mnt && grant_first |-> !seq_open_q || owner_step)
+  `HF_ASSERT(OneSequence_A,
+             grant_any_mnt && grant_first |-> !seq_open_q || (grant_mnt_o & chain_close) != '0)
+  `HF_ASSERT(ChainInClose_A,
+             chain_open |-> !(rd_waiter_q || wr_waiter_q) && !(host_wr_valid_i && wr_lock_hit))
   `HF_ASSERT_KNOWN(GrantKnown_A, {grant_host_rd_o, grant_host_wr_o, grant_wb_o, grant_mnt_o})
 
   // Cycles a held beat has waited. The owner's last access is by slot 10 or
@@ -490,7 +599,79 @@ module hf_bank_arb
 
   `HF_ASSERT(LockWaitRead_A, rd_held_q <= HeldW'(HoldLimit))
   `HF_ASSERT(LockWaitWrite_A, wr_held_q <= HeldW'(HoldLimit))
-  `HF_ASSERT(WaiterBeforeWriteBack_A, waiter_grant |-> !grant_wb_o && prio_seq == '0)
+  `HF_ASSERT(WaiterBeforeWriteBack_A, waiter_grant |-> !grant_wb_o && prio_step == '0)
+
+  // Wait of a repair start from its first offer. Each grant of another
+  // source's chain continuation or repair start begins the count again,
+  // because the budget costs every repair-path sequence ahead on its own. The
+  // worst case is a locked sequence opened the cycle before (slots 1 to 11,
+  // the held read at 11), the held write and four write-backs, 16 cycles.
+  localparam int unsigned RepairWaitLimit = 16;
+  localparam int unsigned RepairWaitW = $clog2(RepairWaitLimit + 2);
+
+  logic [NumMntSrc-1:0][RepairWaitW-1:0] repair_wait_d, repair_wait_q;
+  logic [NumMntSrc-1:0] path_grant;
+
+  assign path_grant = grant_mnt_o & (chain_req | repair_start);
+
+  always_comb begin
+    for (int i = 0; i < NumMntSrc; i++) begin
+      repair_wait_d[i] = '0;
+      if (mnt_valid_i[i] && repair_start[i] && !grant_mnt_o[i] && (path_grant == '0)) begin
+        repair_wait_d[i] = (repair_wait_q[i] != '1) ? repair_wait_q[i] + 1'b1 : repair_wait_q[i];
+      end
+    end
+  end
+
+  // Wait of a chain continuation from the end of the sequence before. The
+  // held read and the held write of the old word pass first, 2 cycles. A
+  // partial write among them can find the table full, leave an entry on the
+  // chain's row or fill the table ahead of a take, and the chain then also
+  // waits on the table, which the gap count leaves out and the wait count
+  // includes.
+  localparam int unsigned ChainGapLimit = 2;
+  localparam int unsigned ChainWaitLimit = 6;
+  localparam int unsigned ChainWaitW = $clog2(ChainWaitLimit + 2);
+
+  logic [ChainWaitW-1:0] chain_gap_d, chain_gap_q;
+  logic [ChainWaitW-1:0] chain_wait_d, chain_wait_q;
+  logic chain_waits;
+  logic chain_on_table;
+
+  assign chain_waits = ((chain_wants & ~grant_mnt_o) != '0);
+  assign chain_on_table = ((chain_wants & ((logical & mnt_wif_hit_i) | take_full)) != '0) ||
+                          (wr_waiter_q && host_wr_partial_i && wif_full_i);
+
+  always_comb begin
+    chain_gap_d  = '0;
+    chain_wait_d = '0;
+    if (chain_waits) begin
+      chain_wait_d = (chain_wait_q != '1) ? chain_wait_q + 1'b1 : chain_wait_q;
+      chain_gap_d  = chain_gap_q;
+      if (!chain_on_table && (chain_gap_q != '1)) begin
+        chain_gap_d = chain_gap_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_wait_q <= '0;
+      chain_gap_q   <= '0;
+      chain_wait_q  <= '0;
+    end else begin
+      repair_wait_q <= repair_wait_d;
+      chain_gap_q   <= chain_gap_d;
+      chain_wait_q  <= chain_wait_d;
+    end
+  end
+
+  for (genvar i = 0; i < NumMntSrc; i++) begin : g_repair_sva
+    `HF_ASSERT(RepairStartBound_A, repair_wait_q[i] <= RepairWaitW'(RepairWaitLimit))
+  end
+
+  `HF_ASSERT(ChainGapBound_A, chain_gap_q <= ChainWaitW'(ChainGapLimit))
+  `HF_ASSERT(ChainWaitBound_A, chain_wait_q <= ChainWaitW'(ChainWaitLimit))
 
   // Requests left waiting in the last cycle, for the blocked-flag check
   logic [NumMntSrc-1:0] waiting_q;
@@ -506,8 +687,9 @@ module hf_bank_arb
   for (genvar i = 0; i < NumMntSrc; i++) begin : g_blocked_sva
     `HF_ASSERT(OwnerNext_A, owner_next[i] == (seq_open_d && (seq_src_d == mnt_src_e'(i))))
     `HF_ASSERT(LockNextHit_A, lock_next_hit[i] == (lock_valid_d && (lock_row_d == mnt_row[i])))
-    `HF_ASSERT(BlockedExact_A,
-               waiting_q[i] && !takes_lock[i] |-> (mnt_blocked_q[i] || open_held[i]) == !mnt_ok[i])
+    `HF_ASSERT(
+        BlockedExact_A,
+        waiting_q[i] && !takes_lock[i] |-> (mnt_blocked_q[i] || mnt_now_blocked[i]) == !mnt_ok[i])
   end
 
   `HF_COVER(LockTaken_C, lock_take_o && !grant_last)
@@ -519,5 +701,10 @@ module hf_bank_arb
   `HF_COVER(RepairTakeOverHost_C, lock_take_o && !waits_host[grant_idx] && host_same_row[grant_idx])
   `HF_COVER(HeldAtClose_C, waiter_grant && close_now)
   `HF_COVER(TwoHeld_C, rd_waiter_q && wr_waiter_q)
+  `HF_COVER(ChainInClose_C, chain_open)
+  `HF_COVER(ChainAfterHeld_C, (grant_mnt_o & chain_req) != '0 && !seq_open_q && chain_gap_q == 2)
+  `HF_COVER(RepairOverAged_C,
+            (grant_mnt_o & repair_start) != '0 && (mnt_valid_i & aged & ~repair_start) != '0)
+  `HF_COVER(Reserved_C, (mnt_valid_i & reserved & ~seq_busy) != '0)
 
 endmodule : hf_bank_arb

@@ -114,6 +114,7 @@ module hf_bank_pipe
   logic [ NumQuery-1:0] query_hit;
   logic [NumMntSrc-1:0] next_hit;
   logic                 wif_full;
+  logic                 wif_last_free;
   logic                 host_wr_partial;
 
   always_comb begin
@@ -153,6 +154,7 @@ module hf_bank_pipe
       .mnt_wif_next_hit_i(next_hit),
       .mnt_close_i       (mnt_close_i),
       .wif_full_i        (wif_full),
+      .wif_last_free_i   (wif_last_free),
       .wb_pending_i      (wb_pending),
       .grant_host_rd_o   (grant_host_rd),
       .grant_host_wr_o   (grant_host_wr),
@@ -379,6 +381,7 @@ module hf_bank_pipe
       .next_row_i   (query_row[NumQuery-1:2]),
       .next_hit_o   (next_hit),
       .full_o       (wif_full),
+      .last_free_o  (wif_last_free),
       .alloc_i      (grant_rmw),
       .alloc_row_i  (host_wr_row_i),
       .alloc_phys_i (l_phys),

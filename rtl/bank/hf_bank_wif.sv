@@ -25,6 +25,7 @@ module hf_bank_wif
     input  row_t [NumNext-1:0] next_row_i,
     output logic [NumNext-1:0] next_hit_o,
     output logic               full_o,
+    output logic               last_free_o,
 
     // Allocation by the read of a partial write
     input  logic                   alloc_i,
@@ -71,6 +72,7 @@ module hf_bank_wif
   logic [WifDepth-1:0] busy_d, busy;
   logic [  IndexW-1:0] wb_index;
   logic                full_q;
+  logic                last_free_q;
   logic [WifDepth-1:0] ready;
 
   // Busy and full are kept in flops of their own because the host accept
@@ -87,7 +89,20 @@ module hf_bank_wif
     end
   end
 
-  assign full_o = full_q;
+  assign full_o      = full_q;
+  assign last_free_o = last_free_q;
+
+  // One entry left
+  logic last_free_d;
+
+  always_comb begin
+    last_free_d = 1'b0;
+    for (int e = 0; e < WifDepth; e++) begin
+      if (!busy_d[e] && ((busy_d | (WifDepth'(1) << e)) == '1)) begin
+        last_free_d = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Hazard compares
@@ -181,13 +196,15 @@ module hf_bank_wif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= {WifDepth{EntryFree}};
-      busy    <= '0;
-      full_q  <= 1'b0;
+      state_q     <= {WifDepth{EntryFree}};
+      busy        <= '0;
+      full_q      <= 1'b0;
+      last_free_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      busy    <= busy_d;
-      full_q  <= (busy_d == '1);
+      state_q     <= state_d;
+      busy        <= busy_d;
+      full_q      <= (busy_d == '1);
+      last_free_q <= last_free_d;
     end
   end
 
@@ -232,6 +249,7 @@ module hf_bank_wif
   `HF_ASSERT(OneUpdate_A, $onehot0({alloc_i, wb_take_i}))
   `HF_ASSERT(AllocNewRow_A, alloc_i |-> !alloc_present)
   `HF_ASSERT(BusyMatchesState_A, busy == state_busy && full_o == (busy == '1))
+  `HF_ASSERT(LastFree_A, last_free_o == ($countones(busy) == WifDepth - 1))
   `HF_ASSERT_KNOWN(StateKnown_A, state_q)
 
   `HF_COVER(TableFull_C, full_o)
