@@ -13,9 +13,17 @@ module tb_hf_bank_pipe;
   // Longest wait of a lock request on one hot row: the sequences of the two
   // other sources that lock it with their two held beats, a partial write to
   // the row in flight and the table's write-backs. A request off the repair
-  // path also waits on host beats to the row for LockAgeLimit cycles.
+  // path also waits on host beats to the row for LockAgeLimit cycles, and
+  // its bound leaves out the cycles in which repair-path work of another
+  // source waits or runs, which ranks above it.
   localparam int unsigned RepairLockBound = 2 * (MaxSeqLen + 2) + 4 + WifDepth;
   localparam int unsigned LockRequestBound = LockAgeLimit + RepairLockBound;
+
+  // Chain continuation: the held read and the held write of the old word, and
+  // in all the write-back of a partial write among them on the chain's row
+  localparam int ChainGapLimit = 2;
+  localparam int RepairWaitLimit = 16;
+  localparam int ChainWaitLimit = 6;
 
   // Requesters as the checker numbers them
   localparam int SrcRead = 0;
@@ -142,6 +150,7 @@ module tb_hf_bank_pipe;
   int          element_pct;  // March jobs shaped as an element
   int          diag_pct;  // elements with repair set, as diagnostic ones
   int          repair_pct;  // remap jobs that open a repair
+  int          chain_pct;  // diagnostic elements and moves followed by a chained one
   int          remap_count;
   bit          scramble_idle;  // random request fields while valid is low
   int          fault_ops;  // fault table operations in quiet windows
@@ -218,6 +227,7 @@ module tb_hf_bank_pipe;
     bit    watch;
     bit    cond;
     bit    repair;
+    bit    chain;
     bit    close;  // no access, pulses the close input
     int    gap;
   } mnt_step_t;
@@ -279,6 +289,9 @@ module tb_hf_bank_pipe;
   longint      lock_taken;
   bit          watch_armed;
   int          watch_row;
+  bit          seq_path;  // opened by a chain continuation or a repair start
+  bit          chain_live;  // no sequence opened since the last one ended
+  int          chain_src;
 
   // Arbitration history
   int          last_host_grant;
@@ -289,6 +302,7 @@ module tb_hf_bank_pipe;
   bit          mnt_waited                                                               [NumMntSrc];
   int          lock_wait                                                                [NumMntSrc];
   longint      lock_req_since                                                           [NumMntSrc];
+  int          lock_behind_path[NumMntSrc];  // cycles behind repair-path work
   bit          rd_held_over;  // read beat refused last cycle
   bit          wr_held_over;
 
@@ -350,7 +364,14 @@ module tb_hf_bank_pipe;
       $display("METRIC two_held %0d", count_two_held);
       $display("METRIC held_pass_at_close %0d", count_close_pass);
       $display("METRIC stale_claims %0d", count_stale_claim);
-      $display("METRIC priority5_over_host %0d", count_low_over_host);
+      $display("METRIC priority8_over_host %0d", count_low_over_host);
+      $display("METRIC chains %0d", count_chain);
+      $display("METRIC repair_wait_max %0d", repair_wait_max);
+      $display("METRIC repair_over_aged %0d", count_repair_over_aged);
+      $display("METRIC held_at_limit %0d", count_held_limit);
+      $display("METRIC chains_in_close %0d", count_chain_in_close);
+      $display("METRIC chain_wait_max %0d", chain_wait_max);
+      $display("METRIC chain_gap_max %0d", chain_gap_max);
       $display("METRIC fault_sets_refused %0d", fault_refused);
       $display("PASS %s seed=%0d cycles=%0d", test_name, seed, cycle);
       $finish;
@@ -418,7 +439,48 @@ module tb_hf_bank_pipe;
 
   // A lock request off the repair path lets host beats to its row go first
   function automatic bit waits_for_host(int src);
-    return takes_lock(src) && !mnt_req[src-SrcMnt].repair;
+    return takes_lock(src) && !mnt_req[src-SrcMnt].repair && !mnt_req[src-SrcMnt].chain;
+  endfunction
+
+  function automatic bit opens_seq(int src);
+    if (src < SrcMnt || src >= SrcBack) return 1'b0;
+    return mnt_req[src-SrcMnt].first && !mnt_req[src-SrcMnt].last;
+  endfunction
+
+  // Chain continuation: from the owner in its close cycle, or from the
+  // source whose sequence ended last while none has opened since
+  function automatic bit chain_in_close(int src);
+    if (src < SrcMnt || src >= SrcBack) return 1'b0;
+    return seq_valid && seq_owner == src && owner_closes() && mnt_req[src-SrcMnt].first
+        && mnt_req[src-SrcMnt].chain;
+  endfunction
+
+  function automatic bit is_chain(int src);
+    if (src < SrcMnt || src >= SrcBack) return 1'b0;
+    if (chain_in_close(src)) return 1'b1;
+    return mnt_req[src-SrcMnt].first && mnt_req[src-SrcMnt].chain && !seq_valid && chain_live
+        && chain_src == src;
+  endfunction
+
+  function automatic bit is_repair_start(int src);
+    if (src < SrcMnt || src >= SrcBack) return 1'b0;
+    return mnt_req[src-SrcMnt].first && mnt_req[src-SrcMnt].repair && !is_chain(src);
+  endfunction
+
+  // A waiting chain continuation or repair start keeps lower classes from
+  // opening a sequence
+  function automatic bit reserved_by_other(int src);
+    if (!opens_seq(src) || is_chain(src)) return 1'b0;
+    for (int other = SrcMnt; other < NumReq; other++) begin
+      if (other == src || !offered(other)) continue;
+      if (is_chain(other)) return 1'b1;
+      if (!is_repair_start(src) && is_repair_start(other)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit partial_write();
+    return host_wr_strb != '1;
   endfunction
 
   function automatic bit lock_aged(int src);
@@ -441,17 +503,27 @@ module tb_hf_bank_pipe;
     row = row_of(src);
     if (src >= SrcMnt) begin
       req = mnt_req[src-SrcMnt];
-      if (req.first && seq_valid && seq_owner != src) return 1'b0;
+      if (req.first && seq_valid && !chain_in_close(src)) return 1'b0;
       if (req.first && !req.last && (rd_waiter || wr_waiter)) return 1'b0;
+      if (reserved_by_other(src)) return 1'b0;
+      if (chain_in_close(src) && host_wr_valid && lock_held && held_row == int'(host_wr_row))
+        return 1'b0;
       if (req.phys) return 1'b1;
       if (waits_for_host(src) && !lock_aged(src) && host_on_row(src, held_only)) return 1'b0;
       if (lock_held && lock_owner != src && held_row == row) return 1'b0;
+      if (takes_lock(src) && host_wr_valid && int'(host_wr_row) == row && partial_write()
+          && wif_used(now) >= WifDepth)
+        return 1'b0;
     end else begin
       // A host read may use the word in the cycle of the owner's close
       if (lock_held && held_row == row && !(src == SrcRead && owner_closes())) return 1'b0;
     end
     if (wif_hit(row, now)) return 1'b0;
-    if (src == SrcWrite && host_wr_strb != '1 && wif_used(now) >= WifDepth) return 1'b0;
+    if (src == SrcWrite && partial_write() && wif_used(now) >= WifDepth) return 1'b0;
+    // The last entry is kept for a held partial write while a lock is held
+    if (src == SrcWrite && partial_write() && lock_held && !wr_waiter
+        && wif_used(now) == WifDepth - 1)
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -459,29 +531,51 @@ module tb_hf_bank_pipe;
     return (src == SrcRead && rd_waiter) || (src == SrcWrite && wr_waiter);
   endfunction
 
+  // Priority levels: 1 owner step, 2 held beat, 3 chain continuation, 4
+  // write-back, 5 repair start, 6 aged maintenance, 7 host beat, 8 other
+  // maintenance
+  localparam int LvlStep = 1;
+  localparam int LvlHeld = 2;
+  localparam int LvlChain = 3;
+  localparam int LvlBack = 4;
+  localparam int LvlRepair = 5;
+  localparam int LvlAged = 6;
+  localparam int LvlHost = 7;
+  localparam int LvlOther = 8;
+
   function automatic int level_of(int src);
-    if (src == SrcBack) return 2;
-    if (src < SrcMnt) return held_beat(src) ? 1 : 4;
-    if (seq_valid && seq_owner == src) return 1;
-    if ((mnt_req[src-SrcMnt].first && mnt_req[src-SrcMnt].repair)
-        || mnt_age[src-SrcMnt] >= AgeLimit)
-      return 3;
-    return 5;
+    if (src == SrcBack) return LvlBack;
+    if (src < SrcMnt) return held_beat(src) ? LvlHeld : LvlHost;
+    if (seq_valid && seq_owner == src && !mnt_req[src-SrcMnt].first) return LvlStep;
+    if (is_chain(src)) return LvlChain;
+    if (is_repair_start(src)) return LvlRepair;
+    if (mnt_age[src-SrcMnt] >= AgeLimit && !(seq_valid && seq_owner == src)) return LvlAged;
+    return LvlOther;
   endfunction
 
-  // Maintenance at priority 1 or 3 claims the slot unless it is a first
-  // request behind an open sequence or a held beat, or it waited in the last
-  // cycle and is still blocked. Still blocked is judged without host beats
-  // offered for the first time in this cycle.
+  // A locked owner makes no access from slot 11, so it does not claim there
+  function automatic bit owner_late(longint now);
+    return lock_held && now - seq_start >= MaxSeqLen - 1;
+  endfunction
+
+  // Maintenance above the host claims the slot unless it is a first request
+  // behind an open sequence, a held beat or a waiting request of a higher
+  // class, or it waited in the last cycle and is still blocked. Still blocked
+  // is judged without host beats offered for the first time in this cycle.
   function automatic bit claims(int src, longint now);
     mnt_req_t req;
     int       level;
     if (src < SrcMnt || src >= SrcBack || !offered(src)) return 1'b0;
     level = level_of(src);
-    if (level != 1 && level != 3) return 1'b0;
+    if (level != LvlStep && level != LvlChain && level != LvlRepair && level != LvlAged)
+      return 1'b0;
+    if (level == LvlStep && owner_late(now)) return 1'b0;
     req = mnt_req[src-SrcMnt];
-    if (req.first && seq_valid && seq_owner != src) return 1'b0;
+    if (req.first && seq_valid && !chain_in_close(src)) return 1'b0;
     if (req.first && !req.last && (rd_waiter || wr_waiter)) return 1'b0;
+    if (reserved_by_other(src)) return 1'b0;
+    if (chain_in_close(src) && host_wr_valid && lock_held && held_row == int'(host_wr_row))
+      return 1'b0;
     if (mnt_waited[src-SrcMnt] && !eligible(src, now, 1'b1)) return 1'b0;
     return 1'b1;
   endfunction
@@ -501,27 +595,36 @@ module tb_hf_bank_pipe;
   function automatic void expected_grants(longint now, bit elig[SrcBack+1],
                                           output bit allowed[SrcBack+1], output string rule,
                                           output bit general_rr);
-    bit claim         [SrcBack+1];
+    bit claim[SrcBack+1];
     bit owner_claims;
-    bit urgent_claims;
-    bit urgent_ok;
+    bit any_claims;
+    bit ok_at[LvlOther+1];
+    bit claims_at[LvlOther+1];
     int owner;
 
     foreach (allowed[i]) allowed[i] = 1'b0;
+    foreach (ok_at[i]) begin
+      ok_at[i] = 1'b0;
+      claims_at[i] = 1'b0;
+    end
     for (int src = 0; src <= SrcBack; src++) claim[src] = claims(src, now);
     owner = seq_valid ? seq_owner : SrcNone;
     owner_claims = owner != SrcNone && claim[owner];
-    urgent_claims = 1'b0;
-    urgent_ok = 1'b0;
+    any_claims = 1'b0;
     for (int src = SrcMnt; src < NumReq; src++) begin
-      if (src == owner || !claim[src]) continue;
-      urgent_claims = 1'b1;
-      if (elig[src]) urgent_ok = 1'b1;
+      if (!claim[src]) continue;
+      any_claims = 1'b1;
+      claims_at[level_of(src)] = 1'b1;
+      if (elig[src]) ok_at[level_of(src)] = 1'b1;
     end
-    if ((owner_claims && !elig[owner]) || (urgent_claims && !urgent_ok)) count_stale_claim++;
+    for (int level = 0; level <= LvlOther; level++)
+    if (claims_at[level] && !ok_at[level]) begin
+      count_stale_claim++;
+      break;
+    end
     general_rr = 1'b0;
 
-    if (owner_claims && elig[owner]) begin
+    if (ok_at[LvlStep]) begin
       allowed[owner] = 1'b1;
       rule = "sequence step";
     end else if (!owner_claims && rd_waiter && elig[SrcRead]) begin
@@ -530,14 +633,20 @@ module tb_hf_bank_pipe;
     end else if (!owner_claims && wr_waiter && elig[SrcWrite]) begin
       allowed[SrcWrite] = 1'b1;
       rule = "held write";
+    end else if (ok_at[LvlChain]) begin
+      for (int src = SrcMnt; src < NumReq; src++)
+      if (claim[src] && elig[src] && level_of(src) == LvlChain) allowed[src] = 1'b1;
+      rule = "chain continuation";
     end else if (elig[SrcBack]) begin
       allowed[SrcBack] = 1'b1;
       rule = "write-back";
-    end else if (urgent_ok) begin
+    end else if (ok_at[LvlRepair] || ok_at[LvlAged]) begin
+      int level;
+      level = ok_at[LvlRepair] ? LvlRepair : LvlAged;
       for (int src = SrcMnt; src < NumReq; src++)
-      if (src != owner && claim[src] && elig[src]) allowed[src] = 1'b1;
-      rule = "priority-3 claim";
-    end else if (!owner_claims && !urgent_claims && (elig[SrcRead] || elig[SrcWrite])) begin
+      if (claim[src] && elig[src] && level_of(src) == level) allowed[src] = 1'b1;
+      rule = level == LvlRepair ? "repair start" : "aged maintenance";
+    end else if (!any_claims && (elig[SrcRead] || elig[SrcWrite])) begin
       allowed[SrcRead] = elig[SrcRead];
       allowed[SrcWrite] = elig[SrcWrite];
       rule = "host beat";
@@ -545,7 +654,7 @@ module tb_hf_bank_pipe;
       // A blocked claim holds the host off, and any maintenance may take the slot
       for (int src = SrcMnt; src < NumReq; src++) allowed[src] = elig[src];
       general_rr = 1'b1;
-      rule = (owner_claims || urgent_claims) ? "round robin behind a blocked claim" : "round robin";
+      rule = any_claims ? "round robin behind a blocked claim" : "round robin";
     end
   endfunction
 
@@ -589,7 +698,7 @@ module tb_hf_bank_pipe;
             ));
 
     host_ready = elig[SrcRead] || elig[SrcWrite];
-    if (host_ready && grant >= SrcMnt && grant < SrcBack && level_of(grant) == 5)
+    if (host_ready && grant >= SrcMnt && grant < SrcBack && level_of(grant) == LvlOther)
       count_low_over_host++;
 
     // Host alternation when both want the bank
@@ -741,9 +850,11 @@ module tb_hf_bank_pipe;
     // Maintenance
     req = mnt_req[grant-SrcMnt];
     if (req.first && !req.last) begin
-      seq_valid = 1'b1;
-      seq_owner = grant;
-      seq_start = now;
+      seq_path   = is_chain(grant) || is_repair_start(grant);
+      seq_valid  = 1'b1;
+      seq_owner  = grant;
+      seq_start  = now;
+      chain_live = 1'b0;
     end
     if (req.first && req.lock && !req.phys) begin
       lock_held  = 1'b1;
@@ -753,7 +864,11 @@ module tb_hf_bank_pipe;
       if (watch_armed && watch_row == row) watch_armed = 1'b0;
     end
     if (req.last) begin
-      if (seq_valid && seq_owner == grant) seq_valid = 1'b0;
+      if (seq_valid && seq_owner == grant) begin
+        seq_valid  = 1'b0;
+        chain_live = 1'b1;
+        chain_src  = grant;
+      end
       if (lock_held && lock_owner == grant) lock_held = 1'b0;
     end
     if (req.write) begin
@@ -1087,7 +1202,8 @@ module tb_hf_bank_pipe;
       count_lock_wait++;
     if (host_wr_valid && !host_wr_ready && lock_held && held_row == int'(host_wr_row))
       count_lock_wait++;
-    if (grant >= SrcMnt && grant < SrcBack && level_of(grant) == 3) count_aged++;
+    if (grant >= SrcMnt && grant < SrcBack && level_of(grant) inside {LvlRepair, LvlAged})
+      count_aged++;
 
     if (verbose) trace_cycle(now, grant, elig);
     check_grant(now, grant, elig);
@@ -1099,8 +1215,16 @@ module tb_hf_bank_pipe;
 
     update_held(grant);
     update_lock_requests(now, grant);
-    apply_grant(grant, now);
-    apply_close();
+    note_chain(grant, now);
+    note_repair(grant, now);
+    if (chain_in_close(grant)) begin
+      // The close ends the old sequence, and the chain opens the next one
+      apply_close();
+      apply_grant(grant, now);
+    end else begin
+      apply_grant(grant, now);
+      apply_close();
+    end
     if (sram_req && sram_we) cell_write(int'(sram_addr), sram_wdata);
 
     // Ages of waiting maintenance requests, and who waited for the claims
@@ -1186,6 +1310,7 @@ module tb_hf_bank_pipe;
   // A held beat passes within HoldLimit cycles of the first cycle it waited
   function automatic void note_held(int held, string port);
     if (held > host_lock_wait_max) host_lock_wait_max = held;
+    if (held == HoldLimit) count_held_limit++;
     if (held > HoldLimit)
       error($sformatf("host %s held %0d cycles on a locked row, limit %0d", port, held, HoldLimit));
   endfunction
@@ -1197,7 +1322,8 @@ module tb_hf_bank_pipe;
     closes   = owner_closes();
     new_lock = 1'b0;
     new_row  = -1;
-    if (takes_lock(grant) && !mnt_req[grant-SrcMnt].last && !mnt_close[grant-SrcMnt]) begin
+    if (takes_lock(grant) && !mnt_req[grant-SrcMnt].last
+        && (!mnt_close[grant-SrcMnt] || chain_in_close(grant))) begin
       new_lock = 1'b1;
       new_row  = row_of(grant);
     end
@@ -1238,12 +1364,19 @@ module tb_hf_bank_pipe;
   // Cycles a lock request has waited on host beats to its row
   function automatic void update_lock_requests(longint now, int grant);
     for (int s = 0; s < NumMntSrc; s++) begin
+      bit path_ahead;
       if (!mnt_valid[s] || !takes_lock(SrcMnt + s)) begin
         lock_wait[s] = 0;
         lock_req_since[s] = -1;
+        lock_behind_path[s] = 0;
         continue;
       end
       if (lock_req_since[s] < 0) lock_req_since[s] = now;
+      path_ahead = seq_valid && seq_path && seq_owner != SrcMnt + s;
+      for (int other = SrcMnt; other < NumReq; other++)
+      if (other != SrcMnt + s && offered(other) && (is_chain(other) || is_repair_start(other)))
+        path_ahead = 1'b1;
+      if (path_ahead && waits_for_host(SrcMnt + s)) lock_behind_path[s]++;
       if (grant == SrcMnt + s) begin
         if (!waits_for_host(grant)) begin
           if (host_on_row(grant, 1'b0)) count_repair_lock++;
@@ -1252,10 +1385,11 @@ module tb_hf_bank_pipe;
         end else if (host_on_row(grant, 1'b0)) begin
           count_aged_lock++;
         end
-        if (now - lock_req_since[s] > lock_req_wait_max)
-          lock_req_wait_max = int'(now - lock_req_since[s]);
+        if (now - lock_req_since[s] - lock_behind_path[s] > lock_req_wait_max)
+          lock_req_wait_max = int'(now - lock_req_since[s] - lock_behind_path[s]);
         lock_wait[s] = 0;
         lock_req_since[s] = -1;
+        lock_behind_path[s] = 0;
         continue;
       end
       if (waits_for_host(SrcMnt + s) && !lock_aged(SrcMnt + s) && host_on_row(SrcMnt + s, 1'b0))
@@ -1266,9 +1400,86 @@ module tb_hf_bank_pipe;
   // A close takes effect after the access of its cycle
   function automatic void apply_close();
     if (owner_closes()) begin
-      seq_valid = 1'b0;
-      lock_held = 1'b0;
+      seq_valid  = 1'b0;
+      lock_held  = 1'b0;
+      chain_live = 1'b1;
+      chain_src  = seq_owner;
     end
+  endfunction
+
+  // Chain continuations: cycles waited from the end of the sequence before,
+  // and the cycles of that wait spent on the in-flight write table
+  longint chain_offer;
+  int     chain_entry_wait;
+  int     chain_wait_max;
+  int     chain_gap_max;
+  int     count_chain;
+  int     count_chain_in_close;
+
+  // Repair starts: cycles waited from the first offer, or from the last grant
+  // of another source's chain continuation or repair start
+  longint repair_since[NumMntSrc];
+  int     repair_wait_max;
+  int     count_repair_over_aged;
+  int     count_held_limit;
+
+  function automatic void note_repair(int grant, longint now);
+    bit path_grant;
+    path_grant = grant >= SrcMnt && grant < SrcBack && (is_chain(grant) || is_repair_start(grant));
+    if (path_grant && is_repair_start(grant)) begin
+      for (int other = SrcMnt; other < NumReq; other++)
+      if (other != grant && offered(other) && level_of(other) == LvlAged) count_repair_over_aged++;
+    end
+    for (int s = 0; s < NumMntSrc; s++) begin
+      if (!offered(SrcMnt + s) || !is_repair_start(SrcMnt + s)) begin
+        repair_since[s] = -1;
+        continue;
+      end
+      if (repair_since[s] < 0) repair_since[s] = now;
+      if (grant == SrcMnt + s) begin
+        if (now - repair_since[s] > repair_wait_max) repair_wait_max = int'(now - repair_since[s]);
+        if (now - repair_since[s] > RepairWaitLimit)
+          error($sformatf("repair start of %s waited %0d cycles, limit %0d",
+                          source_name(SrcMnt + s), now - repair_since[s], RepairWaitLimit));
+        repair_since[s] = -1;
+      end else if (path_grant) begin
+        repair_since[s] = now + 1;
+      end
+    end
+  endfunction
+
+  function automatic void note_chain(int grant, longint now);
+    int chain;
+    chain = SrcNone;
+    for (int src = SrcMnt; src < NumReq; src++) if (offered(src) && is_chain(src)) chain = src;
+    if (chain == SrcNone) begin
+      chain_offer = -1;
+      chain_entry_wait = 0;
+      return;
+    end
+    if (chain_offer < 0) chain_offer = now;
+    if (grant != chain) begin
+      if (logical(chain) && wif_hit(row_of(chain), now)) chain_entry_wait++;
+      else if (takes_lock(chain) && host_wr_valid && int'(host_wr_row) == row_of(chain)
+               && partial_write() && wif_used(now) >= WifDepth)
+        chain_entry_wait++;
+      else if (wr_waiter && host_wr_valid && partial_write() && wif_used(now) >= WifDepth)
+        chain_entry_wait++;
+      return;
+    end
+    count_chain++;
+    if (chain_in_close(chain)) count_chain_in_close++;
+    if (now - chain_offer > chain_wait_max) chain_wait_max = int'(now - chain_offer);
+    if (now - chain_offer - chain_entry_wait > chain_gap_max)
+      chain_gap_max = int'(now - chain_offer - chain_entry_wait);
+    if (now - chain_offer - chain_entry_wait > ChainGapLimit)
+      error($sformatf("chain continuation of %s waited %0d cycles besides %0d on the table",
+                      source_name(chain), now - chain_offer - chain_entry_wait, chain_entry_wait));
+    if (now - chain_offer > ChainWaitLimit)
+      error($sformatf("chain continuation of %s waited %0d cycles", source_name(chain),
+                      now - chain_offer));
+    chain_offer = -1;
+    chain_entry_wait = 0;
   endfunction
 
   // ==========================================================================
@@ -1301,6 +1512,7 @@ module tb_hf_bank_pipe;
     step.watch  = 1'b0;
     step.cond   = 1'b0;
     step.repair = 1'b0;
+    step.chain  = 1'b0;
     step.close  = 1'b0;
     step.gap    = rng.below(4);
     return step;
@@ -1310,7 +1522,6 @@ module tb_hf_bank_pipe;
   function automatic void new_job(int s);
     mnt_step_t step;
     int        row;
-    int        steps;
     bit        physical;
     row = draw_row();
     physical = rng.chance(phys_pct);
@@ -1345,36 +1556,15 @@ module tb_hf_bank_pipe;
     if (s == int'(MntMarch) && rng.chance(element_pct)) begin
       bit diagnostic;
       diagnostic = diag_pct > 0 && rng.chance(diag_pct);
-      for (int k = 0; k < 9; k++) begin
-        step = plain_step(k % 2 == 1, row);
-        step.first = k == 0;
-        step.last = 1'b0;
-        step.lock = 1'b1;
-        step.repair = diagnostic;
-        if (k > 0) step.gap = k == 1 ? 1 : 0;
-        mnt_script[s].push_back(step);
-      end
-      step = plain_step(1'b0, row);
-      step.first = 1'b0;
-      step.last = 1'b0;
-      step.close = 1'b1;
-      step.gap = 1;
-      mnt_script[s].push_back(step);
+      push_element(s, row, diagnostic, 1'b0);
+      if (diagnostic && chain_pct > 0 && rng.chance(chain_pct)) push_element(s, row, 1'b1, 1'b1);
       return;
     end
 
-    // Repair move: locked read, then the spare write once the word is known
+    // Repair move, and a second move chained to it
     if (s == int'(MntRemap) && rng.chance(repair_pct)) begin
-      step = plain_step(1'b0, row);
-      step.last = 1'b0;
-      step.lock = 1'b1;
-      step.repair = rng.chance(70);
-      mnt_script[s].push_back(step);
-      step = plain_step(1'b1, HomeRows + (row % NumSpares));
-      step.phys = 1'b1;
-      step.first = 1'b0;
-      step.gap = 2;
-      mnt_script[s].push_back(step);
+      push_move(s, row, rng.chance(70), 1'b0);
+      if (chain_pct > 0 && rng.chance(chain_pct)) push_move(s, draw_row(), 1'b0, 1'b1);
       return;
     end
 
@@ -1386,11 +1576,62 @@ module tb_hf_bank_pipe;
       end
       step.lock   = rng.chance(lock_pct);
       step.repair = s == int'(MntRemap) && rng.chance(50);
+      step.chain  = s == int'(MntRemap) && chain_pct > 0 && rng.chance(chain_pct / 4);
       mnt_script[s].push_back(step);
       return;
     end
 
     // Sequence on one row within the length limit
+    push_sequence(s, row, physical);
+  endfunction
+
+  // Element: first read under the lock, accesses at slots 2 to 9, close at
+  // slot 11 after an idle slot. A chained element is offered with the close
+  // of the one before, or one cycle after it.
+  function automatic void push_element(int s, int row, bit diagnostic, bit chained);
+    mnt_step_t step;
+    begin
+      for (int k = 0; k < 9; k++) begin
+        step = plain_step(k % 2 == 1, row);
+        step.first = k == 0;
+        step.last = 1'b0;
+        step.lock = 1'b1;
+        step.repair = diagnostic;
+        step.chain = chained && k == 0;
+        if (k > 0) step.gap = k == 1 ? 1 : 0;
+        else if (chained) step.gap = rng.chance(70) ? 0 : 1;
+        mnt_script[s].push_back(step);
+      end
+      step = plain_step(1'b0, row);
+      step.first = 1'b0;
+      step.last = 1'b0;
+      step.close = 1'b1;
+      step.gap = 1;
+      mnt_script[s].push_back(step);
+    end
+  endfunction
+
+  // Repair move: locked read, then the spare write once the word is known.
+  // A chained move is offered right after the write of the one before.
+  function automatic void push_move(int s, int row, bit repair, bit chained);
+    mnt_step_t step;
+    step = plain_step(1'b0, row);
+    step.last = 1'b0;
+    step.lock = 1'b1;
+    step.repair = repair;
+    step.chain = chained;
+    if (chained) step.gap = 0;
+    mnt_script[s].push_back(step);
+    step = plain_step(1'b1, HomeRows + (row % NumSpares));
+    step.phys = 1'b1;
+    step.first = 1'b0;
+    step.gap = 2;
+    mnt_script[s].push_back(step);
+  endfunction
+
+  function automatic void push_sequence(int s, int row, bit physical);
+    mnt_step_t step;
+    int        steps;
     steps = rng.range(2, 6);
     for (int k = 0; k < steps; k++) begin
       step = plain_step(k > 0 && rng.chance(50), row);
@@ -1469,11 +1710,16 @@ module tb_hf_bank_pipe;
       if (mnt_script[s].size() == 0) continue;
       if (mnt_wait[s] > 0) begin
         mnt_wait[s]--;
-      end else if (mnt_script[s][0].close) begin
+        continue;
+      end
+      if (mnt_script[s][0].close) begin
         mnt_close[s] <= 1'b1;
         void'(mnt_script[s].pop_front());
         if (mnt_script[s].size() > 0) mnt_wait[s] = mnt_script[s][0].gap;
-      end else if (!quiet || !mnt_script[s][0].first) begin
+        // A chain continuation with no gap is offered with the close
+        if (mnt_script[s].size() == 0 || !mnt_script[s][0].chain || mnt_wait[s] > 0) continue;
+      end
+      if (!quiet || !mnt_script[s][0].first) begin
         mnt_step_t step;
         step = mnt_script[s][0];
         mnt_valid[s] <= 1'b1;
@@ -1488,7 +1734,7 @@ module tb_hf_bank_pipe;
             watch: step.watch,
             cond: step.cond,
             repair: step.repair,
-            chain: 1'b0
+            chain: step.chain
         };
       end
     end
@@ -1610,6 +1856,7 @@ module tb_hf_bank_pipe;
     element_pct = 30;
     diag_pct = 0;
     repair_pct = 30;
+    chain_pct = 0;
     remap_count = 12;
     scramble_idle = 1'b0;
     host_gap_max = 2;
@@ -1691,6 +1938,143 @@ module tb_hf_bank_pipe;
     if (count_lock_wait == 0) error("no host beat waited on a lock");
   endtask
 
+  function automatic void offer_host(bit read, bit write, int row, bit partial);
+    if (read) begin
+      host_rd_valid = 1'b1;
+      host_rd_row   = row_t'(row);
+    end
+    if (write) begin
+      host_wr_valid = 1'b1;
+      host_wr_row   = row_t'(row);
+      host_wr_data  = rng.next();
+      host_wr_strb  = partial ? strb_t'(rng.below(255)) : '1;
+      host_wr_tag   = wr_tag_t'(rng.next());
+    end
+  endfunction
+
+  // Diagnostic pairs and chained moves while host beats are held on the word
+  task automatic test_chain();
+    for (int n = 0; n < 60; n++) begin
+      int row;
+      drain();
+      quiet = 1'b0;
+      row = hot_set[rng.below(hot_rows)];
+      if (n % 3 != 2) begin
+        push_element(MntMarch, row, 1'b1, 1'b0);
+        push_element(MntMarch, row, 1'b1, 1'b1);
+        mnt_wait[MntMarch] = 0;
+      end else begin
+        push_move(MntRemap, row, 1'b1, 1'b0);
+        push_move(MntRemap, rng.chance(50) ? row : hot_set[rng.below(hot_rows)], 1'b0, 1'b1);
+        mnt_wait[MntRemap] = 0;
+      end
+      repeat (rng.range(1, 4)) @(posedge clk_i);
+      @(negedge clk_i);
+      case (n % 4)
+        0: offer_host(1'b1, 1'b1, row, 1'b0);
+        1: offer_host(1'b1, 1'b1, row, 1'b1);
+        2: offer_host(rng.chance(50), 1'b1, row, rng.chance(50));
+        default: ;
+      endcase
+      // Other sources keep requests offered across the end
+      if (rng.chance(50)) begin
+        mnt_step_t step;
+        step = plain_step(1'b0, hot_set[rng.below(hot_rows)]);
+        step.gap = 0;
+        mnt_script[MntScrub].push_back(step);
+        mnt_wait[MntScrub] = 0;
+      end
+      repeat (40) @(posedge clk_i);
+    end
+    drain();
+    if (count_chain < 60) error($sformatf("%0d of 60 chain continuations seen", count_chain));
+    if (count_chain_in_close == 0) error("no chain continuation took the close cycle");
+    if (chain_gap_max != ChainGapLimit)
+      error($sformatf("longest chain gap %0d, expected the held read and write to make %0d",
+                      chain_gap_max, ChainGapLimit));
+    if (chain_wait_max <= ChainGapLimit) error("no chain waited on a write-back of its word");
+  endtask
+
+  // The pattern that held a write 13 cycles: a partial write to another row
+  // waits to be written back while the owner steps in every slot up to 10,
+  // and the owner offers a request in its close cycle that is blocked
+  task automatic test_hold_pattern();
+    for (int n = 0; n < 24; n++) begin
+      int        row;
+      int        other;
+      mnt_step_t step;
+      drain();
+      quiet = 1'b0;
+      row   = hot_set[0];
+      other = hot_set[1];
+      @(negedge clk_i);
+      offer_host(1'b0, 1'b1, other, 1'b1);
+      @(negedge clk_i);
+      for (int k = 0; k <= 10; k++) begin
+        step = plain_step(k % 2 == 1, row);
+        step.first = k == 0;
+        step.last = 1'b0;
+        step.lock = 1'b1;
+        step.repair = 1'b1;
+        step.gap = 0;
+        mnt_script[MntMarch].push_back(step);
+      end
+      step = plain_step(1'b0, row);
+      step.first = 1'b0;
+      step.last = 1'b0;
+      step.close = 1'b1;
+      step.gap = 0;
+      mnt_script[MntMarch].push_back(step);
+      step = plain_step(1'b0, other);
+      step.last = 1'b0;
+      step.lock = 1'b1;
+      step.repair = 1'b1;
+      step.chain = 1'b1;
+      step.gap = 0;
+      mnt_script[MntMarch].push_back(step);
+      step.first = 1'b0;
+      step.last = 1'b1;
+      mnt_script[MntMarch].push_back(step);
+      mnt_wait[MntMarch] = 0;
+      @(negedge clk_i);
+      offer_host(1'b1, 1'b1, row, n % 2 == 1);
+      repeat (40) @(posedge clk_i);
+    end
+    drain();
+    if (count_held_limit == 0) error("no held write reached the hold limit in the pattern");
+  endtask
+
+  // A repair start goes ahead of a scrub slot that has aged behind a sequence
+  task automatic test_repair_aged();
+    for (int n = 0; n < 30; n++) begin
+      int        row;
+      mnt_step_t step;
+      drain();
+      quiet = 1'b0;
+      row = hot_set[rng.below(hot_rows)];
+      push_element(MntMarch, row, 1'b0, 1'b0);
+      mnt_wait[MntMarch] = 0;
+      repeat (2) @(posedge clk_i);
+      step = plain_step(1'b0, hot_set[rng.below(hot_rows)]);
+      step.watch = 1'b1;
+      step.last = 1'b0;
+      step.gap = 0;
+      mnt_script[MntScrub].push_back(step);
+      step = plain_step(1'b1, step.row);
+      step.first = 1'b0;
+      step.cond = 1'b1;
+      step.gap = 0;
+      mnt_script[MntScrub].push_back(step);
+      mnt_wait[MntScrub] = 0;
+      repeat (rng.range(8, 9)) @(posedge clk_i);
+      push_move(MntRemap, hot_set[rng.below(hot_rows)], 1'b1, 1'b0);
+      mnt_wait[MntRemap] = 0;
+      repeat (40) @(posedge clk_i);
+    end
+    drain();
+    if (count_repair_over_aged == 0) error("no repair start passed ahead of an aged request");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1718,6 +2102,13 @@ module tb_hf_bank_pipe;
     count_aged_lock = 0;
     count_two_held = 0;
     count_close_pass = 0;
+    count_chain = 0;
+    repair_wait_max = 0;
+    count_repair_over_aged = 0;
+    count_held_limit = 0;
+    count_chain_in_close = 0;
+    chain_wait_max = 0;
+    chain_gap_max = 0;
     count_stale_claim = 0;
     count_low_over_host = 0;
     lock_req_wait_max = 0;
@@ -1796,6 +2187,39 @@ module tb_hf_bank_pipe;
         jobs_left = 0;
         host_left = 0;
         test_lock();
+      end
+      "chain": begin
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
+        jobs_left = 0;
+        host_left = 0;
+        test_chain();
+      end
+      "hold_pattern": begin
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
+        jobs_left = 0;
+        host_left = 0;
+        flip_pct = 0;
+        test_hold_pattern();
+      end
+      "repair_aged": begin
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
+        jobs_left = 0;
+        host_left = 0;
+        test_repair_aged();
+      end
+      "chain_random": begin
+        // Pairs and chained moves among all other traffic
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 25;
+        element_pct = 60;
+        diag_pct = 60;
+        repair_pct = 60;
+        chain_pct = 60;
+        host_rd_pct = 70;
+        host_wr_pct = 70;
+        jobs_left = 500;
+        set_remaps();
+        run_traffic();
+        if (count_chain == 0) error("no chain continuation seen");
       end
       "lock_stream": begin
         // Reads and writes to one row back to back while elements and repair
@@ -1941,6 +2365,11 @@ module tb_hf_bank_pipe;
     stuck_value.delete();
     seq_valid = 1'b0;
     lock_held = 1'b0;
+    chain_live = 1'b0;
+    chain_src = SrcNone;
+    chain_offer = -1;
+    chain_entry_wait = 0;
+    foreach (repair_since[i]) repair_since[i] = -1;
     watch_armed = 1'b0;
     last_both_host = 1'b0;
     last_host_grant = SrcNone;
@@ -1954,7 +2383,9 @@ module tb_hf_bank_pipe;
       mnt_waited[s] = 1'b0;
       lock_wait[s] = 0;
       lock_req_since[s] = -1;
+      lock_behind_path[s] = 0;
     end
+    seq_path = 1'b0;
     rd_held_over = 1'b0;
     wr_held_over = 1'b0;
     rd_waiter = 1'b0;
