@@ -366,6 +366,7 @@ module tb_hf_bank_pipe;
       $display("METRIC stale_claims %0d", count_stale_claim);
       $display("METRIC priority8_over_host %0d", count_low_over_host);
       $display("METRIC chains %0d", count_chain);
+      $display("METRIC stray_chains %0d", count_stray_chain);
       $display("METRIC repair_wait_max %0d", repair_wait_max);
       $display("METRIC repair_over_aged %0d", count_repair_over_aged);
       $display("METRIC held_at_limit %0d", count_held_limit);
@@ -1217,6 +1218,8 @@ module tb_hf_bank_pipe;
     update_lock_requests(now, grant);
     note_chain(grant, now);
     note_repair(grant, now);
+    if (grant >= SrcMnt && grant < SrcBack && mnt_req[grant-SrcMnt].chain && !is_chain(grant))
+      count_stray_chain++;
     if (chain_in_close(grant)) begin
       // The close ends the old sequence, and the chain opens the next one
       apply_close();
@@ -2075,6 +2078,59 @@ module tb_hf_bank_pipe;
     if (count_repair_over_aged == 0) error("no repair start passed ahead of an aged request");
   endtask
 
+  // Chain flags that do not qualify, right after reset and among other
+  // traffic, are served by the other fields of their requests
+  int count_stray_chain;
+
+  task automatic test_chain_stray();
+    for (int round = 0; round < 8; round++) begin
+      mnt_step_t step;
+      drain();
+      @(negedge clk_i);
+      rst_ni = 1'b0;
+      reset_model();
+      step = plain_step(1'b0, hot_set[0]);
+      step.chain = 1'b1;
+      step.gap = 0;
+      mnt_script[MntInit].push_back(step);
+      if (round % 2 == 1) begin
+        step = plain_step(1'b0, hot_set[1]);
+        step.chain = 1'b1;
+        step.last = 1'b0;
+        step.lock = 1'b1;
+        step.gap = 0;
+        mnt_script[MntScrub].push_back(step);
+        step.first = 1'b0;
+        step.last = 1'b1;
+        mnt_script[MntScrub].push_back(step);
+      end
+      repeat (2) @(posedge clk_i);
+      @(negedge clk_i);
+      rst_ni = 1'b1;
+      progress_cycle = cycle;
+      quiet = 1'b0;
+      @(negedge clk_i);
+      offer_host(1'b1, round % 4 < 2, hot_set[2], 1'b0);
+      repeat (30) @(posedge clk_i);
+      // Stray chain flags among other sequences
+      for (int k = 0; k < 6; k++) begin
+        push_element(MntMarch, hot_set[3], 1'b0, 1'b0);
+        mnt_wait[MntMarch] = 0;
+        repeat (rng.range(4, 14)) @(posedge clk_i);
+        step = plain_step(1'b1, hot_set[4]);
+        step.chain = 1'b1;
+        step.gap = 0;
+        mnt_script[MntInit].push_back(step);
+        mnt_wait[MntInit] = 0;
+        @(negedge clk_i);
+        offer_host(1'b1, 1'b1, hot_set[5], rng.chance(50));
+        repeat (20) @(posedge clk_i);
+      end
+    end
+    drain();
+    if (count_stray_chain == 0) error("no request with a stray chain flag was served");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -2103,6 +2159,7 @@ module tb_hf_bank_pipe;
     count_two_held = 0;
     count_close_pass = 0;
     count_chain = 0;
+    count_stray_chain = 0;
     repair_wait_max = 0;
     count_repair_over_aged = 0;
     count_held_limit = 0;
@@ -2206,6 +2263,12 @@ module tb_hf_bank_pipe;
         jobs_left = 0;
         host_left = 0;
         test_repair_aged();
+      end
+      "chain_stray": begin
+        for (int s = 0; s < NumMntSrc; s++) mnt_pct[s] = 0;
+        jobs_left = 0;
+        host_left = 0;
+        test_chain_stray();
       end
       "chain_random": begin
         // Pairs and chained moves among all other traffic
