@@ -276,6 +276,18 @@ def read_table():
     return rows
 
 
+def changed_lines(revision, path):
+    """Line numbers of path that differ from the given revision."""
+    output = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                            capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", output, re.M):
+        start = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def tests_of_benches():
     output = subprocess.run(["make", "-s", "--no-print-directory", "list-tests"], cwd=ROOT,
                             capture_output=True, text=True, check=True).stdout
@@ -306,6 +318,9 @@ def main():
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
     parser.add_argument("--preview", action="store_true", help="count candidate lines only")
     parser.add_argument("--units", help="draw only in these units (comma separated)")
+    parser.add_argument("--files", help="draw only in these files (comma separated)")
+    parser.add_argument("--changed", metavar="REV",
+                        help="draw only on lines changed since this git revision")
     options = parser.parse_args()
 
     rows = read_table()
@@ -322,9 +337,14 @@ def main():
                         for pattern in patterns
                         for path in glob.glob(os.path.join(ROOT, pattern))
                         if not path.endswith("_pkg.sv")})
+        if options.files:
+            files = [path for path in files if path in options.files.split(",")]
         for path in files:
+            changed = changed_lines(options.changed, path) if options.changed else None
             for number, line, code, kind, operators in candidates_of(path):
                 if (path, str(number)) in taken:
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 pool.setdefault(unit, {"control": [], "data": []})
                 pool[unit][kind].append((path, number, line, code, operators))
