@@ -157,8 +157,9 @@ module hf_bank_arb
       aged[i] = (wait_age_q[i] >= AgeW'(AgeLimit));
       lock_aged[i] = (lock_wait_q[i] >= LockAgeW'(LockAgeLimit));
 
-      // No sequence opens while a held host beat waits
-      open_held[i] = opens[i] && (rd_waiter_q || wr_waiter_q);
+      // No sequence opens, and no chain continuation passes, while a held
+      // host beat waits
+      open_held[i] = (opens[i] || chain_req[i]) && (rd_waiter_q || wr_waiter_q);
 
       // A chain leaves the close cycle to a host write that the old lock
       // refuses in it, which would otherwise be held through the new sequence
@@ -382,6 +383,12 @@ module hf_bank_arb
       lock_valid_d = 1'b0;
       chain_live_d = 1'b1;
       chain_src_d  = seq_src_q;
+    end
+
+    // One chain continuation follows each sequence, so that a source cannot
+    // keep the slots above the write-back with single accesses
+    if ((grant_mnt_o & chain_req) != '0) begin
+      chain_live_d = 1'b0;
     end
 
     // A chain continuation may open in the close cycle of the sequence

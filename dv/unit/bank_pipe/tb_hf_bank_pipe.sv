@@ -505,7 +505,7 @@ module tb_hf_bank_pipe;
     if (src >= SrcMnt) begin
       req = mnt_req[src-SrcMnt];
       if (req.first && seq_valid && !chain_in_close(src)) return 1'b0;
-      if (req.first && !req.last && (rd_waiter || wr_waiter)) return 1'b0;
+      if ((req.first && !req.last || is_chain(src)) && (rd_waiter || wr_waiter)) return 1'b0;
       if (reserved_by_other(src)) return 1'b0;
       if (chain_in_close(src) && host_wr_valid && lock_held && held_row == int'(host_wr_row))
         return 1'b0;
@@ -573,7 +573,7 @@ module tb_hf_bank_pipe;
     if (level == LvlStep && owner_late(now)) return 1'b0;
     req = mnt_req[src-SrcMnt];
     if (req.first && seq_valid && !chain_in_close(src)) return 1'b0;
-    if (req.first && !req.last && (rd_waiter || wr_waiter)) return 1'b0;
+    if ((req.first && !req.last || is_chain(src)) && (rd_waiter || wr_waiter)) return 1'b0;
     if (reserved_by_other(src)) return 1'b0;
     if (chain_in_close(src) && host_wr_valid && lock_held && held_row == int'(host_wr_row))
       return 1'b0;
@@ -792,6 +792,7 @@ module tb_hf_bank_pipe;
 
   // Model state after the access in L
   function automatic void apply_grant(int grant, longint now);
+    bit       path;
     result_t  item;
     mnt_req_t req;
     int       row;
@@ -848,10 +849,12 @@ module tb_hf_bank_pipe;
       return;
     end
 
-    // Maintenance
+    // Maintenance. One chain continuation follows each sequence.
     req = mnt_req[grant-SrcMnt];
+    path = is_chain(grant) || is_repair_start(grant);
+    if (is_chain(grant)) chain_live = 1'b0;
     if (req.first && !req.last) begin
-      seq_path   = is_chain(grant) || is_repair_start(grant);
+      seq_path   = path;
       seq_valid  = 1'b1;
       seq_owner  = grant;
       seq_start  = now;
