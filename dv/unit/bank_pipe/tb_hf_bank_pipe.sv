@@ -1722,8 +1722,8 @@ module tb_hf_bank_pipe;
         mnt_close[s] <= 1'b1;
         void'(mnt_script[s].pop_front());
         if (mnt_script[s].size() > 0) mnt_wait[s] = mnt_script[s][0].gap;
-        // A chain continuation with no gap is offered with the close
-        if (mnt_script[s].size() == 0 || !mnt_script[s][0].chain || mnt_wait[s] > 0) continue;
+        // A first request with no gap is offered with the close
+        if (mnt_script[s].size() == 0 || !mnt_script[s][0].first || mnt_wait[s] > 0) continue;
       end
       if (!quiet || !mnt_script[s][0].first) begin
         mnt_step_t step;
@@ -2129,6 +2129,34 @@ module tb_hf_bank_pipe;
         offer_host(1'b1, 1'b1, hot_set[5], rng.chance(50));
         repeat (20) @(posedge clk_i);
       end
+    end
+    // A sequence that opens and closes in one cycle on an idle bank, and a
+    // request of another source right after it
+    for (int n = 0; n < 4; n++) begin
+      mnt_step_t step;
+      drain();
+      quiet = 1'b0;
+      step = plain_step(1'b0, hot_set[6]);
+      step.first = 1'b0;
+      step.last = 1'b0;
+      step.close = 1'b1;
+      step.gap = 0;
+      mnt_script[MntScrub].push_back(step);
+      step = plain_step(1'b0, hot_set[6]);
+      step.last = 1'b0;
+      step.gap = 0;
+      mnt_script[MntScrub].push_back(step);
+      mnt_wait[MntScrub] = 0;
+      @(posedge clk_i);
+      step = plain_step(1'b1, hot_set[7]);
+      step.last = 1'b0;
+      step.gap = 0;
+      mnt_script[MntInit].push_back(step);
+      step.first = 1'b0;
+      step.last = 1'b1;
+      mnt_script[MntInit].push_back(step);
+      mnt_wait[MntInit] = 0;
+      repeat (20) @(posedge clk_i);
     end
     drain();
     if (count_stray_chain == 0) error("no request with a stray chain flag was served");
