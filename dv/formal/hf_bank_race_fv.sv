@@ -129,15 +129,15 @@ module hf_bank_race_fv
   // Source rules
   // ==========================================================================
 
-  // A source that owns the open sequence sends no new first request, and
-  // only the owner closes
+  // A source that owns the open sequence sends no new first request, other
+  // than a chain continuation in its close cycle, and only the owner closes
   logic [NumMntSrc-1:0] reopen;
   logic [NumMntSrc-1:0] foreign_close;
 
   always_comb begin
     for (int i = 0; i < NumMntSrc; i++) begin
       reopen[i] = seq_open && (u_pipe.u_arb.seq_src_q == mnt_src_e'(i)) && mnt_valid_i[i] &&
-                  mnt_req_i[i].first;
+                  mnt_req_i[i].first && !(mnt_req_i[i].chain && mnt_close_i[i]);
       foreign_close[i] = mnt_close_i[i] &&
                          !(seq_open && (u_pipe.u_arb.seq_src_q == mnt_src_e'(i))) &&
                          !(mnt_ready[i] && mnt_req_i[i].first);
