@@ -180,73 +180,81 @@ first.
 +------------+--------------------------------------------------------------------+
 | Priority   | Source                                                             |
 +============+====================================================================+
-| 1          | the next step of the open sequence, then a host beat held by a     |
-|            | lock until it has passed (a held read before a held write,         |
-|            | section 4.5)                                                       |
+| 1          | the next step of the open sequence                                 |
 +------------+--------------------------------------------------------------------+
-| 2          | read-modify-write write-back                                       |
+| 2          | a host beat held by a lock, the read before the write (section     |
+|            | 4.5)                                                               |
 +------------+--------------------------------------------------------------------+
-| 3          | the first request of a sequence on the repair path (``first`` and  |
-|            | ``repair`` set), or any maintenance request that has waited 8      |
-|            | cycles or more                                                     |
+| 3          | a chain continuation (section 4.3)                                 |
 +------------+--------------------------------------------------------------------+
-| 4          | host read and host write beats, alternating when both want the     |
+| 4          | read-modify-write write-back                                       |
++------------+--------------------------------------------------------------------+
+| 5          | the first request of a sequence on the repair path (``first`` and  |
+|            | ``repair`` set)                                                    |
++------------+--------------------------------------------------------------------+
+| 6          | any other maintenance request that has waited 8 cycles or more     |
++------------+--------------------------------------------------------------------+
+| 7          | host read and host write beats, alternating when both want the     |
 |            | bank                                                               |
 +------------+--------------------------------------------------------------------+
-| 5          | other maintenance requests, round robin over ``MntInit``,          |
+| 8          | other maintenance requests, round robin over ``MntInit``,          |
 |            | ``MntMarch``, ``MntRemap`` and ``MntScrub``                        |
 +------------+--------------------------------------------------------------------+
 
-Two rules of the plan were replaced here. The plan gave priority 3 to the
-start of any remap sequence. The background spare tests then ranked above
-the host and, started for all free spares at a pass start, held reads for
-over 100 cycles, so only the sequences on the repair path now set
-``repair``. These are the repair sequences (migration, cancellation with its
-home-row test, re-home, and the test of an untested target inside a repair)
-and the two elements of a diagnostic pair. Background tests and transparent
-pass elements run at priority 5 and age like any other maintenance. The plan
-also let a host beat that waited on a lock go at priority 4 once the lock
-was released. Aged maintenance and a remap start could then overtake it, or
-a waiting partial write could pass first and hold a waiting read behind its
-in-flight entry, and the host was held for more than 12 cycles (protocol
-models, cases 7 and 8). A held beat now ranks right below the sequence step,
-the read first, and no sequence opens in the bank until both have passed.
+Only the sequences on the repair path set ``repair``: the repair sequences
+(migration, cancellation with its home-row test, re-home, and the test of an
+untested target inside a repair), element 0 of a diagnostic pair and the
+first sequence of a remap chain. Background spare tests and transparent pass
+elements run at priority 8 and age like any other maintenance, because at a
+higher rank the spare tests started at a pass start held host reads for over
+100 cycles. Repair starts of different sources take turns by the round robin
+pointer, and so do aged requests.
+
+A chain continuation or a repair start that waits reserves the bank. While
+one is offered, no request of a lower priority opens a sequence, so that the
+waiting request is delayed by at most the sequence that was open when it was
+first offered. A request that opens no sequence (``first`` and ``last`` both
+set) is not held back, because it takes one slot and the reserved request
+was not eligible in that slot.
 
 The host accept is decided from registered state and the host row's own
 compares, so it never waits on the maintenance compares. To allow this, a
-request at priority 1 or 3 claims the slot in the cycle it is offered unless
-it was already waiting in the previous cycle and is still blocked. Whether a
-waiting request is still blocked is worked out one cycle ahead, so a host
-beat to its word that is offered for the first time in this cycle does not
-count. A first request that waits on another source's open sequence, or on a
-held host beat (section 4.5), never claims. A claim holds off the host beats
-at priority 4, and a priority-1 claim also holds off the held beats.
+request at priority 1, 3, 5 or 6 claims the slot in the cycle it is offered
+unless it was already waiting in the previous cycle and is still blocked.
+Whether a waiting request is still blocked is worked out one cycle ahead, so
+a host beat to its word that is offered for the first time in this cycle
+does not count. A first request never claims while another source's
+sequence is open, while a held beat waits or while a request of a higher
+class reserves the bank. The owner of a locked sequence does not claim from
+slot 11 of its sequence, where it makes no access (section 4.3). A claim
+holds off the host beats at priority 7, and a step claim also holds off the
+held beats.
 
 The grant itself is exact and follows this order:
 
 1. the owner's step, if it claims and is eligible,
-2. a held read, then a held write, if eligible and no priority-1 claim is
-   made,
-3. the write-back,
-4. a round robin over the eligible priority-3 claims,
-5. a host beat, if no claim is made,
-6. a round robin over all eligible maintenance requests.
+2. a held read, then a held write, if eligible and no step claim is made,
+3. the chain continuation, if it claims and is eligible,
+4. the write-back,
+5. a round robin over the eligible repair-start claims,
+6. a round robin over the eligible aged claims,
+7. a host beat, if no claim is made and no write-back is pending,
+8. a round robin over all eligible maintenance requests.
 
 A claim that turns out to be blocked therefore holds the host off for that
-cycle only. The slot then goes to the write-back or an eligible priority-3
-claim if there is one, and otherwise to any eligible maintenance request. In
-the first cycle of a priority-1 or priority-3 request, a priority-5 request
-can therefore take the slot ahead of an eligible priority-4 beat. From the
+cycle only, and the slot goes to the next eligible class, or to any eligible
+maintenance request. In the first cycle of a claiming request a priority-8
+request can therefore take the slot ahead of an eligible host beat. From the
 second cycle of waiting the ranking of the table is exact. The round robin
-pointer moves to the source after the one granted by steps 4 and 6, and the
-owner's steps leave it in place.
+pointer moves to the source after the one granted by steps 5, 6 and 8, and
+the owner's steps and chain continuations leave it in place.
 
 4.3 Sequences
 =============
 
 A bank runs at most one sequence at a time (a March element, a remap
 sequence or a scrub slot). A maintenance request with ``first`` set opens a
-sequence for its source, whose requests then have priority 1. The sequence
+sequence for its source, whose later requests are its steps. The sequence
 ends when the owner's request with ``last`` set passes L, or when the owner
 pulses its close input (``mnt_close_i``), which applies after an access of
 the same cycle. The close lets a March element keep its lock past its last
@@ -255,11 +263,47 @@ write. Every source drives its close input from a flop. A request with
 ``first`` set from another source waits while a sequence is open, and a
 request that would open a sequence also waits while a host beat is held
 (section 4.5). While the owner offers nothing, other sources use L normally.
+
+Every sequence keeps the port contract: with the slot of its first access
+counted as slot 0, it makes its last access by slot 10 and ends by slot 11.
 Assertions check that no sequence is longer than 12 cycles from its first
-access to its end, and that a locked sequence makes its last access by slot
-10, counting the slot of its first access as slot 0. The March element
-(accesses at slots 2 to 9, close at slot 11) and the remap sequences (last
-access by slot 4) meet both.
+access to its end (``SeqLength_A``) and that a locked sequence makes its
+last access by slot 10 (``LockLastAccess_A``). The March element (accesses
+at slots 2 to 9, close at slot 11) and the remap sequences (last access by
+slot 4) meet both.
+
+A chain continuation is a request with ``first`` and ``chain`` set from the
+source whose sequence ended last, while no other sequence has opened since.
+It runs the next sequence of the same repair (element 1 of a diagnostic
+pair, or the later sequences of a remap chain) at priority 3. One chain
+continuation follows each sequence, and it waits while a host beat is held,
+like any request that opens a sequence. The source may offer it in the
+close cycle of its own sequence, and it then takes that cycle when no host
+beat is held and no host write is refused by the old lock in it. A request with ``chain`` set that does not qualify is served by its
+other fields, so the flag has no effect on sources that never set it. A
+chain continuation takes the lock at once, as a repair start does (section
+4.5).
+
+The table below gives the wait of a chain continuation, counted from the
+cycle it is first offered in the close cycle, or in the cycle after the last
+step, to the cycle it passes L.
+
++------------------------------------------------+------------------------------+
+| Work ahead of the chain continuation           | Wait, cycles                 |
++================================================+==============================+
+| held read, then held write of the old word     | 2 (``ChainGapBound_A``)      |
++------------------------------------------------+------------------------------+
+| as above, with a held partial write whose      | 6 (``ChainWaitBound_A``)     |
+| entry is on the chain's row or fills the table |                              |
++------------------------------------------------+------------------------------+
+
+The held read passes in the close cycle or the cycle after the last step,
+and the held write in the next cycle. A partial write among them holds an
+entry from its read until its write-back four cycles later, and a chain on
+the same row, or a locked chain while the table is full and a partial write
+to its row is offered, waits for that write-back. ``ChainGapBound_A`` counts
+the cycles of the wait in which the chain does not wait on the in-flight
+write table and allows 2, and ``ChainWaitBound_A`` allows 6 in all.
 
 4.4 Partial writes and the in-flight write table
 ================================================
@@ -267,7 +311,7 @@ access by slot 4) meet both.
 A write beat with all eight strobes set is encoded and written in L. Any
 other write beat becomes a read-modify-write. Its read passes L, A and S, and
 in C the corrected word is merged with the strobed bytes and registered. The
-merged word is encoded and written back in a later L slot at priority 2. If
+merged word is encoded and written back in a later L slot at priority 4. If
 the read was uncorrectable, or showed any error in detect-only mode, the
 write-back is dropped and the beat reports SLVERR through its write slot.
 
@@ -277,7 +321,9 @@ holds an entry from the L slot of its read until the L slot of its
 write-back. An entry whose write-back is dropped is free for accesses that
 enter L two cycles after its read was in C. Any logical access to a row with
 an entry, from any source, waits in L, and a partial write waits while the
-table is full. Maintenance accesses with ``phys`` set skip the lookup, the
+table is full. While a lock is held, a partial write that is not held by it
+also waits when only one entry is free, so that a held partial write always
+finds an entry. Maintenance accesses with ``phys`` set skip the lookup, the
 lock and the table, which is used for spare rows and the boot March.
 
 4.5 Word lock
@@ -288,7 +334,8 @@ in the cycle the first request of a locked sequence passes L, and only when
 the in-flight write table has no entry for that row. While it is held, every
 access to that row from another source waits in L. The lock is released with
 the end of its sequence (section 4.3), and a host read may already use the
-row in the cycle of the owner's close.
+row in the cycle of the owner's close. A chain continuation that takes the
+close cycle takes its own lock in that cycle.
 
 A transparent pass element waits to take the lock while a host beat to its
 row is offered, so that beats already queued for the word go first. Every
@@ -298,12 +345,14 @@ then takes the lock at the rank of section 4.2, although a beat is offered.
 The count belongs to the request and restarts only when the request passes
 L, so a stream of beats to one word delays an element by 16 cycles at most.
 
-A request with ``repair`` set (a diagnostic element or a repair sequence)
-takes the lock without waiting for host beats to its row, because it lies on
-the 256-cycle repair path. A repair of a word found by a host read needs
-four locked starts (the two diagnostic elements, a cancellation copy-back
-and the migration), and a wait of 16 cycles on each would take the budget of
-section 12 past the bound. Beats offered at the take are held as below.
+A repair start or a chain continuation takes the lock without waiting for
+host beats to its row, because it lies on the 256-cycle repair path. A
+repair of a word found by a host read needs four locked starts (the two
+diagnostic elements, a cancellation copy-back and the migration), and a wait
+of 16 cycles on each would take the budget of section 12 past the bound.
+Beats offered at the take are held as below. No lock is taken while a
+partial write to its row is offered and the table is full, because that
+write would be held with no entry to pass into.
 
 A host beat is held from the first cycle a lock refuses it, or from the
 cycle in which a lock is taken on its row while it is offered, until it
@@ -320,14 +369,18 @@ cycle in which the lock was taken.
 | close pulse at slot 11                       | 11             | 12              |
 +----------------------------------------------+----------------+-----------------+
 
-A beat held from slot 0 therefore passes within 12 cycles, and a beat that
-arrives later passes sooner. A held partial write finds an in-flight entry
-free in time, because no host beat passes L while a write-back is pending,
-so the free slots of the sequence go to the write-backs of earlier partial
-writes before any new one takes an entry. Host reads and partial writes
-never wait for room in the event queue (section 4.9), so every cycle of the
-wait counts. ``LockWaitRead_A`` and ``LockWaitWrite_A`` check the 12 cycles
-(``HoldLimit``) on every held beat.
+A beat held from slot 0 therefore passes within 12 cycles (``HoldLimit``),
+and a beat that arrives later passes sooner. Three rules keep the bound for
+every pattern of maintenance requests that keeps the port contract. The
+owner does not claim at slot 11, so a request it offers in its close cycle
+cannot hold off the held read while a write-back takes the slot (this
+pattern once held a write 13 cycles). A held partial write finds an entry
+free, by the rules of section 4.4 and above. A chain continuation leaves the
+close cycle to a host write that the old lock refuses, which would otherwise
+be held through the next sequence. Host reads and partial writes never wait
+for room in the event queue (section 4.9), so every cycle of the wait
+counts. ``LockWaitRead_A`` and ``LockWaitWrite_A`` check the 12 cycles on
+every held beat.
 
 A host read may use the word in the close cycle because the close comes
 from a flop, the owner makes no access after it, and the fault-table entry
@@ -338,6 +391,23 @@ the lock with both a read and a write offered would pass the write at slot
 close cycle, so every host write to the word lands after the close. The
 pipeline model checks the hold for beats that arrive after the lock is
 taken, and does not model the lock count.
+
+A repair start passes L at most 16 cycles after it is first offered
+(``RepairStartBound_A``). The worst case is a locked sequence of another
+source that opened in the cycle before. Its slots 1 to 11 take cycles 0 to
+10, the held read passes in its close cycle, the held write takes cycle 11,
+and the write-backs of the four table entries take cycles 12 to 15, the
+last of them on the row of the repair start. Every other source is held off
+by the reservation of section 4.2, and host beats by the claim. A chain
+continuation or a repair start of another source that passes first is a
+repair-path sequence ahead, which the budget of section 12 counts as an item
+of its own, so the count starts again at its grant.
+
+SymbiYosys proves the hold of a held read for the whole bank pipeline. For
+the arbiter and write table with unconstrained maintenance sources that keep
+the port contract, formal covers reach the held write, the repair-start wait
+and both chain waits exactly at their bounds, and a bounded search finds no
+case beyond them (verification plan, section 11.4).
 
 4.6 Scrub watch
 ===============
@@ -404,7 +474,10 @@ other two inside the bank. The table below gives the fields of a request.
 | cond       | write only while the scrub watch is still armed                  |
 +------------+------------------------------------------------------------------+
 | repair     | the sequence lies on the repair path: its first request has      |
-|            | priority 3 and takes the lock without waiting for host beats     |
+|            | priority 5 and takes the lock without waiting for host beats     |
++------------+------------------------------------------------------------------+
+| chain      | the first request continues the source's repair from the end of  |
+|            | its sequence before, at priority 3 (section 4.3)                 |
 +------------+------------------------------------------------------------------+
 
 Every maintenance access answers once, in C, on the response bus with its

@@ -154,13 +154,16 @@ top level only.
 +----------------+------------------------------------------------------------------+
 | hf_bank_pipe   | The grant of every cycle against the priority table and the      |
 |                | claim rule, one sequence per bank and its 12-cycle limit, the    |
-|                | close input, lock taking with the 16-cycle lock count for pass   |
-|                | elements and at once for requests with ``repair`` set, held host |
-|                | beats against the 12-cycle hold under a stream of reads and      |
-|                | partial writes to one word, the in-flight write table and its    |
-|                | hazards, the scrub watch and conditional writes, the fault table |
-|                | with known-pair correction, events, reset in mid-traffic, and    |
-|                | the fixed latency of stage C.                                    |
+|                | close input, chain continuations in and after the close cycle    |
+|                | with their 2-cycle gap and 6-cycle wait, the reservation by      |
+|                | waiting chains and repair starts and the 16-cycle repair-start   |
+|                | wait, lock taking with the 16-cycle lock count for pass elements |
+|                | and at once on the repair path, held host beats against the      |
+|                | 12-cycle hold under a stream of reads and partial writes to one  |
+|                | word and in the pattern that once held a write 13 cycles, the    |
+|                | in-flight write table and its hazards, the scrub watch and       |
+|                | conditional writes, the fault table with known-pair correction,  |
+|                | events, reset in mid-traffic, and the fixed latency of stage C.  |
 +----------------+------------------------------------------------------------------+
 | hf_axi_port    | Address generation for INCR and WRAP at every size, narrow-write |
 |                | merging, unsupported bursts, the outstanding limits, AR and AW   |
@@ -1217,6 +1220,9 @@ with the run times measured on one core each.
 | ``bank_race:cover``    | smtbmc, Yices            | every cover reached   | 7 s     |
 |                        |                          | within 20 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
+| ``bank_arb:cover``     | smtbmc, Yices            | every cover reached   | 45 s    |
+|                        |                          | within 18 cycles      |         |
++------------------------+--------------------------+-----------------------+---------+
 
 With ``make -j2 formal`` the whole target takes under 4 minutes, most of it
 the control cover, which starts first. It fails on any
@@ -1393,8 +1399,8 @@ record) and ``LockNoEntry`` (a locked row has no entry). ``EntryHome``
 (every entry holds the home row of its row) is a fact of the harness
 mapping and holds only there.
 
-11.4 Host hold bound
-====================
+11.4 Arbitration bounds
+=======================
 
 The progress task proves that a host read held by a lock passes within
 ``HoldLimit`` (12) cycles, the counter ``rd_held_q`` of ``hf_bank_arb``
@@ -1422,20 +1428,67 @@ C is cut free, because the bound does not depend on the data.
 The lemma ``ReadWait`` carries the bound through the induction. A held read
 is either on the locked row with no more cycles held than the lock's
 sequence is old, or no sequence is open and it is held 12 cycles at most.
-Simulation checks the same bound with ``LockWaitRead_A``, and a cover shows
-a read held 11 cycles.
+Simulation checks the same bound with ``LockWaitRead_A``. The cover task
+shows a read held 11 cycles and a write held 12 cycles.
 
-The bound for a held write is not proved, because it does not hold for
-every source that keeps the rules above. A cover reaches a write held 13
-cycles, one more than ``LockWaitWrite_A`` allows, in 15 cycles from reset: a
-partial write to another row is accepted, a March lock is taken on the row
-of an offered write, the owner steps in every slot up to 10 so that the
-write-back of the partial write waits, and the owner offers a request in
-its close cycle, which holds off the held read for that cycle while the
-write-back takes the slot. The read passes in the next cycle and the held
-write, which goes after the read, in the cycle after that. The element engine and the remap
-sequencer are not known to offer this pattern, and no top-level test has
-shown it.
+The harness ``hf_bank_arb_fv`` of ``bank_arb.sby`` holds ``hf_bank_arb``
+and ``hf_bank_wif`` alone, so that the bounds that need 20 cycles and more
+can be searched. The read of a partial write merges three cycles after it
+passes L, as in the pipeline, and whether the merge drops the write-back is
+free. Four maintenance sources with every field free, a host read and a
+host write are offered under the assumptions above, ``NoReopen`` (extended
+to allow a chain continuation in the owner's close cycle) and
+``OwnerCloses``. Only the fields of a request that the arbiter reads are
+held by ``MntHold``, and every row is drawn from 8 values (``RowsSmall``),
+which is enough for a lock row, four table rows and the host and request
+rows to meet or differ. The table below gives its properties, each also a
+concurrent assertion of ``hf_bank_arb`` that every simulation runs.
+
++------------------+--------------------------------------------------+--------------------------+
+| Property         | Bound                                            | Concurrent assertion     |
++==================+==================================================+==========================+
+| ``HeldRead``     | a held read passes within 12 cycles              | ``LockWaitRead_A``       |
++------------------+--------------------------------------------------+--------------------------+
+| ``HeldWrite``    | a held write passes within 12 cycles             | ``LockWaitWrite_A``      |
++------------------+--------------------------------------------------+--------------------------+
+| ``RepairWait``   | a repair start passes within 16 cycles of its    | ``RepairStartBound_A``   |
+|                  | first offer or of the last grant of another      |                          |
+|                  | source's chain continuation or repair start      |                          |
++------------------+--------------------------------------------------+--------------------------+
+| ``ChainGap``     | a chain continuation waits at most 2 cycles      | ``ChainGapBound_A``      |
+|                  | besides the cycles it waits on the write table   |                          |
++------------------+--------------------------------------------------+--------------------------+
+| ``ChainWait``    | a chain continuation waits at most 6 cycles      | ``ChainWaitBound_A``     |
++------------------+--------------------------------------------------+--------------------------+
+
+The cover task of ``bank_arb`` reaches every bound exactly: a read held 11
+cycles at step 12, a write held 12 cycles at step 13, a repair start that
+waits 16 cycles at step 18, a chain gap of 2 at step 4 and a chain wait of 6
+at step 8. The write held 12 cycles is the pattern that once held it 13: a
+partial write to another row is accepted, a lock is taken on the row of an
+offered write, the owner steps in every slot up to 10 so that the
+write-back waits, and the owner offers a request in its close cycle. The
+owner no longer claims at slot 11, so the held read passes in the close
+cycle and the held write in the next.
+
+Only ``HeldRead`` is proved for every reachable state, by the progress task
+of ``bank_race``. The prove task of ``bank_arb`` (PDR, one property a run)
+left ``HeldWrite`` and ``RepairWait`` undecided after 20 minutes each and
+``ChainGap`` and ``ChainWait`` after 6 minutes each, so it is not part of
+``make formal``. A bounded search of all five properties with smtbmc and
+Yices finds no violation in the first 13 steps from reset. That depth
+covers a chain gap of 3 and a chain wait of 7, which would first appear at
+steps 5 and 9, but not a write held 13 cycles or a repair start that waits
+17, which need 14 and 19 steps. Those two bounds rest on the derivation of
+the architecture, sections 4.3 and 4.5, the covers above and the
+concurrent assertions of every simulation.
+
+Before the last change to the arbiter, the same PDR run found a write held
+13 cycles at step 26. With the table full, a chain continuation that opened
+no sequence passed while the held write waited for a write-back, and it
+could pass again, because such an access did not end the right to
+continue. A chain continuation now waits while a beat is held, and only one
+follows each sequence.
 
 11.5 Non-vacuity
 ================
@@ -1446,8 +1499,9 @@ a skipped victim, a re-home, a pointer stepping past a retired entry and
 two lookups hitting at once for the remap CAM, a migration, a re-home and
 a full table for the remap control, and a performed and a
 dropped conditional write, a host write winning the race, a write-back, a
-full write table, a host write held on the locked row and a read held 11
-cycles for the bank.
+full write table, a host write held on the locked row, a read held 11
+cycles and a write held 12 cycles for the bank, and every bound of section
+11.4 for the arbitration.
 
 Faults were also planted one at a time in copies of the RTL. On each of
 them the proof task no longer passes, and a bounded search of the same
@@ -1568,9 +1622,9 @@ The limits below hold for this release.
   fault. No word moves on seeds 1 to 16 of this release.
 * The whole-pass coverage of section 10 is measured with the scrub off,
   as the coverage of the transparent pass alone.
-* The hold bound of a held write is not proved, and a cover breaks it by
-  one cycle with a source pattern that the built sources are not known to
-  offer (section 11.4).
+* Of the arbitration bounds of section 11.4 only the held read is proved
+  for every reachable state. The others are searched to a bounded depth and
+  checked in every simulation (section 11.4).
 * The remap control is proved with the boot March modelled by its hold and
   retire rules, not with the boot March itself.
 * The bank proofs serve every row from its home row, so they do not cover a

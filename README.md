@@ -54,7 +54,7 @@ from the top-level tests on seed 1 unless stated.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
-| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.84 beats per cycle with single-beat bursts (0.91 read and 0.92 write), 1.92 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
+| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.83 beats per cycle with single-beat bursts (0.91 read and 0.92 write), 1.91 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
 | One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses) | `make march-pass` |
 | One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses) | `make march-pass` |
 | One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%) | `make march-pass` |
@@ -145,12 +145,14 @@ tools/README.rst.
   doc/architecture.rst, section 12, comes to 318 cycles, because the
   diagnosis intake, the pass elements ahead of a diagnostic pair and the
   delays of the sequence starts are all counted at their worst at once.
-- The 12-cycle hold of a held host read is proven at small sizes, and the
-  hold of a held write is asserted in every simulation but not proven. A
-  formal cover reaches a write held 13 cycles with a pattern of maintenance
-  requests (an owner stepping in every slot up to slot 10 while a
-  write-back waits, then a request in its close cycle) that the built
-  sources are not known to offer (doc/verification.rst, section 11).
+- The 12-cycle hold of a held host read is proven at small sizes. The hold
+  of a held write, the 16-cycle repair-start wait and the chain waits of
+  the bank arbitration are asserted in every simulation, reached exactly by
+  formal covers and searched to a bounded depth, but not proven for every
+  reachable state (doc/verification.rst, section 11.4).
+- The hf_march_elem, hf_remap and hf_diag units do not set the chain flag
+  yet, so diagnostic pairs and remap chains still run as separate
+  sequences, each waiting as a repair start.
 - A multi-fault finding that finds all 32 diagnosis entries busy is
   deferred, counted in DEFERRED_COUNT and logged, and found again on the
   next pass. It is not reported as unrepaired even when no spare of its
