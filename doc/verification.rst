@@ -1220,7 +1220,7 @@ with the run times measured on one core each.
 | ``bank_race:cover``    | smtbmc, Yices            | every cover reached   | 7 s     |
 |                        |                          | within 20 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
-| ``bank_arb:cover``     | smtbmc, Yices            | every cover reached   | 45 s    |
+| ``bank_arb:cover``     | smtbmc, Yices            | every cover reached   | 22 s    |
 |                        |                          | within 18 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
 
@@ -1473,13 +1473,13 @@ cycle and the held write in the next.
 
 Only ``HeldRead`` is proved for every reachable state, by the progress task
 of ``bank_race``. The prove task of ``bank_arb`` (PDR, one property a run)
-left ``HeldWrite`` and ``RepairWait`` undecided after 20 minutes each and
+left ``HeldWrite`` and ``RepairWait`` undecided after 25 minutes each and
 ``ChainGap`` and ``ChainWait`` after 6 minutes each, so it is not part of
 ``make formal``. A bounded search of all five properties with smtbmc and
-Yices finds no violation in the first 13 steps from reset. That depth
-covers a chain gap of 3 and a chain wait of 7, which would first appear at
-steps 5 and 9, but not a write held 13 cycles or a repair start that waits
-17, which need 14 and 19 steps. Those two bounds rest on the derivation of
+Yices finds no violation in steps 0 to 13 from reset. That depth covers a
+chain gap of 3 and a chain wait of 7, which could first appear at steps 5
+and 9, one step after the covers, but not a write held 13 cycles or a
+repair start that waits 17, which could first appear at steps 14 and 19. Those two bounds rest on the derivation of
 the architecture, sections 4.3 and 4.5, the covers above and the
 concurrent assertions of every simulation.
 

@@ -63,7 +63,7 @@ from the top-level tests on seed 1 unless stated.
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +5 ps estimated after buffering and clock tree, -160 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 264,932 cells, 56 macros | `make synth` |
 | Line and branch coverage of the RTL, testbench cover points | 90%, every point hit | lines 97.2%, branches 96.0%, 106 of 106 points | `make coverage` |
-| Formal proofs at small sizes | every proof and cover task passes | 7 of 7 | `make formal` |
+| Formal proofs at small sizes | every proof and cover task passes | 8 of 8 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 42 killed, 2 waived | `make mutants` |
 
 The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 over
