@@ -37,7 +37,7 @@ tests.
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline: priority table, one sequence per bank, word lock, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
+| Bank pipeline: priority table, one sequence per bank, chain continuations, word lock, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
 | Remap CAM: RC2F and RC1F allocation, spare test, migration, cancellation with home-row test, re-home, tested-ahead entries, per-pass free-spare test | built, tested |
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release | built, tested |
@@ -54,7 +54,7 @@ from the top-level tests on seed 1 unless stated.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
-| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.84 beats per cycle with single-beat bursts (0.91 read and 0.92 write), 1.92 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
+| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.83 beats per cycle with single-beat bursts (0.91 read and 0.92 write), 1.91 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
 | One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses) | `make march-pass` |
 | One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses) | `make march-pass` |
 | One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%) | `make march-pass` |
@@ -63,7 +63,7 @@ from the top-level tests on seed 1 unless stated.
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +5 ps estimated after buffering and clock tree, -160 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 264,932 cells, 56 macros | `make synth` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 97.8%, branches 97.1%, 81 of 83 properties (one more excluded), 106 of 106 points; `boot_march_cam_records`, added after that run and run alone, hits one more property | `make coverage` |
-| Formal proofs at small sizes | every proof and cover task passes | 7 of 7 | `make formal` |
+| Formal proofs at small sizes | every proof and cover task passes | 8 of 8 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 42 killed, 2 waived | `make mutants` |
 
 The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 over
@@ -146,12 +146,14 @@ tools/README.rst.
   doc/architecture.rst, section 12, comes to 318 cycles, because the
   diagnosis intake, the pass elements ahead of a diagnostic pair and the
   delays of the sequence starts are all counted at their worst at once.
-- The 12-cycle hold of a held host read is proven at small sizes, and the
-  hold of a held write is asserted in every simulation but not proven. A
-  formal cover reaches a write held 13 cycles with a pattern of maintenance
-  requests (an owner stepping in every slot up to slot 10 while a
-  write-back waits, then a request in its close cycle) that the built
-  sources are not known to offer (doc/verification.rst, section 11).
+- The 12-cycle hold of a held host read is proven at small sizes. The hold
+  of a held write, the 16-cycle repair-start wait and the chain waits of
+  the bank arbitration are asserted in every simulation, reached exactly by
+  formal covers and searched to a bounded depth, but not proven for every
+  reachable state (doc/verification.rst, section 11.4).
+- The hf_march_elem, hf_remap and hf_diag units do not set the chain flag
+  yet, so diagnostic pairs and remap chains still run as separate
+  sequences, each waiting as a repair start.
 - A multi-fault finding that finds all 32 diagnosis entries busy is
   deferred, counted in DEFERRED_COUNT and logged, and found again on the
   next pass. It is not reported as unrepaired even when no spare of its
