@@ -171,6 +171,8 @@ module hf_bisr
   logic          [NumBanks-1:0]   demand_valid;
   logic          [NumBanks-1:0]   demand_uncorr;
   row_t          [NumBanks-1:0]   demand_row;
+  phys_row_t     [NumBanks-1:0]   demand_phys;
+  syndrome_t     [NumBanks-1:0]   demand_syndrome;
   logic          [NumBanks-1:0]   scrub_valid;
   mnt_req_t                       scrub_req;
   logic          [NumBanks-1:0]   scrub_ready;
@@ -274,6 +276,8 @@ module hf_bisr
       .demand_valid_o     (demand_valid[b]),
       .demand_uncorr_o    (demand_uncorr[b]),
       .demand_row_o       (demand_row[b]),
+      .demand_phys_o      (demand_phys[b]),
+      .demand_syndrome_o  (demand_syndrome[b]),
       .init_valid_i       (init_valid[b]),
       .init_req_i         (init_req),
       .init_ready_o       (init_ready[b]),
@@ -380,6 +384,8 @@ module hf_bisr
     .demand_valid_i   (demand_valid),
     .demand_uncorr_i  (demand_uncorr),
     .demand_row_i     (demand_row),
+    .demand_phys_i    (demand_phys),
+    .demand_syndrome_i(demand_syndrome),
     .mnt_valid_o      (scrub_valid),
     .mnt_req_o        (scrub_req),
     .mnt_ready_i      (scrub_ready),

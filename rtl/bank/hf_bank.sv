@@ -70,10 +70,13 @@ module hf_bank
     output logic host_ue_o,
 
     // Host read and RMW read corrected at one bit, or uncorrectable and
-    // handed over by a full event queue, for the demand scrub
-    output logic demand_valid_o,
-    output logic demand_uncorr_o,
-    output row_t demand_row_o,
+    // handed over by a full event queue with its row and syndrome, for the
+    // demand scrub
+    output logic      demand_valid_o,
+    output logic      demand_uncorr_o,
+    output row_t      demand_row_o,
+    output phys_row_t demand_phys_o,
+    output syndrome_t demand_syndrome_o,
 
     // Repair command and report
     input  logic      rep_valid_i,
@@ -354,9 +357,11 @@ module hf_bank
   // no demand word
   logic handover;
 
-  assign demand_valid_o  = (pipe_event_valid && (pipe_event.status == EccCorrected)) || handover;
-  assign demand_uncorr_o = handover;
-  assign demand_row_o    = pipe_event.row;
+  assign demand_valid_o    = (pipe_event_valid && (pipe_event.status == EccCorrected)) || handover;
+  assign demand_uncorr_o   = handover;
+  assign demand_row_o      = pipe_event.row;
+  assign demand_phys_o     = pipe_event.phys;
+  assign demand_syndrome_o = pipe_event.syndrome;
 
   hf_bank_events u_events (
       .clk_i       (clk_i),

@@ -111,7 +111,9 @@ module hf_bank_events
   //   An event of a queued row of its own class replaces that entry, so the
   //   queue holds the newest syndrome. An uncorrectable event of a row queued
   //   correctable takes the entry out and goes in as a new one. A correctable
-  //   event of a row queued uncorrectable changes nothing.
+  //   event of a row queued uncorrectable changes nothing but the readable
+  //   bit, which tells diagnosis that the row was seen readable and keeps a
+  //   flagged word from missing its pair.
   // Insert
   //   An uncorrectable event goes in behind the last uncorrectable one and
   //   pushes the correctable ones back; the youngest falls off a full queue.
@@ -134,16 +136,22 @@ module hf_bank_events
     end else if (match_any && (push_uncorr == match_uncorr)) begin
       for (int k = 0; k < Depth; k++) begin
         if (rest_match[k]) begin
-          entry_d[k] = push_event_i;
+          entry_d[k]          = push_event_i;
+          entry_d[k].readable = rest_entry[k].readable;
         end
       end
     end else if (match_any && !push_uncorr) begin
-      // the queued uncorrectable event wins
+      for (int k = 0; k < Depth; k++) begin
+        if (rest_match[k]) begin
+          entry_d[k].readable = 1'b1;
+        end
+      end
     end else if (push_uncorr) begin
       for (int k = 0; k < Depth; k++) begin
         if (count_t'(k) == rest_uncorr) begin
-          valid_d[k] = 1'b1;
-          entry_d[k] = push_event_i;
+          valid_d[k]          = 1'b1;
+          entry_d[k]          = push_event_i;
+          entry_d[k].readable = match_any;
         end else if (count_t'(k) > rest_uncorr) begin
           if (removed_below[k]) begin
             valid_d[k] = rest_valid[k];
@@ -191,6 +199,7 @@ module hf_bank_events
   logic gap;
   logic row_twice;
   logic uncorr_held;
+  logic readable_held;
   logic other_uncorr;
 
   always_comb begin
@@ -207,11 +216,13 @@ module hf_bank_events
         row_twice |= valid_q[a] && valid_q[b] && (entry_q[a].row == entry_q[b].row);
       end
     end
-    uncorr_held  = 1'b0;
-    other_uncorr = 1'b0;
+    uncorr_held   = 1'b0;
+    readable_held = 1'b0;
+    other_uncorr  = 1'b0;
     for (int k = 0; k < Depth; k++) begin
       uncorr_held |= valid_d[k] && (entry_d[k].row == push_event_i.row) &&
                      (entry_d[k].status == EccUncorr);
+      readable_held |= valid_d[k] && (entry_d[k].row == push_event_i.row) && entry_d[k].readable;
       other_uncorr |= rest_valid[k] && !rest_match[k] && (rest_entry[k].status == EccUncorr);
     end
   end
@@ -224,6 +235,10 @@ module hf_bank_events
   // over to the demand scrub
   `HF_ASSERT(UncorrKept_A, push_i && push_uncorr && !handover |-> uncorr_held)
   `HF_ASSERT(HandoverFull_A, handover |-> valid_q == '1)
+  // Only an uncorrectable event carries a readable read of its row
+  `HF_ASSERT(ReadableUncorr_A, valid_o && event_o.readable |-> event_o.status == EccUncorr)
+  // A readable read merged into a queued uncorrectable event marks it
+  `HF_ASSERT(ReadableKept_A, push_i && !push_uncorr && match_uncorr |-> readable_held)
   `HF_ASSERT(DropOnFull_A, drop_d |-> push_i && (rest_count == count_t'(Depth)))
   // T1: with no uncorrectable event of another row queued, an uncorrectable
   // event pushed in C is at the head of the queue in the next cycle
@@ -237,6 +252,7 @@ module hf_bank_events
   `HF_COVER(DropCorr_C, drop_o)
   `HF_COVER(MergeUncorr_C, push_i && push_uncorr && match_uncorr)
   `HF_COVER(MergeUpgrade_C, push_i && push_uncorr && match_any && !match_uncorr)
+  `HF_COVER(MergeReadable_C, push_i && !push_uncorr && match_uncorr)
   `HF_COVER(Handover_C, handover)
   `HF_COVER(HandoverPop_C, handover && pop)
 

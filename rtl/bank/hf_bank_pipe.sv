@@ -578,7 +578,8 @@ module hf_bank_pipe
           phys: c_slot_q.phys,
           status: c_status,
           syndrome: c_syndrome_q,
-          bitpos: c_bitpos
+          bitpos: c_bitpos,
+          readable: 1'b0
       };
 
   // ==========================================================================

@@ -106,6 +106,38 @@ module hf_diag
       .event_log_o        (event_log)
   );
 
+  // Two marks beside the intake register: a bank event that absorbed a
+  // readable read of its row, and a scrub report that stands for a host
+  // read handed over by a bank queue. Both are taken from the grant of the
+  // same cycle, so they follow the event into the lookup stage.
+  logic        [NumBanks-1:0] bank_readable;
+  logic                       readable_q;
+  logic                       handover_q;
+  diag_event_t                cam_event;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_readable
+    assign bank_readable[b] = bank_event_i[b].readable;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readable_q <= 1'b0;
+      handover_q <= 1'b0;
+    end else begin
+      readable_q <= |(bank_event_ready_o & bank_readable);
+      handover_q <= scrub_event_ready_o && scrub_event_i.handover;
+    end
+  end
+
+  // An uncorrectable event marked readable clears a flag like a corrected
+  // read of the word would
+  always_comb begin
+    cam_event = event_data;
+    if (readable_q) begin
+      cam_event.readable = 1'b1;
+    end
+  end
+
   // ==========================================================================
   // CAM
   // ==========================================================================
@@ -142,7 +174,7 @@ module hf_diag
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .event_valid_i    (event_valid),
-      .event_i          (event_data),
+      .event_i          (cam_event),
       .event_syndrome_i (event_log.syndrome),
       .pending_o        (pending),
       .multi_o          (multi),
@@ -268,11 +300,15 @@ module hf_diag
   logic     outcome;
   log_rec_t outcome_record;
 
-  // Reports carry their lowest failing bit, found here off the intake path
+  // Reports carry their lowest failing bit, found here off the intake path.
+  // A handed-over host read is logged as the host read it is.
   always_comb begin
     event_record = event_log;
     if (event_log.kind == LogMarch || event_log.kind == LogBoot) begin
       event_record.bitpos = (|event_data.mask) ? lowest_bit(event_data.mask) : '0;
+    end
+    if (handover_q) begin
+      event_record.kind = LogHostUe;
     end
   end
 
@@ -325,6 +361,13 @@ module hf_diag
   `HF_ASSERT_KNOWN(HomeMultiKnown_A, home_multi_valid_o)
   `HF_ASSERT_KNOWN(ResultKnown_A, {repair_done_o, unrepaired_o, deferred_o})
   `HF_ASSERT_KNOWN(LogValidKnown_A, log_valid_o)
+  // The marks belong to the event in the intake register
+  `HF_ASSERT(
+      ReadableOfEvent_A,
+      readable_q |-> event_valid && (event_data.kind == EvUncorr) && (event_log.kind == LogHostUe))
+  `HF_ASSERT(
+      HandoverOfEvent_A,
+      handover_q |-> event_valid && (event_data.kind == EvUncorr) && (event_log.kind == LogScrubUe))
   // One outcome an event, in the cycle after its update stage
   `HF_ASSERT(OneOutcome_A, $onehot0({repaired, unrepaired, deferred}))
   `HF_ASSERT(OutcomeOfEvent_A, outcome |-> result_log_valid_q)

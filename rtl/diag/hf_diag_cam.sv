@@ -433,10 +433,11 @@ module hf_diag_cam
         // Read uncorrectable: diagnose again unless a diagnosis or a
         // multi-fault repair is under way, or a pair found no bit, the word
         // has not read correctable since, the syndrome is the flag's and the
-        // hold-off runs
+        // hold-off runs. A read merged with a readable one in the bank
+        // queue counts as seen readable.
         EvUncorr: begin
           if ((old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired
-               && !(old_ctl.flagged && same_syndrome))
+               && !(old_ctl.flagged && same_syndrome && !update_event_q.readable))
               || (old_ctl.state == StPending && old_ctl.cls == DiagHardSingle
                   && !old_ctl.forced)) begin
             update_write       = 1'b1;

@@ -165,6 +165,7 @@ package hf_pkg;
     ecc_status_e status;
     syndrome_t   syndrome;
     bitpos_t     bitpos;
+    logic        readable;  // a read of the row merged into this event was readable
   } bank_event_t;
 
   // Fault-table write and clear
@@ -263,6 +264,7 @@ package hf_pkg;
     phys_row_t   phys;      // physical row that was read
     syndrome_t   syndrome;  // of the read that decided the kind
     bitpos_t     bitpos;    // corrected bit of that read
+    logic        handover;  // host read handed over by a bank event queue
   } scrub_event_t;
 
   // ==========================================================================

@@ -20,10 +20,12 @@ module hf_scrub
     input scrub_interval_t interval_i,
 
     // Corrected host reads of each bank, and uncorrectable ones that a full
-    // event queue hands over
-    input logic [NumBanks-1:0] demand_valid_i,
-    input logic [NumBanks-1:0] demand_uncorr_i,
-    input row_t [NumBanks-1:0] demand_row_i,
+    // event queue hands over with their physical row and syndrome
+    input logic      [NumBanks-1:0] demand_valid_i,
+    input logic      [NumBanks-1:0] demand_uncorr_i,
+    input row_t      [NumBanks-1:0] demand_row_i,
+    input phys_row_t [NumBanks-1:0] demand_phys_i,
+    input syndrome_t [NumBanks-1:0] demand_syndrome_i,
 
     // MntScrub port of every bank
     output logic     [NumBanks-1:0] mnt_valid_o,
@@ -66,24 +68,32 @@ module hf_scrub
   // Demand queue
   // ==========================================================================
 
-  logic  demand_valid;
-  bank_t demand_bank;
-  row_t  demand_row;
-  logic  start_demand;
+  logic      demand_valid;
+  bank_t     demand_bank;
+  row_t      demand_row;
+  logic      demand_uncorr;
+  phys_row_t demand_phys;
+  syndrome_t demand_syndrome;
+  logic      start_demand;
 
   hf_scrub_demand u_demand (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .enable_i(demand_en_i),
-      .valid_i (demand_valid_i),
-      .uncorr_i(demand_uncorr_i),
-      .row_i   (demand_row_i),
-      .valid_o (demand_valid),
-      .bank_o  (demand_bank),
-      .row_o   (demand_row),
-      .pop_i   (start_demand),
-      .drop_o  (demand_drop_o),
-      .lost_o  (demand_lost_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (demand_en_i),
+      .valid_i   (demand_valid_i),
+      .uncorr_i  (demand_uncorr_i),
+      .row_i     (demand_row_i),
+      .phys_i    (demand_phys_i),
+      .syndrome_i(demand_syndrome_i),
+      .valid_o   (demand_valid),
+      .bank_o    (demand_bank),
+      .row_o     (demand_row),
+      .uncorr_o  (demand_uncorr),
+      .phys_o    (demand_phys),
+      .syndrome_o(demand_syndrome),
+      .pop_i     (start_demand),
+      .drop_o    (demand_drop_o),
+      .lost_o    (demand_lost_o)
   );
 
   // ==========================================================================
@@ -158,6 +168,10 @@ module hf_scrub
   scrub_event_t event_d, event_q;
   logic ce_d, ce_q;
   logic ue_d, ue_q;
+  logic handover_d, handover_q;
+  phys_row_t found_phys_d, found_phys_q;
+  syndrome_t found_syndrome_d, found_syndrome_q;
+  logic after_patrol_d, after_patrol_q;
 
   logic slot_start;
   logic take;
@@ -168,11 +182,16 @@ module hf_scrub
   // verilator lint_on UNUSEDSIGNAL
 
   // Demand words go ahead of the patrol unless a patrol slot is due, so a
-  // word read corrected again and again cannot hold the patrol back. A report
-  // not yet taken holds every start.
+  // word read corrected again and again cannot hold the patrol back. After a
+  // patrol slot a queued demand word goes first, because a patrol slot that
+  // outlasts the interval would otherwise leave the patrol due at every
+  // start. A report not yet taken holds every start.
+  logic patrol_first;
+
   assign slot_start   = (slot_q == SlotIdle) && init_done_i && !event_valid_q;
-  assign start_patrol = slot_start && patrol_due;
-  assign start_demand = slot_start && demand_valid && !patrol_due;
+  assign patrol_first = patrol_due && !(after_patrol_q && demand_valid);
+  assign start_patrol = slot_start && patrol_first;
+  assign start_demand = slot_start && demand_valid && !patrol_first;
 
   assign take   = req_valid_q && mnt_ready_i[bank_q];
   assign rsp    = mnt_rsp_i[bank_q];
@@ -187,37 +206,46 @@ module hf_scrub
     result.phys     = phys;
     result.syndrome = syndrome;
     result.bitpos   = bitpos;
+    result.handover = 1'b0;
     return result;
   endfunction
 
   always_comb begin
-    slot_d        = slot_q;
-    req_valid_d   = req_valid_q;
-    req_d         = req_q;
-    bank_d        = bank_q;
-    first_offer_d = 1'b0;
-    close_d       = 1'b0;
-    wb_pending_d  = wb_pending_q;
-    dropped_d     = dropped_q;
-    phys_d        = phys_q;
-    syndrome_d    = syndrome_q;
-    bitpos_d      = bitpos_q;
-    event_valid_d = event_valid_q && !event_ready_i;
-    event_d       = event_q;
-    ce_d          = 1'b0;
-    ue_d          = 1'b0;
+    slot_d           = slot_q;
+    req_valid_d      = req_valid_q;
+    req_d            = req_q;
+    bank_d           = bank_q;
+    first_offer_d    = 1'b0;
+    close_d          = 1'b0;
+    wb_pending_d     = wb_pending_q;
+    dropped_d        = dropped_q;
+    phys_d           = phys_q;
+    syndrome_d       = syndrome_q;
+    bitpos_d         = bitpos_q;
+    event_valid_d    = event_valid_q && !event_ready_i;
+    event_d          = event_q;
+    ce_d             = 1'b0;
+    ue_d             = 1'b0;
+    handover_d       = handover_q;
+    found_phys_d     = found_phys_q;
+    found_syndrome_d = found_syndrome_q;
+    after_patrol_d   = after_patrol_q;
 
     unique case (slot_q)
       SlotIdle: begin
         if (start_demand || start_patrol) begin
-          slot_d      = SlotRead;
-          req_valid_d = 1'b1;
-          req_d       = '0;
-          req_d.first = 1'b1;
-          req_d.watch = 1'b1;
+          slot_d         = SlotRead;
+          req_valid_d    = 1'b1;
+          req_d          = '0;
+          req_d.first    = 1'b1;
+          req_d.watch    = 1'b1;
+          handover_d     = start_demand && demand_uncorr;
+          after_patrol_d = start_patrol;
           if (start_demand) begin
-            bank_d    = demand_bank;
-            req_d.row = phys_row_t'(demand_row);
+            bank_d           = demand_bank;
+            req_d.row        = phys_row_t'(demand_row);
+            found_phys_d     = demand_phys;
+            found_syndrome_d = demand_syndrome;
           end else begin
             bank_d    = word_q[BankW-1:0];
             req_d.row = phys_row_t'(word_q[WordW-1:BankW]);
@@ -234,13 +262,23 @@ module hf_scrub
 
       // Only a single-bit correction is written back. A known pair is
       // already listed in the fault table, and an uncorrectable word keeps
-      // its error for diagnosis.
+      // its error for diagnosis. A handed-over word reports the host read
+      // that found it, whatever this read shows, because a host write in
+      // between can hide cells that only the pair proves.
       SlotDecode: begin
         if (answer) begin
           phys_d     = rsp.row;
           syndrome_d = rsp.syndrome;
           bitpos_d   = rsp.bitpos;
-          if (rsp.status == EccCorrected) begin
+          if (handover_q) begin
+            slot_d = SlotIdle;
+            close_d = 1'b1;
+            ue_d = (rsp.status == EccUncorr);
+            event_valid_d = 1'b1;
+            event_d = report(ScrubUncorr, bank_q, req_q.row[RowW-1:0], found_phys_q,
+                             found_syndrome_q, '0);
+            event_d.handover = 1'b1;
+          end else if (rsp.status == EccCorrected) begin
             slot_d        = SlotWrite;
             req_valid_d   = 1'b1;
             req_d.write   = 1'b1;
@@ -346,37 +384,45 @@ module hf_scrub
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q        <= SlotIdle;
-      req_valid_q   <= 1'b0;
-      req_q         <= '0;
-      bank_q        <= '0;
-      first_offer_q <= 1'b0;
-      close_q       <= 1'b0;
-      wb_pending_q  <= 1'b0;
-      dropped_q     <= 1'b0;
-      phys_q        <= '0;
-      syndrome_q    <= '0;
-      bitpos_q      <= '0;
-      event_valid_q <= 1'b0;
-      event_q       <= '0;
-      ce_q          <= 1'b0;
-      ue_q          <= 1'b0;
+      slot_q           <= SlotIdle;
+      req_valid_q      <= 1'b0;
+      req_q            <= '0;
+      bank_q           <= '0;
+      first_offer_q    <= 1'b0;
+      close_q          <= 1'b0;
+      wb_pending_q     <= 1'b0;
+      dropped_q        <= 1'b0;
+      phys_q           <= '0;
+      syndrome_q       <= '0;
+      bitpos_q         <= '0;
+      event_valid_q    <= 1'b0;
+      event_q          <= '0;
+      ce_q             <= 1'b0;
+      ue_q             <= 1'b0;
+      handover_q       <= 1'b0;
+      found_phys_q     <= '0;
+      found_syndrome_q <= '0;
+      after_patrol_q   <= 1'b0;
     end else begin
-      slot_q        <= slot_d;
-      req_valid_q   <= req_valid_d;
-      req_q         <= req_d;
-      bank_q        <= bank_d;
-      first_offer_q <= first_offer_d;
-      close_q       <= close_d;
-      wb_pending_q  <= wb_pending_d;
-      dropped_q     <= dropped_d;
-      phys_q        <= phys_d;
-      syndrome_q    <= syndrome_d;
-      bitpos_q      <= bitpos_d;
-      event_valid_q <= event_valid_d;
-      event_q       <= event_d;
-      ce_q          <= ce_d;
-      ue_q          <= ue_d;
+      slot_q           <= slot_d;
+      req_valid_q      <= req_valid_d;
+      req_q            <= req_d;
+      bank_q           <= bank_d;
+      first_offer_q    <= first_offer_d;
+      close_q          <= close_d;
+      wb_pending_q     <= wb_pending_d;
+      dropped_q        <= dropped_d;
+      phys_q           <= phys_d;
+      syndrome_q       <= syndrome_d;
+      bitpos_q         <= bitpos_d;
+      event_valid_q    <= event_valid_d;
+      event_q          <= event_d;
+      ce_q             <= ce_d;
+      ue_q             <= ue_d;
+      handover_q       <= handover_d;
+      found_phys_q     <= found_phys_d;
+      found_syndrome_q <= found_syndrome_d;
+      after_patrol_q   <= after_patrol_d;
     end
   end
 
@@ -455,6 +501,13 @@ module hf_scrub
   `HF_ASSERT(VerifyAtOnce_A, slot_q == SlotVerify |-> take)
   `HF_ASSERT(NoStartBeforeInit_A, !init_done_i |-> slot_q == SlotIdle && !req_valid_q)
   `HF_ASSERT(NoStartWithReport_A, event_valid_q |-> !(start_demand || start_patrol))
+  // A handed-over word is read once and reported as its host read found it
+  `HF_ASSERT(HandoverNoWrite_A, handover_q && req_valid_q |-> !req_q.write)
+  `HF_ASSERT(
+      HandoverReported_A,
+      slot_q == SlotDecode && answer && handover_q |=> event_valid_q && event_q.handover && (event_q.kind == ScrubUncorr))
+  // No two patrol slots in a row while a demand word waits
+  `HF_ASSERT(PatrolOnceAhead_A, slot_start && after_patrol_q && demand_valid |-> start_demand)
   `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, mnt_close_o, event_valid_o, ce_o, ue_o})
 
   `HF_COVER(WriteBack_C, take && req_q.write)
@@ -462,5 +515,8 @@ module hf_scrub
   `HF_COVER(WriteDropped_C, slot_q == SlotCheck && answer && wb_pending_q && rsp.dropped)
   `HF_COVER(PatrolOverDemand_C, start_patrol && demand_valid)
   `HF_COVER(ReportHolds_C, event_valid_q && !event_ready_i && (demand_valid || patrol_due))
+  `HF_COVER(HandoverReadable_C,
+            slot_q == SlotDecode && answer && handover_q && (rsp.status != EccUncorr))
+  `HF_COVER(DemandAfterPatrol_C, start_demand && patrol_due)
 
 endmodule : hf_scrub

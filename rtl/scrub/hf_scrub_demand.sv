@@ -15,16 +15,21 @@ module hf_scrub_demand
     input logic enable_i,
 
     // Corrected host reads, or uncorrectable ones handed over by a full
-    // event queue, one a bank
-    input logic [NumBanks-1:0] valid_i,
-    input logic [NumBanks-1:0] uncorr_i,
-    input row_t [NumBanks-1:0] row_i,
+    // event queue with their physical row and syndrome, one a bank
+    input logic      [NumBanks-1:0] valid_i,
+    input logic      [NumBanks-1:0] uncorr_i,
+    input row_t      [NumBanks-1:0] row_i,
+    input phys_row_t [NumBanks-1:0] phys_i,
+    input syndrome_t [NumBanks-1:0] syndrome_i,
 
     // Oldest word, taken by a slot start
-    output logic  valid_o,
-    output bank_t bank_o,
-    output row_t  row_o,
-    input  logic  pop_i,
+    output logic      valid_o,
+    output bank_t     bank_o,
+    output row_t      row_o,
+    output logic      uncorr_o,
+    output phys_row_t phys_o,
+    output syndrome_t syndrome_o,
+    input  logic      pop_i,
 
     // Corrected words dropped or displaced, uncorrectable words lost
     output lane_count_t drop_o,
@@ -40,10 +45,17 @@ module hf_scrub_demand
     row_t  row;
   } word_t;
 
+  // The host read that handed an uncorrectable word over
   typedef struct packed {
-    logic [DemandDepth-1:0]  valid;
-    logic [DemandDepth-1:0]  uncorr;
-    word_t [DemandDepth-1:0] entry;
+    phys_row_t phys;
+    syndrome_t syndrome;
+  } finding_t;
+
+  typedef struct packed {
+    logic [DemandDepth-1:0]     valid;
+    logic [DemandDepth-1:0]     uncorr;
+    word_t [DemandDepth-1:0]    entry;
+    finding_t [DemandDepth-1:0] finding;
   } queue_t;
 
   typedef struct packed {
@@ -59,9 +71,10 @@ module hf_scrub_demand
   // The decode status arrives late in stage C, so the pulses are registered
   // before any compare. Uncorrectable words are queued whatever DEMAND_EN
   // says, because no other path holds them.
-  logic [NumBanks-1:0] in_valid_q;
-  logic [NumBanks-1:0] in_uncorr_q;
-  row_t [NumBanks-1:0] in_row_q;
+  logic     [NumBanks-1:0] in_valid_q;
+  logic     [NumBanks-1:0] in_uncorr_q;
+  row_t     [NumBanks-1:0] in_row_q;
+  finding_t [NumBanks-1:0] in_finding_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,6 +88,9 @@ module hf_scrub_demand
 
   always_ff @(posedge clk_i) begin
     in_row_q <= row_i;
+    for (int b = 0; b < NumBanks; b++) begin
+      in_finding_q[b] <= '{phys: phys_i[b], syndrome: syndrome_i[b]};
+    end
   end
 
   // ==========================================================================
@@ -117,13 +133,15 @@ module hf_scrub_demand
   // ==========================================================================
 
   // Entry 0 is the head, and uncorrectable words sit ahead of corrected ones.
-  //   A word already queued is not added, and an uncorrectable word of a
-  //   queued corrected one takes its entry out and goes in as new.
+  //   A word already queued is not added, but an uncorrectable word queued
+  //   again takes the newer finding. An uncorrectable word of a queued
+  //   corrected one takes its entry out and goes in as new.
   //   An uncorrectable word goes in behind the last uncorrectable one, and the
   //   youngest corrected word falls off a full queue. It is lost only when
   //   every entry holds an uncorrectable word.
   //   A corrected word goes at the tail or is dropped.
-  function automatic insert_t insert(queue_t current, logic valid, word_t word, logic uncorr);
+  function automatic insert_t insert(queue_t current, logic valid, word_t word, logic uncorr,
+                                     finding_t finding);
     insert_t                   result;
     logic    [DemandDepth-1:0] match;
     logic    [DemandDepth-1:0] removed_below;
@@ -148,25 +166,34 @@ module hf_scrub_demand
     match_any    = |match;
     match_uncorr = |(match & current.uncorr);
 
-    if (!valid || (match_any && (match_uncorr || !uncorr))) begin
+    if (valid && uncorr && match_uncorr) begin
+      for (int k = 0; k < DemandDepth; k++) begin
+        if (match[k]) begin
+          result.state.finding[k] = finding;
+        end
+      end
+    end else if (!valid || (match_any && !uncorr)) begin
       // already queued
     end else if (uncorr && (uncorr_count == count_t'(DemandDepth))) begin
       result.lost = 1'b1;
     end else if (uncorr) begin
       for (int k = 0; k < DemandDepth; k++) begin
         if (count_t'(k) == uncorr_count) begin
-          result.state.valid[k]  = 1'b1;
-          result.state.uncorr[k] = 1'b1;
-          result.state.entry[k]  = word;
+          result.state.valid[k]   = 1'b1;
+          result.state.uncorr[k]  = 1'b1;
+          result.state.entry[k]   = word;
+          result.state.finding[k] = finding;
         end else if (count_t'(k) > uncorr_count) begin
           if (removed_below[k]) begin
-            result.state.valid[k]  = current.valid[k];
-            result.state.uncorr[k] = current.uncorr[k];
-            result.state.entry[k]  = current.entry[k];
+            result.state.valid[k]   = current.valid[k];
+            result.state.uncorr[k]  = current.uncorr[k];
+            result.state.entry[k]   = current.entry[k];
+            result.state.finding[k] = current.finding[k];
           end else begin
-            result.state.valid[k]  = current.valid[k-1];
-            result.state.uncorr[k] = current.uncorr[k-1];
-            result.state.entry[k]  = current.entry[k-1];
+            result.state.valid[k]   = current.valid[k-1];
+            result.state.uncorr[k]  = current.uncorr[k-1];
+            result.state.entry[k]   = current.entry[k-1];
+            result.state.finding[k] = current.finding[k-1];
           end
         end
       end
@@ -200,23 +227,32 @@ module hf_scrub_demand
     rest = queue_q;
     if (pop_i) begin
       for (int k = 0; k < DemandDepth - 1; k++) begin
-        rest.valid[k]  = queue_q.valid[k+1];
-        rest.uncorr[k] = queue_q.uncorr[k+1];
-        rest.entry[k]  = queue_q.entry[k+1];
+        rest.valid[k]   = queue_q.valid[k+1];
+        rest.uncorr[k]  = queue_q.uncorr[k+1];
+        rest.entry[k]   = queue_q.entry[k+1];
+        rest.finding[k] = queue_q.finding[k+1];
       end
       rest.valid[DemandDepth-1]  = 1'b0;
       rest.uncorr[DemandDepth-1] = 1'b0;
     end
   end
 
-  // A word counts as queued until the cycle after its slot takes it, and
-  // that slot's read comes after this word's read.
-  assign low_taken = pop_i && (queue_q.entry[0] == low_word);
-  assign high_taken = pop_i && (queue_q.entry[0] == high_word);
+  // A corrected word counts as queued until the cycle after its slot takes
+  // it, and that slot's read comes after this word's read. An uncorrectable
+  // word is queued again, because its slot reports the host read whatever
+  // the slot's own read finds.
+  assign low_taken = pop_i && !in_uncorr_q[low_bank] && (queue_q.entry[0] == low_word);
+  assign high_taken = pop_i && !in_uncorr_q[high_bank] && (queue_q.entry[0] == high_word);
 
-  assign low_result = insert(rest, low_valid && !low_taken, low_word, in_uncorr_q[low_bank]);
+  assign low_result = insert(
+      rest, low_valid && !low_taken, low_word, in_uncorr_q[low_bank], in_finding_q[low_bank]
+  );
   assign high_result = insert(
-      low_result.state, high_valid && !high_taken, high_word, in_uncorr_q[high_bank]
+      low_result.state,
+      high_valid && !high_taken,
+      high_word,
+      in_uncorr_q[high_bank],
+      in_finding_q[high_bank]
   );
 
   assign queue_d = high_result.state;
@@ -240,6 +276,13 @@ module hf_scrub_demand
   assign row_o   = queue_q.entry[0].row;
   assign drop_o  = drop_q;
   assign lost_o  = lost_q;
+
+  // Host read of a handed-over head
+  always_comb begin
+    uncorr_o   = queue_q.uncorr[0];
+    phys_o     = queue_q.finding[0].phys;
+    syndrome_o = queue_q.finding[0].syndrome;
+  end
 
   // ==========================================================================
   // Assertions

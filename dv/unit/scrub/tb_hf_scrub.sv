@@ -31,6 +31,8 @@ module tb_hf_scrub;
   logic            [NumBanks-1:0] demand_valid;
   logic            [NumBanks-1:0] demand_uncorr;
   row_t            [NumBanks-1:0] demand_row;
+  phys_row_t       [NumBanks-1:0] demand_phys;
+  syndrome_t       [NumBanks-1:0] demand_syndrome;
   logic            [NumBanks-1:0] mnt_valid;
   mnt_req_t                       mnt_req;
   logic            [NumBanks-1:0] mnt_ready;
@@ -61,6 +63,8 @@ module tb_hf_scrub;
       .demand_valid_i (demand_valid),
       .demand_uncorr_i(demand_uncorr),
       .demand_row_i   (demand_row),
+      .demand_phys_i  (demand_phys),
+      .demand_syndrome_i(demand_syndrome),
       .mnt_valid_o    (mnt_valid),
       .mnt_req_o      (mnt_req),
       .mnt_ready_i    (mnt_ready),
@@ -243,14 +247,19 @@ module tb_hf_scrub;
   // Demand queue and patrol models
   // ==========================================================================
 
+  // An uncorrectable pulse carries the physical row and syndrome of the
+  // host read that handed the word over
   typedef struct packed {
-    word_t word;
-    bit    uncorr;
+    word_t     word;
+    bit        uncorr;
+    phys_row_t phys;
+    syndrome_t syndrome;
   } pulse_t;
 
   // Uncorrectable words sit ahead of corrected ones
   word_t queue[$];
   bit queue_uncorr[$];
+  pulse_t queue_finding[$];
   pulse_t pulses[$];  // pulses of this cycle
   pulse_t pulses_last[$];  // pulses of the last cycle, queued in this one
   word_t served[$];  // demand words in the order their slots started
@@ -271,6 +280,9 @@ module tb_hf_scrub;
 
   bit start_demand_expected;
   bit start_patrol_expected;
+  bit last_patrol;  // the last slot was a patrol slot
+  bit slot_handover;
+  pulse_t slot_finding;
 
   // Reports and counting pulses
   scrub_event_t events_expected[$];
@@ -297,6 +309,10 @@ module tb_hf_scrub;
   int count_lost;
   int count_uncorr_pulses;
   int count_hold_cycles;
+  int count_handover;
+  int count_handover_readable;
+  int count_refresh;
+  int count_demand_after_patrol;
   int count_events;
   int progress_cycle;
 
@@ -322,6 +338,7 @@ module tb_hf_scrub;
     report.phys     = rsp.row;
     report.syndrome = rsp.syndrome;
     report.bitpos   = rsp.bitpos;
+    report.handover = 1'b0;
     events_expected.push_back(report);
     event_due.push_back(cycle + PulseLag);
   endfunction
@@ -341,6 +358,7 @@ module tb_hf_scrub;
     ce_pending.delete();
     ue_pending.delete();
     queue_uncorr.delete();
+    queue_finding.delete();
     drop_pending.delete();
     lost_pending.delete();
     patrol_ref_valid      = 1'b0;
@@ -352,6 +370,7 @@ module tb_hf_scrub;
     event_prev_valid      = 1'b0;
     start_demand_expected = 1'b0;
     start_patrol_expected = 1'b0;
+    last_patrol           = 1'b0;
   endfunction
 
   // ==========================================================================
@@ -405,9 +424,13 @@ module tb_hf_scrub;
     if (!started && start_patrol_expected) error("due patrol slot did not start");
     if (!started) return;
 
+    slot_handover = 1'b0;
     if (start_demand_expected) begin
       expected = queue[0];
       served.push_back(expected);
+      slot_handover = queue_uncorr[0];
+      slot_finding  = queue_finding[0];
+      if (last_patrol) count_demand_after_patrol++;
     end else begin
       expected.bank = patrol_word % NumBanks;
       expected.row  = patrol_word / NumBanks;
@@ -426,6 +449,7 @@ module tb_hf_scrub;
             start_demand_expected ? "demand" : "patrol"
             ));
 
+    last_patrol = !start_demand_expected;
     count_slots++;
     progress_cycle = cycle;
     slot_active    = 1'b1;
@@ -459,24 +483,32 @@ module tb_hf_scrub;
     if (popped) begin
       head = queue.pop_front();
       void'(queue_uncorr.pop_front());
+      void'(queue_finding.pop_front());
     end
     foreach (pulses_last[i]) begin
       word_t word = pulses_last[i].word;
       bit    uncorr = pulses_last[i].uncorr;
       int    at = -1;
       int    uncorr_count = 0;
-      // the slot that took the head reads the word after this read
-      if (head_valid && head == word) continue;
+      // the slot that took the head reads the word after this read, but an
+      // uncorrectable word is reported from its host read and queued again
+      if (head_valid && head == word && !uncorr) continue;
       foreach (queue[k]) begin
         if (queue[k] == word) at = k;
         if (queue_uncorr[k]) uncorr_count++;
       end
-      if (at >= 0) begin
-        if (!uncorr || queue_uncorr[at]) continue;
+      if (at >= 0 && !uncorr) begin
+        continue;
+      end else if (at >= 0 && queue_uncorr[at]) begin
+        queue_finding[at] = pulses_last[i];
+        count_refresh++;
+      end else if (at >= 0) begin
         queue.delete(at);
         queue_uncorr.delete(at);
+        queue_finding.delete(at);
         queue.insert(uncorr_count, word);
         queue_uncorr.insert(uncorr_count, 1'b1);
+        queue_finding.insert(uncorr_count, pulses_last[i]);
         count_upgrades++;
       end else if (uncorr && uncorr_count == DemandDepth) begin
         lost_expected++;
@@ -485,15 +517,18 @@ module tb_hf_scrub;
       end else if (uncorr) begin
         queue.insert(uncorr_count, word);
         queue_uncorr.insert(uncorr_count, 1'b1);
+        queue_finding.insert(uncorr_count, pulses_last[i]);
         if (queue.size() > DemandDepth) begin
           word_t gone = queue.pop_back();
           void'(queue_uncorr.pop_back());
+          void'(queue_finding.pop_back());
           expect_drop(gone);
           count_displaced++;
         end
       end else if (queue.size() < DemandDepth) begin
         queue.push_back(word);
         queue_uncorr.push_back(1'b0);
+        queue_finding.push_back(pulses_last[i]);
       end else begin
         expect_drop(word);
       end
@@ -630,11 +665,33 @@ module tb_hf_scrub;
     slot_end    = cycle;
   endfunction
 
+  // A handed-over word reports its host read whatever the slot read shows
+  function automatic void expect_handover(mnt_rsp_t rsp);
+    scrub_event_t report;
+    report.kind     = ScrubUncorr;
+    report.bank     = bank_t'(slot_word.bank);
+    report.row      = row_t'(slot_word.row);
+    report.phys     = slot_finding.phys;
+    report.syndrome = slot_finding.syndrome;
+    report.bitpos   = '0;
+    report.handover = 1'b1;
+    events_expected.push_back(report);
+    event_due.push_back(cycle + PulseLag);
+    count_handover++;
+    if (rsp.status == EccUncorr) ue_pending.push_back(cycle + PulseLag);
+    else count_handover_readable++;
+  endfunction
+
   function automatic void take_answer(answer_t entry);
     case (entry.kind)
       0: begin
         read_answered = 1'b1;
         read_rsp      = entry.rsp;
+        if (slot_handover) begin
+          expect_handover(entry.rsp);
+          finish_slot();
+          return;
+        end
         case (entry.rsp.status)
           EccCorrected: ;
           EccUncorr: begin
@@ -853,9 +910,11 @@ module tb_hf_scrub;
       if (demand_valid[pick]) continue;
       word.bank          = pick;
       word.row           = rng.chance(50) ? rng.below(8) : rng.below(HomeRows);
-      demand_valid[pick]  = 1'b1;
-      demand_uncorr[pick] = rng.chance(uncorr_pct);
-      demand_row[pick]    = row_t'(word.row);
+      demand_valid[pick]    = 1'b1;
+      demand_uncorr[pick]   = rng.chance(uncorr_pct);
+      demand_row[pick]      = row_t'(word.row);
+      demand_phys[pick]     = phys_row_t'(rng.below(PhysRows));
+      demand_syndrome[pick] = syndrome_t'(rng.below(256));
     end
     record_pulses();
 
@@ -863,7 +922,8 @@ module tb_hf_scrub;
     on_now = patrol_en && init_done;
     start_patrol_expected = !slot_active && slot_end < cycle && init_done && !event_valid &&
                             on_now && on_prev && patrol_ref_valid &&
-                            cycle - patrol_ref >= effective(int'(interval));
+                            cycle - patrol_ref >= effective(int'(interval)) &&
+                            !(last_patrol && queue.size() > 0);
     start_demand_expected = !slot_active && slot_end < cycle && init_done && !event_valid &&
                             queue.size() > 0 && !start_patrol_expected;
 
@@ -882,6 +942,8 @@ module tb_hf_scrub;
         item.word.bank = b;
         item.word.row  = int'(demand_row[b]);
         item.uncorr    = demand_uncorr[b];
+        item.phys      = demand_phys[b];
+        item.syndrome  = demand_syndrome[b];
         pulses.push_back(item);
         if (item.uncorr) count_uncorr_pulses++;
       end
@@ -900,6 +962,8 @@ module tb_hf_scrub;
         demand_valid[directed_pulses[i].word.bank]  = 1'b1;
         demand_uncorr[directed_pulses[i].word.bank] = directed_pulses[i].uncorr;
         demand_row[directed_pulses[i].word.bank]    = row_t'(directed_pulses[i].word.row);
+        demand_phys[directed_pulses[i].word.bank]   = directed_pulses[i].phys;
+        demand_syndrome[directed_pulses[i].word.bank] = directed_pulses[i].syndrome;
       end
       directed_pulses.delete();
       record_pulses();
@@ -923,12 +987,19 @@ module tb_hf_scrub;
 
   task automatic pulse(word_t words[$]);
     pulse_t items[$];
-    foreach (words[i]) items.push_back('{word: words[i], uncorr: 1'b0});
+    foreach (words[i]) items.push_back('{word: words[i], uncorr: 1'b0, default: '0});
     pulse_mixed(items);
   endtask
 
+  // The finding is drawn apart from the array, so a report that takes the
+  // slot read's row or syndrome instead is caught
   function automatic pulse_t uncorr_of(word_t word);
-    return '{word: word, uncorr: 1'b1};
+    return '{
+        word: word,
+        uncorr: 1'b1,
+        phys: phys_row_t'(rng.below(PhysRows)),
+        syndrome: syndrome_t'(1 + rng.below(255))
+    };
   endfunction
 
   function automatic word_t make_word(int bank, int row);
@@ -970,6 +1041,10 @@ module tb_hf_scrub;
       $display("METRIC demand_upgrades %0d", count_upgrades);
       $display("METRIC demand_lost %0d", count_lost);
       $display("METRIC report_hold_cycles %0d", count_hold_cycles);
+      $display("METRIC handovers %0d", count_handover);
+      $display("METRIC handovers_read_readable %0d", count_handover_readable);
+      $display("METRIC handover_refreshes %0d", count_refresh);
+      $display("METRIC demand_after_patrol %0d", count_demand_after_patrol);
       $display("PASS %s seed=%0d cycles=%0d", test_name, seed, cycle);
       $finish;
       return;
@@ -1177,6 +1252,58 @@ module tb_hf_scrub;
                       count_upgrades, count_lost, count_drops));
   endtask
 
+  // Handed-over words report the host read that found them whatever the
+  // slot read shows, a word handed over again while queued takes the newer
+  // read, and slow patrol slots at a short interval leave a demand slot
+  // between every two of them
+  task automatic test_handover();
+    word_t u1 = make_word(2, 31);
+    word_t u2 = make_word(5, 32);
+    word_t w0 = make_word(0, 33);
+    plan_t plan;
+    quiet_banks();
+    set_patrol_en = 1'b0;
+    set_demand_en = 1'b0;
+
+    // a clean slot read and a corrected one
+    plans[word_of(u1.bank, u1.row)] = plan_of(0, 0, 0);
+    plans[word_of(u2.bank, u2.row)] = plan_of(1, 17, 0);
+    pulse_mixed('{uncorr_of(u1)});
+    wait_idle(400);
+    pulse_mixed('{uncorr_of(u2)});
+    wait_idle(400);
+    require(count_handover == 2 && count_handover_readable == 2,
+            $sformatf("%0d handovers, %0d read readable, expected 2 and 2", count_handover,
+                      count_handover_readable));
+    require(count_corrected == 0 && count_recur == 0, "handed-over word written back");
+
+    // queued behind a slow slot and handed over again
+    set_demand_en = 1'b1;
+    plan = plan_of(0, 0, 0);
+    plan.read_delay = 60;
+    plans[word_of(w0.bank, w0.row)] = plan;
+    pulse('{w0});
+    pulse_mixed('{uncorr_of(u1)});
+    pulse_mixed('{uncorr_of(u1)});
+    wait_idle(400);
+    require(count_refresh == 1, $sformatf("%0d refreshed findings, expected 1", count_refresh));
+
+    // slow patrol slots at the shortest interval
+    read_delay_max = 24;
+    fault_pct      = 30;
+    uncorr_pct     = 60;
+    demand_pct     = 10;
+    set_interval   = 16;
+    set_patrol_en  = 1'b1;
+    run(3000);
+    set_patrol_en = 1'b0;
+    demand_pct    = 0;
+    wait_idle(1500);
+    require(count_demand_after_patrol > 10,
+            $sformatf("%0d demand slots right after a patrol slot", count_demand_after_patrol));
+    require(count_handover > 20, $sformatf("only %0d handovers", count_handover));
+  endtask
+
   // Patrol order and pacing, short intervals, interval changes
   task automatic test_patrol();
     int gaps[$];
@@ -1382,6 +1509,10 @@ module tb_hf_scrub;
     count_lost = 0;
     count_uncorr_pulses = 0;
     count_hold_cycles = 0;
+    count_handover = 0;
+    count_handover_readable = 0;
+    count_refresh = 0;
+    count_demand_after_patrol = 0;
     count_events = 0;
     foreach (drops_expected[b]) drops_expected[b] = 0;
     drops_seen = 0;
@@ -1412,6 +1543,8 @@ module tb_hf_scrub;
     demand_valid = '0;
     demand_uncorr = '0;
     demand_row = '0;
+    demand_phys = '0;
+    demand_syndrome = '0;
     mnt_ready = '0;
     mnt_rsp_valid = '0;
     mnt_rsp = '0;
@@ -1424,6 +1557,7 @@ module tb_hf_scrub;
       "slots": test_slots();
       "demand": test_demand();
       "uncorr": test_uncorr();
+      "handover": test_handover();
       "patrol": test_patrol();
       "wrap": test_wrap();
       "hold": test_hold();
