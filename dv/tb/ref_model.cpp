@@ -624,10 +624,11 @@ void DiagModel::take_demand() {
 
 void DiagModel::flag(uint32_t word, uint8_t syndrome, int64_t cycle) { flags_[word] = {syndrome, cycle}; }
 
-// A different syndrome asks at once, the same one only after the hold-off.
-bool DiagModel::asks_pair(uint32_t word, uint8_t syndrome, int64_t cycle) const {
+// A different syndrome asks at once, the same one only after the hold-off
+// or once the word was seen readable.
+bool DiagModel::asks_pair(uint32_t word, uint8_t syndrome, int64_t cycle, bool seen_readable) const {
   auto found = flags_.find(word);
-  if (found == flags_.end()) return true;
+  if (found == flags_.end() || seen_readable) return true;
   if (found->second.syndrome != syndrome) return true;
   return cycle - found->second.cycle >= kFlagHoldOff;
 }

@@ -241,10 +241,11 @@ class DiagModel {
   int       handed_to_scrub() const { return to_scrub_; }
 
   // Flag of a word whose pair proved no bit, and whether a later
-  // uncorrectable read of it asks for a pair
+  // uncorrectable read of it asks for a pair. A read whose event absorbed a
+  // readable read of the word in its bank queue counts as seen readable.
   void flag(uint32_t word, uint8_t syndrome, int64_t cycle);
   void clear_flag(uint32_t word) { flags_.erase(word); }
-  bool asks_pair(uint32_t word, uint8_t syndrome, int64_t cycle) const;
+  bool asks_pair(uint32_t word, uint8_t syndrome, int64_t cycle, bool seen_readable = false) const;
 
  private:
   struct Flag {

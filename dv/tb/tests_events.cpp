@@ -229,11 +229,15 @@ void pop_records(Bench& bench, std::vector<Record>& records) {
 // third then finds two uncorrectable rows queued and is handed to the
 // demand scrub (interface specification, section 8.2). A try in which the
 // intake took the first event at once is repeated on three new rows, and
-// every row of every try must be diagnosed and repaired. With demand_full,
-// partial writes to words with one soft flip in bank 0 keep the demand
-// queue full of corrected words, and the uncorrectable word must pass
-// corrected words that were queued before it.
-void three_rows(Bench& bench, bool demand_full) {
+// every row of every try must be diagnosed and repaired, each with one
+// HOST_UE record of its own read. With demand_full, partial writes to words
+// with one soft flip in bank 0 keep the demand queue full of corrected
+// words, and the uncorrectable word must pass corrected words that were
+// queued before it. With rewrite, the host writes the third row in full
+// right after its read, with data that matches both stuck cells, so a slot
+// that reads the row after the write finds it clean. The slot must still
+// report the host read, and the pair must prove both cells.
+void three_rows(Bench& bench, bool demand_full, bool rewrite = false) {
   const int bank = 2;
   quiet_start(bench, demand_full);
   std::vector<int> flood_banks = {1, 3, 4, 5, 6, 7};
@@ -260,12 +264,14 @@ void three_rows(Bench& bench, bool demand_full) {
 
   int64_t handed_latency = -1;
   int     passed_words   = 0;
+  int64_t rewrite_latency = -1;
   bool    done           = false;
   int     row            = 300;
   for (int attempt = 0; attempt < 12 && !done; ++attempt, row += 40) {
     std::vector<uint32_t> words;
     std::vector<uint64_t> data;
     std::vector<uint8_t>  syndromes;
+    std::vector<std::pair<int, int>> stuck;
     for (int index = 0; index < 3; ++index) {
       uint32_t word = word_index(bank, row + 7 * index);
       words.push_back(word);
@@ -275,8 +281,18 @@ void three_rows(Bench& bench, bool demand_full) {
     bench.drain();
     bench.ticks(20);
     for (uint32_t word : words) {
-      stick_two(bench, word);
+      stuck.push_back(stick_two(bench, word));
       syndromes.push_back(hsiao::syndrome(cells_of(bench, word)));
+    }
+
+    // data for the third row that the stuck cells cannot spoil
+    uint64_t rewrite_data = 0;
+    if (rewrite) {
+      Code72 cells = cells_of(bench, words[2]);
+      do {
+        rewrite_data = bench.random();
+      } while (hsiao::encode(rewrite_data).bit(stuck[2].first) != cells.bit(stuck[2].first) ||
+               hsiao::encode(rewrite_data).bit(stuck[2].second) != cells.bit(stuck[2].second));
     }
     std::vector<uint32_t> flips;
     if (demand_full) {
@@ -314,6 +330,12 @@ void three_rows(Bench& bench, bool demand_full) {
       probes.push_back(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
       bench.submit(probes.back());
     }
+    TxnPtr rewrite_txn;
+    if (rewrite) {
+      wait_for(bench, [&]() { return !log.reads(words[2]).empty(); }, 400, "the read of the third row");
+      rewrite_txn = bench.make_write(bench.address_of(words[2]), {rewrite_data}, {0xFF}, 3, BurstIncr, 7);
+      bench.submit(rewrite_txn);
+    }
     wait_for(bench, [&]() { return probes.back()->beats_done > 0; }, 400, "the three reads");
 
     // the three array reads in consecutive cycles
@@ -341,22 +363,43 @@ void three_rows(Bench& bench, bool demand_full) {
     // every row diagnosed: its finding reached diagnosis and it was repaired
     uint32_t handed = bench.apb_read(reg::kScrubUeCount) - scrub_ue;
     expect(handed <= 1, std::to_string(handed) + " scrub reads found uncorrectable in one try");
+    // A handed-over row whose slot read follows the rewrite: the first read
+    // of the row after the write's array write has no element write two
+    // cycles later, as a pair's first read would.
+    bool rewrite_case = false;
+    if (rewrite) {
+      expect(rewrite_txn->resp_cycle >= 0, "full write of the third row not answered");
+      int64_t written = -1;
+      for (const auto& access : log.writes(words[2])) {
+        if (access.value == hsiao::encode(rewrite_data)) {
+          written = access.cycle;
+          break;
+        }
+      }
+      expect(written >= 0, "full write of the third row never reached the array");
+      for (const auto& access : log.of_word(words[2])) {
+        if (access.write || access.cycle <= written) continue;
+        bool element = false;
+        for (const auto& next : log.writes(words[2])) element |= next.cycle == access.cycle + 2;
+        rewrite_case = !element && hsiao::decode(access.value).klass != EccClass::Uncorrectable;
+        std::printf("try %d: third row read at %lld, written at %lld, next read at %lld%s\n", attempt,
+                    static_cast<long long>(found[2]), static_cast<long long>(written),
+                    static_cast<long long>(access.cycle), element ? " by a pair" : "");
+        break;
+      }
+      data[2] = rewrite_data;
+    }
+
     for (size_t index = 0; index < words.size(); ++index) {
       uint32_t word     = words[index];
       int      wbank    = RefModel::bank_of(word);
       int      wrow     = RefModel::row_of(word);
       auto     host     = records_of(records, HF_BISR_LOG_HOST_UE, wbank, wrow);
       auto     scrub    = records_of(records, HF_BISR_LOG_SCRUB_UE, wbank, wrow);
-      bool     by_scrub = index == 2 && handed == 1;
-      if (by_scrub) {
-        expect(host.empty() && scrub.size() == 1 && scrub[0].syndrome == syndromes[index],
-               "third row: one SCRUB_UE record with syndrome " + hex32(syndromes[index]) +
-                   " and no HOST_UE record expected:" + listing(records));
-      } else {
-        expect(host.size() == 1 && host[0].syndrome == syndromes[index] && scrub.empty(),
-               "row " + std::to_string(index) + ": one HOST_UE record with syndrome " + hex32(syndromes[index]) +
-                   " expected:" + listing(records));
-      }
+      bool     by_scrub = index == 2 && (handed == 1 || rewrite_case);
+      expect(host.size() == 1 && host[0].syndrome == syndromes[index] && scrub.empty(),
+             "row " + std::to_string(index) + ": one HOST_UE record with syndrome " + hex32(syndromes[index]) +
+                 " and no SCRUB_UE record expected:" + listing(records));
       expect(records_of(records, HF_BISR_LOG_REPAIRED, wbank, wrow).size() == 1,
              word_name(word) + " has no REPAIRED record:" + listing(records));
       expect(mapped_multi(bench, word), word_name(word) + " not mapped as a multi-fault word");
@@ -364,8 +407,12 @@ void three_rows(Bench& bench, bool demand_full) {
       expect(served != nullptr, word_name(word) + " never written to a spare");
       int64_t latency = served->cycle - found[index];
       if (by_scrub) handed_latency = latency;
+      if (index == 2 && rewrite_case) rewrite_latency = latency;
       std::printf("try %d: %s %s, served %lld cycles after its array read\n", attempt, word_name(word).c_str(),
-                  by_scrub ? "handed to the scrub" : "through the event queue", static_cast<long long>(latency));
+                  index == 2 && rewrite_case ? "handed to the scrub and rewritten before its slot"
+                  : by_scrub                 ? "handed to the scrub"
+                                             : "through the event queue",
+                  static_cast<long long>(latency));
     }
     // Corrected events of bank 0 may be lost to its full event queue and
     // their records to the log, but no uncorrectable row may be.
@@ -373,11 +420,11 @@ void three_rows(Bench& bench, bool demand_full) {
       expect_count(bench, reg::kErrlogDropCount, 0, "ERRLOG_DROP_COUNT");
       expect_count(bench, reg::kEventDropCount, 0, "EVENT_DROP_COUNT");
     }
-    done = handed == 1;
+    done = rewrite ? rewrite_case : handed == 1;
 
     // With the demand queue full, the third row passed corrected words that
     // were queued before it arrived.
-    if (demand_full && handed == 1) {
+    if (demand_full && !rewrite && handed == 1) {
       auto slot_reads = log.reads(words[2]);
       expect(slot_reads.size() >= 2, "no scrub read of the third row");
       int64_t slot_read = slot_reads[1].cycle;
@@ -393,6 +440,12 @@ void three_rows(Bench& bench, bool demand_full) {
     }
     bench.read_back(words);
   }
+  if (rewrite) {
+    expect(done, "the third row was never handed to the scrub and rewritten before its slot in 12 tries");
+    metric("three_rows_rewrite_cycles", double(rewrite_latency));
+    bench.check_counts("after the three rows");
+    return;
+  }
   expect(done, demand_full ? "the third row was never handed to a demand queue full of corrected words in 12 tries"
                            : "the third row was never handed to the scrub in 12 tries");
   metric(demand_full ? "three_rows_demand_full_handed_cycles" : "three_rows_handed_cycles", double(handed_latency));
@@ -403,6 +456,8 @@ void three_rows(Bench& bench, bool demand_full) {
 void test_three_rows(Bench& bench) { three_rows(bench, false); }
 
 void test_three_rows_demand_full(Bench& bench) { three_rows(bench, true); }
+
+void test_three_rows_rewrite(Bench& bench) { three_rows(bench, false, true); }
 
 // ============================================================================
 // Events of one row merged in the bank queue
@@ -504,18 +559,24 @@ void test_events_merge(Bench& bench) {
 // A word whose pair proved no bit, with the syndrome of the read that asked.
 struct FlaggedWord {
   uint32_t word      = 0;
+  uint64_t data      = 0;
   uint8_t  syndrome  = 0;
+  int      bit_a     = 0;  // the two flipped cells
+  int      bit_b     = 0;
   int64_t  pair_done = 0;  // the pair's last array access
 };
 
 FlaggedWord flag_soft_word(Bench& bench, ArrayLog& log, uint32_t word) {
   FlaggedWord flagged;
   flagged.word = word;
-  write_word(bench, word, bench.random());
+  flagged.data = bench.random();
+  write_word(bench, word, flagged.data);
   bench.drain();
   int bit = int(bench.random_below(71));
-  flip(bench, word, bit);
-  flip(bench, word, bit + 3 > 71 ? bit - 3 : bit + 3);
+  flagged.bit_a = bit;
+  flagged.bit_b = bit + 3 > 71 ? bit - 3 : bit + 3;
+  flip(bench, word, flagged.bit_a);
+  flip(bench, word, flagged.bit_b);
   flagged.syndrome = hsiao::syndrome(cells_of(bench, word));
   size_t mark = log.mark();
   auto   read = bench.make_read(bench.address_of(word));
@@ -586,7 +647,12 @@ void test_flag_new_syndrome(Bench& bench) {
 // A flagged word read uncorrectable again with the flag's syndrome asks for
 // no pair while the hold-off runs, however often it is read. Reads are made
 // up to 65,536 cycles after the flag, and one made more than 131,072
-// cycles after it asks for a pair again.
+// cycles after it asks for a pair again. The two flipped cells are pinned
+// at their flipped values right after the flag, so the word holds two hard
+// faults that give the flag's syndrome and is never rewritten. That is the
+// exception to the repair bound that the interface specification states
+// (section 8.2): no pair within the hold-off, and the pair of the first read
+// after it proves both cells and the word is served from a spare.
 void test_flag_same_syndrome(Bench& bench) {
   quiet_start(bench, false);
   ArrayLog    log(bench);
@@ -594,6 +660,10 @@ void test_flag_same_syndrome(Bench& bench) {
   FlaggedWord flagged = flag_soft_word(bench, log, word);
   uint32_t    fails   = bench.apb_read(reg::kMarchFailCount);
   pop_log(bench);
+  Code72 pinned = cells_of(bench, word);
+  stick(bench, word, flagged.bit_a, pinned.bit(flagged.bit_a));
+  stick(bench, word, flagged.bit_b, pinned.bit(flagged.bit_b));
+  expect(hsiao::syndrome(cells_of(bench, word)) == flagged.syndrome, "pinned cells changed the syndrome");
 
   // The flag is set after the pair's last access, and a read reaches
   // diagnosis up to kEventAfterRead cycles after its own. The three reads
@@ -625,14 +695,143 @@ void test_flag_same_syndrome(Bench& bench) {
   expect_count(bench, reg::kDiagLast, diag_last_value(word, 0, 3), "DIAG_LAST within the hold-off");
   expect_count(bench, reg::kMarchFailCount, fails, "MARCH_FAIL_COUNT within the hold-off");
 
-  // after the longest hold-off the same syndrome asks again
+  // after the longest hold-off the same syndrome asks again, and the pair
+  // proves the two pinned cells
   while (bench.cycle < flagged.pair_done + kFlagAfterPair + kHoldOffLong + 10) bench.tick();
   mark = log.mark();
   bench.submit(bench.make_read(bench.address_of(word)));
   bench.drain();
   wait_for(bench, [&]() { return log.writes(word, mark).size() >= 8; }, 2000,
            "the pair on the flagged word after the hold-off");
+  auto reads = log.reads(word, mark);
+  expect(!reads.empty(), "no array read after the hold-off");
+  wait_for(bench, [&]() { return log.spare_write(RefModel::bank_of(word), flagged.data, mark) != nullptr; }, 2000,
+           "spare write of the word with two pinned cells");
+  int64_t latency = log.spare_write(RefModel::bank_of(word), flagged.data, mark)->cycle - reads.front().cycle;
+  expect(latency <= kRepairBound, "word with two pinned cells served " + std::to_string(latency) +
+                                      " cycles after its first read past the hold-off");
+  expect(mapped_multi(bench, word), "word with two pinned cells not mapped as a multi-fault word");
   metric("flag_same_syndrome_reads_held", double(read_count));
+  metric("flag_same_syndrome_pinned_repair_cycles", double(latency));
+  bench.read_back({word});
+}
+
+// A flagged word W is read uncorrectable with the flag's syndrome, written
+// in full, and read again, in that order at the bank, while reads of
+// flagged words in the other banks keep the intake busy. Cell a of the two
+// flipped cells is pinned so that it opposes the new data, which makes the
+// second read corrected, and its event merges into the queued uncorrectable
+// one. The merged event counts as seen readable (interface specification,
+// section 8.2), so the model says it asks for a pair, which proves a. Cell b
+// is then pinned opposing the data as well, and the next read, which again
+// has the flag's syndrome, must get a pair that proves both cells and a
+// spare within the repair bound. UE_ONLY keeps the word in place after the
+// first pair. Tries whose accesses met in another order, or whose events
+// did not merge, are repeated on a new word.
+void test_flag_merged_readable(Bench& bench) {
+  const int bank = 2;
+  quiet_start(bench, false);
+  bench.apb_write(reg::kRepairCtrl, HF_BISR_POLICY_UE_ONLY);
+  auto flood_words = soft_ue_words(bench, {0, 1, 3, 4, 5, 6, 7}, 1400, 1);
+  flag_words(bench, flood_words);
+  ArrayLog  log(bench);
+  DiagModel diag;
+
+  bool merged = false;
+  for (int attempt = 0; attempt < 24 && !merged; ++attempt) {
+    uint32_t    word    = word_index(bank, 1500 + 10 * attempt);
+    FlaggedWord flagged = flag_soft_word(bench, log, word);
+    diag.flag(word, flagged.syndrome, bench.cycle);
+    pop_log(bench);
+
+    // a pinned at its flipped value, and new data that it opposes
+    Code72 cells = cells_of(bench, word);
+    stick(bench, word, flagged.bit_a, cells.bit(flagged.bit_a));
+    uint64_t data = 0;
+    do {
+      data = bench.random();
+    } while (hsiao::encode(data).bit(flagged.bit_a) == cells.bit(flagged.bit_a));
+
+    for (uint32_t flood : flood_words) {
+      bench.submit(bench.make_write(bench.address_of(flood), {bench.random()}, {uint8_t(1u << bench.random_below(8))},
+                                    3, BurstIncr, 6));
+    }
+    bench.ticks(attempt % 4);
+    for (uint32_t flood : flood_words) bench.submit(bench.make_read(bench.address_of(flood), 0, 3, BurstIncr, 4));
+    size_t mark  = log.mark();
+    auto   first = bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9);
+    bench.submit(first);
+    bench.ticks((attempt / 4) % 3);
+    auto rewrite = bench.make_write(bench.address_of(word), {data}, {0xFF}, 3, BurstIncr, 7);
+    bench.submit(rewrite);
+    bench.ticks(1 + attempt % 3);
+    auto second = bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9);
+    bench.submit(second);
+    bench.drain();
+    bench.ticks(400);
+    auto records = pop_log(bench);
+
+    // read, write, read at the bank, and one event of the word reached diagnosis
+    auto accesses = log.of_word(word, mark);
+    int  order    = 0;
+    for (const auto& access : accesses) {
+      if (order == 0 && !access.write) order = 1;
+      else if (order == 1 && access.write && access.value == hsiao::encode(data)) order = 2;
+      else if (order == 2 && !access.write) order = 3;
+      if (order == 3) break;
+    }
+    size_t host_records = 0;
+    for (const auto& record : records) {
+      if (record.bank == bank && record.row == RefModel::row_of(word) &&
+          (record.kind == HF_BISR_LOG_HOST_CE || record.kind == HF_BISR_LOG_HOST_UE)) {
+        ++host_records;
+      }
+    }
+    bool in_order = order == 3 && first->beat_resp.at(0) == RespSlvErr && second->beat_resp.at(0) == RespOkay;
+    merged        = in_order && host_records == 1;
+    std::printf("try %d: %s, %zu host records of W\n", attempt, in_order ? "read, write, read" : "other order",
+                host_records);
+    if (!merged) {
+      write_word(bench, word, bench.random());
+      bench.drain();
+      continue;
+    }
+
+    // the merged event asked for a pair, which proved a alone
+    auto host = records_of(records, HF_BISR_LOG_HOST_UE, bank, RefModel::row_of(word));
+    expect(host.size() == 1 && host[0].syndrome == flagged.syndrome,
+           "merged event without the flag's syndrome:" + listing(records));
+    bool asks = diag.asks_pair(word, flagged.syndrome, bench.cycle, true);
+    expect(asks, "model: a merged event that saw the word readable asks for no pair");
+    diag.clear_flag(word);
+    int element_writes = 0;
+    for (const auto& access : log.of_word(word, mark)) element_writes += access.write;
+    expect(element_writes >= 9, "no pair after the merged event (" + std::to_string(element_writes) +
+                                    " writes of W, the host write included)");
+    expect_count(bench, reg::kDiagLast, diag_last_value(word, 1, 1), "DIAG_LAST after the merged event's pair");
+
+    // b pinned against the data: the flag's syndrome again, and a pair
+    Code72 now = cells_of(bench, word);
+    stick(bench, word, flagged.bit_b, !now.bit(flagged.bit_b));
+    expect(hsiao::syndrome(cells_of(bench, word)) == flagged.syndrome, "second pin did not give the flag's syndrome");
+    expect(diag.asks_pair(word, flagged.syndrome, bench.cycle), "model: the read after the pin asks for no pair");
+    size_t later = log.mark();
+    auto   third = bench.make_read(bench.address_of(word));
+    bench.submit(third);
+    bench.drain();
+    expect(third->beat_resp.at(0) == RespSlvErr, "read with two pinned cells answered OKAY");
+    auto reads = log.reads(word, later);
+    expect(!reads.empty(), "no array read of W after the second pin");
+    wait_for(bench, [&]() { return log.spare_write(bank, data, later) != nullptr; }, 2000,
+             "spare write of W after the second pin");
+    int64_t latency = log.spare_write(bank, data, later)->cycle - reads.front().cycle;
+    metric("flag_merged_readable_repair_cycles", double(latency));
+    expect(latency <= kRepairBound, "W served " + std::to_string(latency) + " cycles after its read");
+    expect(mapped_multi(bench, word), "W not mapped as a multi-fault word");
+    bench.read_back({word});
+  }
+  expect(merged, "the read, write and read of W never met in order with merged events in 24 tries");
+  bench.check_counts("after the merged readable event");
 }
 
 // ============================================================================
@@ -642,9 +841,11 @@ void test_flag_same_syndrome(Bench& bench) {
 const NamedCase kCases[] = {
     {"events_three_rows",             60000,  test_three_rows},
     {"events_three_rows_demand_full", 60000,  test_three_rows_demand_full},
+    {"events_three_rows_rewrite",     60000,  test_three_rows_rewrite},
     {"events_merge",                  60000,  test_events_merge},
     {"flag_new_syndrome",             20000,  test_flag_new_syndrome},
     {"flag_same_syndrome",            200000, test_flag_same_syndrome},
+    {"flag_merged_readable",          100000, test_flag_merged_readable},
 };
 
 }  // namespace
