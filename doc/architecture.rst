@@ -428,13 +428,15 @@ what the queue holds after the head that diagnosis takes in the same cycle.
 | Event and queue                    | Action                                         |
 +====================================+================================================+
 | row queued, same class             | replaces the queued event in place, so the     |
-|                                    | queue keeps the newest syndrome                |
+|                                    | queue keeps the newest syndrome, and keeps its |
+|                                    | ``readable`` bit                               |
 +------------------------------------+------------------------------------------------+
 | uncorrectable, row queued          | takes the correctable entry out and goes in    |
-| correctable                        | behind the last uncorrectable event            |
+| correctable                        | behind the last uncorrectable event, with      |
+|                                    | ``readable`` set                               |
 +------------------------------------+------------------------------------------------+
-| correctable, row queued            | nothing, the uncorrectable event wins          |
-| uncorrectable                      |                                                |
+| correctable, row queued            | sets ``readable`` in the uncorrectable event,  |
+| uncorrectable                      | which otherwise wins                           |
 +------------------------------------+------------------------------------------------+
 | uncorrectable, new row             | goes in behind the last uncorrectable event,   |
 |                                    | and a full queue loses its youngest            |
@@ -451,9 +453,18 @@ The handover is decided from the registered entries and leaves out the pop
 of the same cycle, which keeps the intake grant off the path to hf_scrub. A
 third uncorrectable row can therefore be handed over in a cycle in which
 diagnosis takes the head. It leaves the bank on the demand tap of section
-8.2 with ``demand_uncorr_o`` set, whatever ``DEMAND_EN`` says, and the scrub
-slot that reads it reports it (section 8.4). Every lost correctable event
-pulses ``event_drop_o``, and a merged event is not counted.
+8.2 with ``demand_uncorr_o`` set, whatever ``DEMAND_EN`` says, and with the
+physical row and syndrome of the read (``demand_phys_o``,
+``demand_syndrome_o``), which the scrub slot reports for it (section 8.4).
+Every lost correctable event pulses ``event_drop_o``, and a merged event is
+not counted.
+
+The ``readable`` bit of an event tells diagnosis that a read of the row
+merged into the uncorrectable event found the row correctable, so a
+flagged word that the host rewrote between the two reads loses its flag
+(section 9.2). The pipeline raises every event with the bit clear.
+``ReadableKept_A`` checks that the merge sets it and ``ReadableUncorr_A``
+that only an uncorrectable event carries it.
 
 An uncorrectable event with no uncorrectable event of another row queued is
 at the head of the queue in the cycle after C, three cycles after its array
@@ -708,6 +719,10 @@ gives the steps, with cycle 0 the cycle in which the read passes L.
 | report and counters  | 9     | the slot ends                                         |
 +----------------------+-------+-------------------------------------------------------+
 
+A slot on a handed-over word closes in cycle 4 whatever its read shows and
+writes nothing. The read is kept so that the slot has the same shape as any
+other, and the pair that follows restores a correctable word.
+
 The verify read is offered before the write-back's answer is known, because
 nothing can hold it in L. No lock exists while the scrub owns the bank's
 sequence, and a table entry for the row could only come from a partial write
@@ -757,16 +772,22 @@ partial-write read finish in a cycle, so the lowest and the highest pulsing
 bank cover every word, and the lower bank is queued first.
 
 The queue is a 4-entry shift register with the oldest word at entry 0 and
-the uncorrectable words ahead of the corrected ones. A word equal to the
-head that a slot takes in the same cycle is not added, because that slot
-reads the word after this read. The table below gives how the other words
-are queued, after that cycle's pop.
+the uncorrectable words ahead of the corrected ones. An uncorrectable entry
+also holds the physical row and syndrome of the host read that handed it
+over. A corrected word equal to the head that a slot takes in the same cycle
+is not added, because that slot reads the word after this read. An
+uncorrectable word in that case is queued again, because its slot reports
+the host read rather than its own. The table below gives how the other
+words are queued, after that cycle's pop.
 
 +------------------------------------+------------------------------------------------+
 | Word and queue                     | Action                                         |
 +====================================+================================================+
-| queued with the same class, or     | nothing                                        |
-| corrected and queued uncorrectable |                                                |
+| corrected and queued with either   | nothing                                        |
+| class                              |                                                |
++------------------------------------+------------------------------------------------+
+| uncorrectable, queued              | keeps its place and takes the newer row and    |
+| uncorrectable                      | syndrome                                       |
 +------------------------------------+------------------------------------------------+
 | uncorrectable, queued corrected    | takes the corrected entry out and goes in      |
 |                                    | behind the last uncorrectable word             |
@@ -799,7 +820,12 @@ while the patrol is off, and in the first cycle it is on, where values of
 ``PATROL_EN`` is set and ``INIT_DONE`` reads 1. A slot is due when the counter
 reaches zero, so the first slot comes one interval after the patrol turns on
 and each further slot one interval after the previous patrol start. A due
-slot waits while a slot runs, a demand word is queued or a report is held.
+slot waits while a slot runs or a report is held, and then goes before the
+next demand word, except right after another patrol slot. A patrol slot can
+outlast the interval when its read waits or its report waits at the
+intake, and the patrol would then be due at every start and hold the demand
+queue back for good. ``PatrolOnceAhead_A`` checks that a queued demand word
+follows every patrol slot.
 
 The 15-bit word pointer gives the bank in bits 2 to 0 and the row in bits
 14 to 3. It advances at each patrol start, and the start of word 32,767 adds
@@ -821,6 +847,12 @@ read whose syndrome and bit the report carries.
 +-------------------------------+--------------------+--------------+----------+
 | slot read uncorrectable       | ``ScrubUncorr``    | slot read    | ``ue_o`` |
 +-------------------------------+--------------------+--------------+----------+
+| handed-over word, any slot    | ``ScrubUncorr``    | host read    | ``ue_o`` |
+| read                          | with ``handover``  |              | when the |
+|                               |                    |              | slot     |
+|                               |                    |              | read is  |
+|                               |                    |              | uncorr.  |
++-------------------------------+--------------------+--------------+----------+
 | verify read uncorrectable     | ``ScrubUncorr``    | verify read  | ``ue_o`` |
 +-------------------------------+--------------------+--------------+----------+
 | verify read at a known pair,  | none               |              |          |
@@ -831,12 +863,26 @@ read whose syndrome and bit the report carries.
 ``ue_o`` also sets ``IRQ_STATUS.SCRUB_UE``. The report carries the bank, the
 logical row and the physical row that was read.
 
-A word handed over by a bank event queue needs no path of its own. Its slot
-reads it through the remap lookup like any demand word, finds it
-uncorrectable and reports ``ScrubUncorr``, which the intake takes at the
-uncorrectable level and diagnosis treats as an uncorrectable read of the
-word, so the diagnostic pair follows. A word that a repair or a host write
-has made readable in between is handled as its slot read finds it.
+A word handed over by a bank event queue is reported as the host read that
+found it, with that read's physical row and syndrome and ``handover`` set,
+whatever its slot read finds. The intake takes it at the uncorrectable
+level, diagnosis treats it as an uncorrectable host read of the word, and
+the error log records it as ``HOST_UE``, so the diagnostic pair follows. The
+slot read alone is not enough, because a full host write between the host
+read and the slot can store data that matches both stuck cells, and the
+word then reads clean although only the pair can prove its faults.
+``HandoverReported_A`` checks the report.
+
+The delay from the array read of a handed-over word to its report taken by
+diagnosis is at most 9 R + 9 W + 97 cycles, where R is the wait of a scrub
+read at its bank and W the intake wait bound (section 9.1). The word is
+queued 4 cycles after its read. At most 8 slots start before its own, the
+one running, the three uncorrectable words ahead and a patrol slot before
+each demand slot. A slot turn lasts at most R + W + 11 cycles (start, read,
+9 cycles to the report or 14 to the end of a slot without one, the intake
+wait and the next start), and its own slot ends with its report taken at
+most R + W + 5 cycles after its start. The interface specification (section
+8.2) prices the two rows queued ahead in the bank as items ahead.
 
 8.5 Connections
 ===============
@@ -963,7 +1009,20 @@ uncorrectable again and again gets one pair, not one per read. A read with
 another syndrome asks for a pair at once, because the word has changed since
 its pair. A corrected read, a verified scrub write-back, a recurring error or
 a report with a failing bit clears the flag. A full write of the word raises
-no event, which is why the syndrome is kept.
+no event, which is why the syndrome is kept. An uncorrectable host event
+whose ``readable`` bit is set (section 4.9) has absorbed a corrected read of
+the word in its bank queue, so it is handled as if the flag were already
+cleared and asks for a pair whatever its syndrome. The intake normalizes
+bank events without the bit, so hf_diag registers it beside the intake
+register from the grant of the same cycle and sets ``readable`` in the event
+for the lookup stage. ``ReadableOfEvent_A`` checks that the mark belongs to
+the uncorrectable host event in the intake register.
+
+Any other uncorrectable read with the flag's syndrome that diagnosis takes
+within the hold-off asks for no pair, whatever has happened to the word
+since, including two flipped cells that have become hard faults. This is
+the one exception to the repair bound, and the interface specification
+(section 8.2) states it.
 
 The flag also ends with a hold-off. A free-running 16-bit counter divides
 time into epochs of 65,536 cycles, and an entry stores the epoch bit of the
@@ -1043,8 +1102,12 @@ bank, row, spare flag, bit and syndrome of the interface specification
 (section 9.5). The lowest failing bit of a March or boot report is found
 after the intake register, from the event mask, to keep the priority tree
 out of the arbiter. The record then follows its event through the lookup and
-update stages. In the cycle after the update stage, port 0 carries the record
-of the event, and port 1 the record of its outcome (``REPAIRED`` with the
+update stages. A scrub report with ``handover`` set stands for the host read
+that a bank queue handed over, and hf_diag writes its record as
+``HOST_UE`` instead of the ``SCRUB_UE`` of the intake, from a mark
+registered beside the intake register in the same way as ``readable``
+(``HandoverOfEvent_A``). In the cycle after the update stage, port 0 carries
+the record of the event, and port 1 the record of its outcome (``REPAIRED`` with the
 remap entry, ``UNREPAIRED`` or ``DEFERRED``). One event has at most one
 outcome, so the two ports never need to wait, and records leave in intake
 order with port 0 ahead of port 1 in a cycle. Completions and software

@@ -573,14 +573,19 @@ wherever requests can meet.
 +----------------------------------+--------------------------------------------------------+
 | Host reads with an error of one  | Events of one row merge in the bank's event queue, and |
 | bank, several rows in            | an uncorrectable row that finds two others queued goes |
-| consecutive cycles               | to the demand queue and is reported by its scrub slot. |
+| consecutive cycles               | to the demand queue. Its scrub slot reports the host   |
+|                                  | read, whatever the slot's own read finds, so a host    |
+|                                  | write in between hides no fault.                       |
 |                                  | Every uncorrectable row is diagnosed unless four       |
 |                                  | uncorrectable words fill the demand queue (section     |
 |                                  | 8.2).                                                  |
 +----------------------------------+--------------------------------------------------------+
-| Uncorrectable read of a word     | With the syndrome that flagged the word, no pair runs  |
-| whose pair proved no bit         | until the hold-off has ended. With another syndrome a  |
-|                                  | pair runs at once (section 8.2).                       |
+| Uncorrectable read of a word     | With the syndrome that flagged the word and within the |
+| whose pair proved no bit         | hold-off, no pair runs, whatever has happened to the   |
+|                                  | word since. With another syndrome a pair runs at once. |
+|                                  | A read whose event absorbed a readable read of the     |
+|                                  | word in its bank queue also clears the flag and asks   |
+|                                  | for a pair (section 8.2).                              |
 +----------------------------------+--------------------------------------------------------+
 | Error log full                   | A new record is dropped, counted in                    |
 |                                  | ``ERRLOG_DROP_COUNT``, and sets ``LOG_OVERFLOW``. The  |
@@ -753,10 +758,22 @@ hold-off ends. The hold-off ends between 65,537 and 131,072 cycles after the
 cycle in which diagnosis took the pair's last report, set by a free-running
 counter whose epochs are 65,536 cycles long. A read with the flag's syndrome
 whose event diagnosis takes earlier asks for no pair, and one taken later
-asks for a pair. A word that is rewritten by full writes and then reads
-uncorrectable with the flag's syndrome again is the one exception to the
-256-cycle bound of section 8.1. It is diagnosed by its first uncorrectable
-read after the hold-off, or by its next transparent pass element.
+asks for a pair.
+
+A host read event that absorbed a corrected or known-pair read of its row in
+the bank queue (the merges of the table below, in either order) counts as
+seen readable. When diagnosis takes it, the flag is cleared first, so the
+event asks for a pair whatever its syndrome.
+
+The one exception to the 256-cycle bound of section 8.1 is any uncorrectable
+read with the flag's syndrome whose event diagnosis takes within the
+hold-off, and which has not been seen readable as above. This holds whatever
+has happened to the word since the flag was set. A word rewritten by full
+writes that reads with the flag's syndrome again is such a read, and so is a
+word never rewritten whose two flipped cells have since become hard faults,
+because both keep the syndrome. Such a word is diagnosed by its first
+uncorrectable read after the hold-off, or by its next transparent pass
+element.
 
 When a finding needs a diagnosis entry and all 32 are taken, the oldest entry
 that needs no further action and does not hold an unrepaired word is
@@ -790,11 +807,12 @@ same cycle as still queued.
 | a queued event of the same row and | the new event replaces it, and diagnosis sees  |
 | the same class                     | the newer syndrome                             |
 +------------------------------------+------------------------------------------------+
-| uncorrectable, a corrected event   | the uncorrectable event replaces it and goes   |
-| of the row queued                  | ahead of corrected events                      |
+| uncorrectable, a corrected event   | the uncorrectable event replaces it, goes      |
+| of the row queued                  | ahead of corrected events and is marked seen   |
+|                                    | readable                                       |
 +------------------------------------+------------------------------------------------+
-| corrected, an uncorrectable event  | merged into it, no record of its own           |
-| of the row queued                  |                                                |
+| corrected, an uncorrectable event  | merged into it, no record of its own, and the  |
+| of the row queued                  | queued event is marked seen readable           |
 +------------------------------------+------------------------------------------------+
 | uncorrectable, new row             | queued ahead of corrected events. A corrected  |
 |                                    | event that no longer fits is lost              |
@@ -802,11 +820,12 @@ same cycle as still queued.
 | corrected, new row, queue full     | lost                                           |
 +------------------------------------+------------------------------------------------+
 | uncorrectable, new row, two        | handed to the demand queue of section 8.6 as   |
-| uncorrectable events of other rows | an uncorrectable word. Its scrub slot reports  |
-| queued                             | it with a ``SCRUB_UE`` record and in           |
-|                                    | ``SCRUB_UE_COUNT``, with no ``HOST_UE``        |
-|                                    | record, and diagnosis handles it as any        |
-|                                    | uncorrectable read                             |
+| uncorrectable events of other rows | an uncorrectable word with the physical row    |
+| queued                             | and syndrome of its read. Its scrub slot       |
+|                                    | reports that read to diagnosis whatever the    |
+|                                    | slot's own read finds, with the read's         |
+|                                    | ``HOST_UE`` record, and diagnosis handles it   |
+|                                    | as any uncorrectable host read                 |
 +------------------------------------+------------------------------------------------+
 
 A handed-over row is lost only when the demand queue holds four uncorrectable
@@ -814,6 +833,34 @@ words. Each lost event, corrected or handed over, adds one to
 ``EVENT_DROP_COUNT``, and a merged event adds nothing. A lost uncorrectable
 word is found again by its next uncorrectable read, by a scrub slot or by
 its next transparent pass element.
+
+A handed-over row reaches diagnosis later than a queued one, and its bound
+is the base bound of section 8.1 with three changes. The two rows queued
+ahead of it in its bank count as two pairs and two repairs ahead, priced as
+for any word queued in one bank. The scrub delay takes the place of the
+event queue and the intake wait, from the array read to the report of its
+slot taken by diagnosis. The table below gives the terms of the scrub delay,
+where R is the wait of a scrub read at its bank and W the intake wait bound
+of 40 cycles.
+
++-----------------------------------------------------+-------------------+
+| Term                                                | Cycles            |
++=====================================================+===================+
+| array read to the word queued in the demand queue   | 4                 |
++-----------------------------------------------------+-------------------+
+| slots that start before its own: the one running,   | 8 (R + W + 11)    |
+| three uncorrectable words ahead and one patrol slot |                   |
+| before each demand slot, each at most R + W + 11    |                   |
++-----------------------------------------------------+-------------------+
+| its own slot: start, read, report and intake wait   | R + W + 5         |
++-----------------------------------------------------+-------------------+
+| total                                               | 9 R + 9 W + 97    |
++-----------------------------------------------------+-------------------+
+
+A slot turn is the start, the read's wait R, at most 9 cycles to the report
+(14 to the end of a slot without one) and the intake wait, and the next slot
+starts in the cycle after diagnosis takes the report. Corrected demand words
+queue behind the uncorrectable ones and never delay it.
 
 Diagnosis takes one event a cycle from its sources: the eight bank event
 queues, the March (element reports and boot reads), the scrub, the eight
@@ -958,7 +1005,9 @@ proves counts as a hard fault (section 8.2).
 
 Two sources start slots. The demand queue goes first, except that a patrol
 slot that is due goes before the next demand slot, so a word read corrected
-again and again cannot hold the patrol back.
+again and again cannot hold the patrol back. Two patrol slots never start in
+a row while a demand word is queued, so a patrol slot that lasts longer than
+the interval cannot hold the demand queue back either.
 
 * The demand queue holds up to 4 words. A host read beat or the read of a
   partial write whose decode status is corrected at one bit queues its word
@@ -967,13 +1016,19 @@ again and again cannot hold the patrol back.
   dropped and counted in ``DEMAND_DROP_COUNT``. Nothing else is counted
   there (a read with ``DEMAND_EN`` clear, a duplicate or a known pair).
 * An uncorrectable word that a bank's event queue hands over (section 8.2)
-  is queued whatever ``DEMAND_EN`` says, ahead of the corrected words and
-  behind the uncorrectable ones. A corrected entry of the same word is
-  replaced by it, and a full queue drops its youngest corrected word for it,
-  counted in ``DEMAND_DROP_COUNT``. An uncorrectable word that finds four
-  uncorrectable words queued is lost and counted in ``EVENT_DROP_COUNT``.
-  Its slot reads the word through the remap lookup and reports it like an
-  uncorrectable patrol read, which asks for the diagnostic pair.
+  is queued whatever ``DEMAND_EN`` says, with the physical row and syndrome
+  of the host read, ahead of the corrected words and behind the
+  uncorrectable ones. A corrected entry of the same word is replaced by it,
+  and a full queue drops its youngest corrected word for it, counted in
+  ``DEMAND_DROP_COUNT``. The same word handed over again while queued keeps
+  its place and takes the newer read's row and syndrome, and one handed over
+  in the cycle its slot starts is queued again. An uncorrectable word that
+  finds four uncorrectable words queued is lost and counted in
+  ``EVENT_DROP_COUNT``. Its slot reads the word through the remap lookup,
+  writes nothing and reports the host read to diagnosis as an uncorrectable
+  read, whatever the slot's read finds, because a host write in between can
+  hide two stuck cells that only the diagnostic pair proves. The slot counts
+  in ``SCRUB_UE_COUNT`` only when its own read is uncorrectable.
 * The patrol walks the logical words in address order (word w is row w div 8
   of bank w mod 8, as for the March) while ``SCRUB_CTRL.PATROL_EN`` is set
   and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due once
@@ -1202,8 +1257,9 @@ KIND  Name             Written when                                         Fiel
 ====  ===============  ===================================================  =====================
 
 BANK and ROW are filled for every kind. A host read event lost or merged in
-its bank queue writes no record, and one handed to the demand queue writes
-the ``SCRUB_UE`` record of its slot instead. For a known pair BIT is zero. A
+its bank queue writes no record. One handed to the demand queue writes its
+``HOST_UE`` record, with the syndrome and spare flag of the host read, when
+its scrub slot reports it, and that slot writes no ``SCRUB_UE`` record. For a known pair BIT is zero. A
 BOOT record is written for each failing boot read, so a row that fails in
 several reads writes several.
 

@@ -60,7 +60,8 @@ as an uncorrectable demand, and it is lost only when the demand queue holds
 four uncorrectable words. Each diagnostic pair gives one merged report. A
 word whose pair proved no bit is flagged with the syndrome of the read that
 asked for the pair, and a later uncorrectable read asks for a new pair at
-once when its syndrome differs, and after 65,536 cycles when it is the same.
+once when its syndrome differs or its event absorbed a readable read of the
+word, and after 65,536 cycles when it is the same.
 
 While either scrub source is on, a word that reads correctable at one bit
 may be written back corrected at any instant. The model therefore keeps, for
@@ -194,7 +195,10 @@ top level only.
 |                | drops with two pulses a cycle, uncorrectable demand words with   |
 |                | ``DEMAND_EN`` clear, ahead of corrected ones, displacing or      |
 |                | replacing a corrected word and lost to four uncorrectable ones,  |
-|                | demand ahead of the patrol,                                      |
+|                | handed-over words reported with their host read's row and        |
+|                | syndrome whatever the slot read finds, refreshed when handed     |
+|                | over again, demand ahead of the patrol and after every patrol    |
+|                | slot,                                                            |
 |                | patrol order, pacing and wrap, report hold, enable changes,      |
 |                | reset in every phase of a slot, and nothing before               |
 |                | ``INIT_DONE``.                                                   |
@@ -663,6 +667,11 @@ section of the interface specification.
 |                                   | one soft flip in bank 0 keeping the demand   | 8.6     |
 |                                   | queue full of corrected words                |         |
 +-----------------------------------+----------------------------------------------+---------+
+| ``events_three_rows_rewrite``     | as ``events_three_rows``, with a full write  | 8.2,    |
+|                                   | to the third row right after its read, whose | 8.6     |
+|                                   | data matches both stuck cells, so its slot   |         |
+|                                   | reads it clean                               |         |
++-----------------------------------+----------------------------------------------+---------+
 | ``events_merge``                  | a corrected read and then two uncorrectable  | 8.2     |
 |                                   | reads with different syndromes of one row,   |         |
 |                                   | behind a corrected read of another row of    |         |
@@ -672,29 +681,45 @@ section of the interface specification.
 |                                   | gains two stuck cells, and its next read     | 8.2     |
 |                                   | shows another syndrome                       |         |
 +-----------------------------------+----------------------------------------------+---------+
-| ``flag_same_syndrome``            | a flagged word read uncorrectable 21 times   | 8.2     |
-|                                   | with its own syndrome up to 65,441 cycles    |         |
-|                                   | after its pair's last access, then once      |         |
-|                                   | 131,136 cycles after it                      |         |
+| ``flag_same_syndrome``            | a flagged word whose two flipped cells are   | 8.2     |
+|                                   | pinned, read uncorrectable 21 times with its |         |
+|                                   | own syndrome up to 65,441 cycles after its   |         |
+|                                   | pair's last access, then once 131,136 cycles |         |
+|                                   | after it                                     |         |
++-----------------------------------+----------------------------------------------+---------+
+| ``flag_merged_readable``          | a flagged word read uncorrectable, written   | 8.2     |
+|                                   | with data that one pinned flipped cell       |         |
+|                                   | opposes and read corrected, the two events   |         |
+|                                   | merged, then the other flipped cell pinned   |         |
+|                                   | and read again, under UE_ONLY                |         |
 +-----------------------------------+----------------------------------------------+---------+
 
-Both ``events_three_rows`` tests check that the array reads of the three
-rows fall in consecutive cycles, and that every row gets its finding record
-(``HOST_UE``, or ``SCRUB_UE`` for a row handed to the scrub, with the
-syndrome of the row's cells), a ``REPAIRED`` record, a multi-fault remap
+The ``events_three_rows`` tests check that the array reads of the three
+rows fall in consecutive cycles, and that every row gets one ``HOST_UE``
+record with the syndrome of the row's cells and no ``SCRUB_UE`` record, also
+when it was handed to the scrub, a ``REPAIRED`` record, a multi-fault remap
 entry and its data back. A try in which diagnosis took the first row's event
 at once hands nothing over, and the next try starts its reads a little
 later, up to 12 tries. The test passes only once a try hands the third row
 over, and with the demand queue full only once the third row has passed at
 least three corrected words that were queued before it and
-``DEMAND_DROP_COUNT`` has grown. ``events_merge`` passes once a try leaves
+``DEMAND_DROP_COUNT`` has grown. ``events_three_rows_rewrite`` passes only
+once a try shows the first read of the third row after its write with no
+element write two cycles later and a clean decode, which is the slot read of
+a handed-over row made after the write. ``events_merge`` passes once a try leaves
 the row a single ``HOST_UE`` record with the newest syndrome, the other row
 its ``HOST_CE`` record and ``EVENT_DROP_COUNT`` at zero. ``flag_new_syndrome`` checks that the
 ``HOST_UE`` record carries the new syndrome and that the word is written to
 a spare within 256 cycles of its array read. ``flag_same_syndrome`` checks
 that no element touches the word within the hold-off, that every read's
-record carries the flag's syndrome, and that a pair runs after the longest
-hold-off.
+record carries the flag's syndrome, and that the pair after the longest
+hold-off proves both pinned cells, so that the word is written to a spare
+within 256 cycles of that read. ``flag_merged_readable`` passes once a try
+shows the read, the write and the second read in that order at the bank
+with a single ``HOST_UE`` record of the word, which is the merge. It then
+checks, as the model predicts, that the merged event asks for a pair that
+proves one bit (``DIAG_LAST``), and that the read after the second pin gets
+a pair and a spare within 256 cycles.
 
 ----------------------------------
 7 Coverage and fault campaigns

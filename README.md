@@ -161,11 +161,18 @@ tools/README.rst.
   unrepaired words are held (interface specification, section 8.2).
 - Diagnosis does not see full host writes. A word whose diagnostic pair
   proved no bit stays flagged with the syndrome of the read that asked for
-  the pair. If it is rewritten, gains two hard faults and then reads
-  uncorrectable with exactly that syndrome, it asks for no pair until its
-  hold-off of 65,537 to 131,072 cycles has ended, outside the 256-cycle
-  bound (interface specification, section 8.2). Any other syndrome asks at
-  once.
+  the pair, and any uncorrectable read with exactly that syndrome asks for
+  no pair until its hold-off of 65,537 to 131,072 cycles has ended, outside
+  the 256-cycle bound. This covers a word rewritten that gains two hard
+  faults with that syndrome, and a word never rewritten whose two flipped
+  cells become hard (interface specification, section 8.2). Any other
+  syndrome, or a read whose event merged with a readable read of the word,
+  asks at once.
+- The delay of a row handed over to the demand scrub is stated in terms of
+  the wait of a scrub read at its bank (interface specification, section
+  8.2), which no section yet bounds with a figure, so the bound of a
+  handed-over row has no cycle figure. The tests measure 126 to 130 cycles
+  from its read to its spare write.
 - An uncorrectable row that finds its bank's event queue and then the
   demand queue full of uncorrectable words is lost and counted in
   EVENT_DROP_COUNT, and is found again by its next read, scrub slot or pass
