@@ -22,7 +22,10 @@ Rows DR-1 to DR-11 come from the first review of the plan. Rows S-1 to S-6
 come from a second review of the repair, cancellation and test sequences.
 Rows R-1 to R-12 come from a review of the changes that added the lock
 count, the 12-cycle hold, the diagnosis intake bound, the patrol and demand
-scrub, the error log and the interrupt. Rows M-1 to M-8 are the counterexamples of the protocol models, checked
+scrub, the error log and the interrupt. Rows V-4 and V-5 come from a
+review of the changed rules of the repair path: the merge of a row's events,
+the handover of an uncorrectable row to the demand scrub and the flag's
+syndrome. Rows M-1 to M-8 are the counterexamples of the protocol models, checked
 before the RTL of the repair loop was written. Tests are top-level tests of
 the C++ testbench unless stated, and a test that is not written yet is
 marked planned.
@@ -247,6 +250,35 @@ the architecture document.
 |        |         | word whose pair proves one bit  | proven bit in the spare is      |                                  |
 |        |         | in its spare could spend a      | enough for a re-home.           |                                  |
 |        |         | spare or not.                   |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| V-4    | medium  | Rows A, B and C of one bank     | The bank hands the row over     | ``events_three_rows_rewrite``,   |
+|        |         | each hold two stuck cells under | with the physical row and       | and the scrub testbench's        |
+|        |         | 1 bits, and the intake is busy. | syndrome of its read, the       | ``handover`` test.               |
+|        |         | Host reads of A, B and C answer | demand queue keeps them, and    |                                  |
+|        |         | SLVERR, and C's event finds A   | the slot reports that read as   |                                  |
+|        |         | and B queued and goes to the    | uncorrectable whatever its own  |                                  |
+|        |         | demand scrub. A full host write | read finds. Diagnosis logs it   |                                  |
+|        |         | to C with zeros at the stuck    | as HOST_UE. The scrub delay of  |                                  |
+|        |         | cells passes before C's slot,   | a handed-over row is bounded    |                                  |
+|        |         | which reads C clean and ends    | with no two patrol slots in a   |                                  |
+|        |         | with no report. C gets no       | row while a demand word waits   |                                  |
+|        |         | entry, no pair, no repair and   | (architecture 4.9, 8.2 to 8.4,  |                                  |
+|        |         | no record, and no counter       | interface 8.2).                 |                                  |
+|        |         | moves.                          |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| V-5    | low     | A flagged word whose two        | The exception is stated as any  | ``flag_same_syndrome`` with both |
+|        |         | flipped cells become hard keeps | uncorrectable read with the     | cells pinned, and                |
+|        |         | the flag's syndrome and gets no | flag's syndrome within the      | ``flag_merged_readable``.        |
+|        |         | pair within the hold-off, an    | hold-off. A bank event that     |                                  |
+|        |         | exception the interface did not | absorbed a readable read of its |                                  |
+|        |         | state. And a corrected read of  | row is marked readable, which   |                                  |
+|        |         | a rewritten flagged word that   | clears the flag and asks for a  |                                  |
+|        |         | merges into its queued          | pair (architecture 4.9, 9.2,    |                                  |
+|        |         | uncorrectable event never       | interface 8.2).                 |                                  |
+|        |         | reaches diagnosis, so the flag  |                                 |                                  |
+|        |         | stays and the next read with    |                                 |                                  |
+|        |         | the flag's syndrome gets no     |                                 |                                  |
+|        |         | pair.                           |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 
 -----------------------------------
