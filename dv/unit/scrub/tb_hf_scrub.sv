@@ -1302,6 +1302,23 @@ module tb_hf_scrub;
     require(count_demand_after_patrol > 10,
             $sformatf("%0d demand slots right after a patrol slot", count_demand_after_patrol));
     require(count_handover > 20, $sformatf("only %0d handovers", count_handover));
+
+    // The first start after reset, with the patrol due and a demand word
+    // queued in the same cycle, goes to the patrol. The demand pulse is
+    // swept over the cycles around the first due time.
+    quiet_banks();
+    set_interval  = 16;
+    set_patrol_en = 1'b1;
+    for (int offset = 8; offset < 24; offset++) begin
+      set_reset = 1'b1;
+      run(2);
+      set_reset = 1'b0;
+      run(offset);
+      pulse('{make_word(offset % NumBanks, 200 + offset)});
+      run(40);
+    end
+    set_patrol_en = 1'b0;
+    wait_idle(400);
   endtask
 
   // Patrol order and pacing, short intervals, interval changes
