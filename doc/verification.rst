@@ -1736,7 +1736,8 @@ The table below lists the make targets, what each runs and when it joins CI.
 +------------------+----------------------------------------------------+------------------+
 | ``mutants``      | the 30 one-line mutants of the units whose own     | yes              |
 |                  | tests pass, each against the test named in the     |                  |
-|                  | mutant table                                       |                  |
+|                  | mutant table, or proved equal to the design by eqy |                  |
+|                  | where the row names an equivalence setup           |                  |
 +------------------+----------------------------------------------------+------------------+
 | ``coverage``     | 90% of lines and branches under Verilator, every   | yes              |
 |                  | exclusion with a reason, and the cover points of   |                  |

@@ -76,8 +76,9 @@ HEADER = """\
 # Deliberate test bugs. Each row plants one fault on one RTL line in a copy of
 # the tree, and the named test must fail on it. Rows are drawn once and only
 # added later; a row leaves the table only if it does not build or its line is
-# gone. Status: pending (not yet run), killed, waived (see waivers.txt), or
-# survived (the unit stays out of enabled.txt until a test kills it).
+# gone. Status: pending (not yet run), killed, equivalent (proved equal by
+# eqy, bench eqy), waived (see waivers.txt), or survived (the unit stays out
+# of enabled.txt until a test kills it).
 """
 
 # ============================================================================

@@ -7,7 +7,10 @@
 
 A mutant is killed when its test fails through a check or the cycle
 watchdog. A build error drops the row, and a wall-clock time-out counts
-as a survivor. The design itself holds no switch for any of this.
+as a survivor. A row whose bench is eqy names an equivalence setup in
+dv/mutants/equiv instead of a test, and it is equivalent only when the
+proof of the unmutated tree against the mutant passes. The design itself
+holds no switch for any of this.
 """
 
 import argparse
@@ -142,6 +145,10 @@ def run_mutant(row, work, timeout, find_test=False):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
 
+    if row["bench"] == "eqy":
+        outcome, reason = run_equiv(tree, work, row["test"], timeout)
+        return row, outcome, reason
+
     status, reason = run_test(tree, row["bench"], row["test"], timeout, "build")
     if status == "PASS" and find_test:
         for test in bench_tests(tree, row["bench"]):
@@ -159,6 +166,26 @@ def run_mutant(row, work, timeout, find_test=False):
         return row, "survived", reason
     shutil.rmtree(tree, ignore_errors=True)
     return row, "killed", reason
+
+
+def run_equiv(tree, work, setup, timeout):
+    """Prove the mutated tree equal to the baseline with an eqy setup."""
+    with open(os.path.join(HERE, "equiv", setup)) as handle:
+        text = handle.read()
+    text = text.replace("{gold}", os.path.join(work, "baseline")).replace("{gate}", tree)
+    config = os.path.join(tree, "equiv.eqy")
+    with open(config, "w") as handle:
+        handle.write(text)
+    try:
+        result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(tree, "equiv")],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "survived", "equivalence proof timed out"
+    except FileNotFoundError:
+        return "survived", "eqy not found"
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return "equivalent", f"proved equal by eqy ({setup})"
+    return "survived", "equivalence not proved"
 
 
 def run_baseline(bench, test, work, timeout):
@@ -201,7 +228,7 @@ def main():
 
     # Unmutated tests first, so that a kill means the fault was seen.
     copy_tree(os.path.join(work, "baseline"))
-    for bench, test in sorted({(row["bench"], row["test"]) for row in rows}):
+    for bench, test in sorted({(row["bench"], row["test"]) for row in rows if row["bench"] != "eqy"}):
         status, reason = run_baseline(bench, test, work, options.timeout)
         if status != "PASS":
             print(f"mutants: {bench} {test} fails without a mutant: {reason}")
@@ -228,7 +255,8 @@ def main():
     if dropped:
         print(f"mutants: rows to take out of the table: {' '.join(sorted(dropped))}")
     print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name}"
-                                   for name in ("killed", "survived", "waived", "dropped")))
+                                   for name in ("killed", "equivalent", "survived", "waived",
+                                                "dropped")))
     return 1 if counts.get("survived", 0) else 0
 
 
