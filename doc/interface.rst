@@ -835,7 +835,7 @@ word is found again by its next uncorrectable read, by a scrub slot or by
 its next transparent pass element.
 
 A handed-over row reaches diagnosis later than a queued one, and its bound
-is the base bound of section 8.1 with three changes. The two rows queued
+is the base bound of section 8.1 with two changes. The two rows queued
 ahead of it in its bank count as two pairs and two repairs ahead, priced as
 for any word queued in one bank. The scrub delay takes the place of the
 event queue and the intake wait, from the array read to the report of its
@@ -860,7 +860,9 @@ of 40 cycles.
 A slot turn is the start, the read's wait R, at most 9 cycles to the report
 (14 to the end of a slot without one) and the intake wait, and the next slot
 starts in the cycle after diagnosis takes the report. Corrected demand words
-queue behind the uncorrectable ones and never delay it.
+queue behind the uncorrectable ones and delay it only by the slot already
+running. This specification gives no figure for R yet, so the bound of a
+handed-over row has no figure in cycles.
 
 Diagnosis takes one event a cycle from its sources: the eight bank event
 queues, the March (element reports and boot reads), the scrub, the eight
