@@ -20,7 +20,6 @@ module hf_remap_cam_fv
     input logic                     retire_valid_i,
     input spare_t                   retire_index_i,
     input logic                     pass_start_i,
-    input logic                     touch_i,
     input row_t                     search_row_i,
     input spare_t                   table_index_i
 );
@@ -51,6 +50,7 @@ module hf_remap_cam_fv
   ptr_t                          rc2f;
   ptr_t                          rc1f;
   logic                          full;
+  logic                          no_free;
   logic                          settled;
   logic                          rc2f_tested;
   logic                          rc1f_tested;
@@ -58,7 +58,14 @@ module hf_remap_cam_fv
   logic                          victim_found;
   spare_t                        victim_index;
   row_t                          victim_row;
-  logic                          victim_cancellable;
+  logic                          victim2_found;
+  spare_t                        victim2_index;
+  row_t                          victim2_row;
+  logic                          skip_found;
+  spare_t                        skip_index;
+  logic          [NumEntries-1:0] cancellable;
+  logic          [NumEntries-1:0] home_ok;
+  logic          [NumEntries-1:0] home_due;
   logic                          due_found;
   spare_t                        due_index;
   logic                          home_multi_valid;
@@ -81,7 +88,6 @@ module hf_remap_cam_fv
       .retire_valid_i      (retire_valid_i),
       .retire_index_i      (retire_index_i),
       .pass_start_i        (pass_start_i),
-      .touch_i             (touch_i),
       .search_row_i        (search_row_i),
       .search_hit_o        (search_hit),
       .search_index_o      (search_index),
@@ -89,6 +95,7 @@ module hf_remap_cam_fv
       .rc2f_o              (rc2f),
       .rc1f_o              (rc1f),
       .full_o              (full),
+      .no_free_o           (no_free),
       .settled_o           (settled),
       .rc2f_tested_o       (rc2f_tested),
       .rc1f_tested_o       (rc1f_tested),
@@ -96,7 +103,14 @@ module hf_remap_cam_fv
       .victim_found_o      (victim_found),
       .victim_index_o      (victim_index),
       .victim_row_o        (victim_row),
-      .victim_cancellable_o(victim_cancellable),
+      .victim2_found_o     (victim2_found),
+      .victim2_index_o     (victim2_index),
+      .victim2_row_o       (victim2_row),
+      .skip_found_o        (skip_found),
+      .skip_index_o        (skip_index),
+      .cancellable_o       (cancellable),
+      .home_ok_o           (home_ok),
+      .home_due_o          (home_due),
       .due_found_o         (due_found),
       .due_index_o         (due_index),
       .home_multi_valid_o  (home_multi_valid),
@@ -126,6 +140,10 @@ module hf_remap_cam_fv
       Full_R : cover (full);
       Cancel_R : cover (fire_i && (cmd_i.op == CamFree));
       SkipVictim_R : cover (fire_i && (cmd_i.op == CamSkip));
+      SkipBelow_R :
+      cover (fire_i && (cmd_i.op == CamFree) && (u_cam.single_vec != u_cam.cancel_vec));
+      Prepared_R : cover (home_ok != '0);
+      HomeFail_R : cover (fire_i && (cmd_i.op == CamHomeFail) && cancellable[cmd_i.index[$clog2(NumEntries)-1:0]]);
       Rehome_R : cover (fire_i && (cmd_i.op == CamValid) && cmd_i.old_valid);
       StepRetired_R : cover (!settled && (cmd_i.op == CamNone));
       LookupHit_R : cover (lookup[0].hit && lookup[1].hit);

@@ -57,12 +57,16 @@ module hf_remap_cam_sva
   // ==========================================================================
 
   // The control allocates a free entry at the pointer of the class, for a
-  // row that has no entry unless it re-homes that entry, and cancels or
-  // skips the lowest single-fault entry of a full table. It names entries of
-  // this table only.
+  // row that has no entry unless it re-homes that entry. It frees or skips a
+  // single-fault entry only while no entry is free and no cancellable
+  // single-fault entry lies below it, frees only a cancellable one, and
+  // reports home-row tests on single-fault entries. It names entries of this
+  // table only.
   logic full;
+  logic no_free;
   logic op_index_free;
   logic op_index_single;
+  logic op_index_cancellable;
   logic old_same_row;
   logic index_out_of_range;
   logic valid_row_taken;
@@ -70,8 +74,10 @@ module hf_remap_cam_sva
   logic op_undefined;
 
   assign full = (rc2f_i > rc1f_i);
+  assign no_free = (valid | retired) == '1;
   assign op_index_free = (entry_i[cmd_i.index[EntryW-1:0]].state == EntFree);
   assign op_index_single = single[cmd_i.index[EntryW-1:0]];
+  assign op_index_cancellable = op_index_single && entry_i[cmd_i.index[EntryW-1:0]].cancellable;
   assign old_same_row    = valid[cmd_i.old_index[EntryW-1:0]] &&
                            (entry_i[cmd_i.old_index[EntryW-1:0]].row == cmd_i.row);
 
@@ -86,15 +92,16 @@ module hf_remap_cam_sva
           !(cmd_i.old_valid && (cmd_i.old_index == spare_t'(i)))) begin
         valid_row_taken = 1'b1;
       end
-      if (single[i] && (spare_t'(i) < cmd_i.index)) begin
+      if (single[i] && entry_i[i].cancellable && (spare_t'(i) < cmd_i.index)) begin
         victim_not_lowest = 1'b1;
       end
     end
-    op_undefined = (cmd_i.op > CamSkip);
+    op_undefined = 1'b0;
   end
 
   logic valid_broken;
   logic cancel_broken;
+  logic home_broken;
   logic contract_broken;
 
   assign valid_broken = (cmd_i.op == CamValid) &&
@@ -102,9 +109,12 @@ module hf_remap_cam_sva
                          !op_index_free || full || valid_row_taken ||
                          (cmd_i.old_valid && !old_same_row));
   assign cancel_broken = ((cmd_i.op == CamFree) || (cmd_i.op == CamSkip)) &&
-                         (!op_index_single || !full || victim_not_lowest);
+                         (!op_index_single || !no_free || victim_not_lowest ||
+                          ((cmd_i.op == CamFree) && !op_index_cancellable));
+  assign home_broken = ((cmd_i.op == CamHomePass) || (cmd_i.op == CamHomeFail)) &&
+                       !op_index_single;
   assign contract_broken = fire_i && (index_out_of_range || op_undefined || valid_broken ||
-                                      cancel_broken);
+                                      cancel_broken || home_broken);
 
   // ==========================================================================
   // Lookup

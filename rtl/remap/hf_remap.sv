@@ -68,16 +68,29 @@ module hf_remap
   localparam int unsigned PassGap = 1024;
   localparam int unsigned GapW = $clog2(PassGap + 1);
 
-  typedef enum logic [2:0] {
-    CtlIdle     = 3'd0,
-    CtlCheck    = 3'd1,
-    CtlTest     = 3'd2,
-    CtlHomeTest = 3'd3,
-    CtlCopyGo   = 3'd4,
-    CtlCopy     = 3'd5,
-    CtlMove     = 3'd6,
-    CtlReport   = 3'd7
+  typedef enum logic [3:0] {
+    CtlIdle       = 4'd0,
+    CtlBgTest     = 4'd1,  // test ahead of need or retest, off the repair path
+    CtlDecide     = 4'd2,  // allocation decision on a settled table
+    CtlTargetTest = 4'd3,  // untested allocation target, on the path
+    CtlHomeTest   = 4'd4,  // home row of a victim not prepared, on the path
+    CtlCopy       = 4'd5,
+    CtlFreedTest  = 4'd6,
+    CtlMove       = 4'd7,
+    CtlGo         = 4'd8,  // next sequence of the chain waits for the port
+    CtlReport     = 4'd9
   } ctl_state_e;
+
+  // Next sequence of a chain, chosen on the outcome of the one before
+  typedef struct packed {
+    logic       go;
+    seq_kind_e  kind;
+    logic       long_test;
+    row_t       row;
+    phys_row_t  target;
+    spare_t     index;
+    ctl_state_e state;
+  } plan_t;
 
   // ==========================================================================
   // Table
@@ -85,13 +98,13 @@ module hf_remap
 
   cam_cmd_t cam_cmd;
   logic     cam_fire;
-  logic     touch;
   logic     search_hit;
   spare_t   search_index;
   logic     search_cancellable;
   ptr_t     rc2f;
   ptr_t     rc1f;
   logic     full;
+  logic     no_free;
   logic     settled;
   logic     rc2f_tested;
   logic     rc1f_tested;
@@ -99,14 +112,27 @@ module hf_remap
   logic     victim_found;
   spare_t   victim_index;
   row_t     victim_row;
-  logic     victim_cancellable;
+  logic     victim2_found;
+  spare_t   victim2_index;
+  row_t     victim2_row;
+  logic     skip_found;
+  spare_t   skip_index;
   logic     due_found;
   spare_t   due_index;
   logic     home_multi_valid;
   row_t     home_multi_row;
 
+  logic [NumEntries-1:0] cancellable_vec;
+  logic [NumEntries-1:0] home_ok_vec;
+  logic [NumEntries-1:0] home_due_vec;
+
   rep_req_t cmd_q;
   logic     cmd_valid_q;
+  row_t     search_row;
+
+  // The command row is searched from the port in the cycle it is taken, so
+  // the decision can follow in the next cycle
+  assign search_row = cmd_valid_q ? cmd_q.row : rep_i.row;
 
   hf_remap_cam #(
       .NumLookup (NumLookup),
@@ -123,14 +149,14 @@ module hf_remap
       .retire_valid_i      (retire_valid_i),
       .retire_index_i      (retire_index_i),
       .pass_start_i        (pass_start_i),
-      .touch_i             (touch),
-      .search_row_i        (cmd_q.row),
+      .search_row_i        (search_row),
       .search_hit_o        (search_hit),
       .search_index_o      (search_index),
       .search_cancellable_o(search_cancellable),
       .rc2f_o              (rc2f),
       .rc1f_o              (rc1f),
       .full_o              (full),
+      .no_free_o           (no_free),
       .settled_o           (settled),
       .rc2f_tested_o       (rc2f_tested),
       .rc1f_tested_o       (rc1f_tested),
@@ -138,9 +164,16 @@ module hf_remap
       .victim_found_o      (victim_found),
       .victim_index_o      (victim_index),
       .victim_row_o        (victim_row),
-      .victim_cancellable_o(victim_cancellable),
+      .victim2_found_o     (victim2_found),
+      .victim2_index_o     (victim2_index),
+      .victim2_row_o       (victim2_row),
+      .skip_found_o        (skip_found),
+      .skip_index_o        (skip_index),
       .due_found_o         (due_found),
       .due_index_o         (due_index),
+      .cancellable_o       (cancellable_vec),
+      .home_ok_o           (home_ok_vec),
+      .home_due_o          (home_due_vec),
       .home_multi_valid_o  (home_multi_valid),
       .home_multi_row_o    (home_multi_row),
       .table_index_i       (table_index_i),
@@ -158,14 +191,17 @@ module hf_remap
   logic      seq_start;
   seq_kind_e seq_kind;
   logic      seq_repair;
+  logic      seq_long;
+  logic      seq_cut;
   row_t      seq_row;
   phys_row_t seq_target;
-  logic      seq_ready;
-  logic      seq_done;
-  logic      seq_commit;
-  logic      seq_aborted;
+  logic      seq_taken;
+  logic      seq_idle;
+  logic      seq_verdict;
   logic      seq_fail_any;
   logic      seq_fail_multi;
+  logic      seq_commit;
+  logic      seq_aborted;
 
   hf_remap_seq u_seq (
       .clk_i            (clk_i),
@@ -173,15 +209,18 @@ module hf_remap
       .start_i          (seq_start),
       .kind_i           (seq_kind),
       .repair_i         (seq_repair),
+      .long_i           (seq_long),
       .copy_uncorr_i    (!init_done_i),
       .row_i            (seq_row),
       .target_i         (seq_target),
-      .ready_o          (seq_ready),
-      .done_o           (seq_done),
-      .commit_o         (seq_commit),
-      .aborted_o        (seq_aborted),
+      .cut_i            (seq_cut),
+      .taken_o          (seq_taken),
+      .idle_o           (seq_idle),
+      .verdict_o        (seq_verdict),
       .fail_any_o       (seq_fail_any),
       .fail_multi_o     (seq_fail_multi),
+      .commit_o         (seq_commit),
+      .aborted_o        (seq_aborted),
       .mnt_valid_o      (mnt_valid_o),
       .mnt_req_o        (mnt_req_o),
       .mnt_ready_i      (mnt_ready_i),
@@ -201,23 +240,38 @@ module hf_remap
   rep_req_t cmd_d;
   logic no_cancel_d, no_cancel_q;
   spare_t index_d, index_q;
+  row_t victim_row_d, victim_row_q;
+  logic next_valid_d, next_valid_q;
+  spare_t next_index_d, next_index_q;
+  row_t next_row_d, next_row_q;
   logic old_valid_d, old_valid_q;
   spare_t old_index_d, old_index_q;
   logic old_cancellable_d, old_cancellable_q;
-  row_t victim_row_d, victim_row_q;
+  logic bg_home_d, bg_home_q;
+  plan_t go_d, go_q;
   rep_done_t done_d, done_q;
   logic [GapW-1:0] gap_d, gap_q;
 
-  logic   can_start;
+  logic   accept;
+  logic   bg_ok;
+  logic   can_decide;
   logic   gap_done;
   logic   home_multi_cmd;
   spare_t rc2f_index;
   spare_t rc1f_index;
   spare_t target_index;
   logic   target_tested;
+  logic   next_usable;
+  logic   next_prepared;
+  plan_t  plan;
+  logic   failure;
 
-  // Sequences start on a settled table whose selectors are up to date
-  assign can_start = seq_ready && !hold_i && !stale && settled;
+  assign accept = rep_valid_i && rep_ready_o;
+
+  // Work off the repair path starts on an idle port and a settled table
+  // whose selectors are up to date
+  assign bg_ok = seq_idle && !hold_i && !stale && settled && !accept;
+  assign can_decide = !hold_i && !stale && (no_free || settled);
   assign gap_done = (gap_q == GapW'(PassGap));
   assign home_multi_cmd = cmd_valid_q && home_multi_valid && (home_multi_row == cmd_q.row);
 
@@ -226,7 +280,30 @@ module hf_remap
   assign target_index = cmd_q.multi ? rc2f_index : rc1f_index;
   assign target_tested = cmd_q.multi ? rc2f_tested : rc1f_tested;
 
+  // The second victim held for the chain, while it is still cancellable
+  assign next_usable   = next_valid_q && cancellable_vec[next_index_q];
+  assign next_prepared = next_usable && home_ok_vec[next_index_q];
+
   assign rep_ready_o = rst_ni && !cmd_valid_q;
+
+  // Victim for the chain after an on-path failure: the second victim,
+  // copied back at once when prepared and tested first otherwise
+  function automatic plan_t next_victim_plan(logic usable, logic prepared, spare_t index, row_t row);
+    plan_t next;
+    next = '{
+        go: usable,
+        kind: prepared ? SeqCopy : SeqTest,
+        long_test: 1'b1,
+        row: row,
+        target: {1'b0, row},
+        index: index,
+        state: prepared ? CtlCopy : CtlHomeTest
+    };
+    if (!usable) begin
+      next.state = CtlDecide;
+    end
+    return next;
+  endfunction
 
   // ==========================================================================
   // Control
@@ -238,140 +315,228 @@ module hf_remap
     cmd_d             = cmd_q;
     no_cancel_d       = no_cancel_q || home_multi_cmd;
     index_d           = index_q;
+    victim_row_d      = victim_row_q;
+    next_valid_d      = next_valid_q;
+    next_index_d      = next_index_q;
+    next_row_d        = next_row_q;
     old_valid_d       = old_valid_q;
     old_index_d       = old_index_q;
     old_cancellable_d = old_cancellable_q;
-    victim_row_d      = victim_row_q;
+    bg_home_d         = bg_home_q;
+    go_d              = go_q;
     done_d            = done_q;
     gap_d             = gap_done ? gap_q : gap_q + 1'b1;
-    touch             = 1'b0;
     cam_cmd           = '0;
     cam_fire          = 1'b0;
+    plan              = '0;
+    failure           = 1'b0;
     seq_start         = 1'b0;
     seq_kind          = SeqTest;
-    seq_repair        = (state_q != CtlIdle);
+    seq_repair        = 1'b1;
+    seq_long          = 1'b0;
+    seq_cut           = 1'b0;
     seq_row           = cmd_q.row;
     seq_target        = '0;
 
+    // A test off the repair path ends at its next access once a command waits
+    seq_cut = (state_q == CtlDecide) || (state_q == CtlGo) || ((state_q == CtlBgTest) && accept);
+
     // Command intake
-    if (rep_valid_i && rep_ready_o) begin
+    if (accept) begin
       cmd_valid_d = 1'b1;
       cmd_d       = rep_i;
       no_cancel_d = 1'b0;
-      touch       = 1'b1;
     end
 
     unique case (state_q)
 
-      // Keep the entry at each pointer tested, then the spares of the pass
+      // Keep the entry at each pointer tested and the two victims prepared,
+      // move victims that cannot go home to the multi region, then retest
+      // the spares of the pass
       CtlIdle: begin
-        if (cmd_valid_q) begin
-          state_d = CtlCheck;
-        end else if (can_start && !full && !rc2f_tested) begin
-          index_d = rc2f_index;
-          state_d = CtlTest;
-        end else if (can_start && !full && !rc1f_tested) begin
-          index_d = rc1f_index;
-          state_d = CtlTest;
-        end else if (can_start && due_found && gap_done) begin
-          index_d = due_index;
-          state_d = CtlTest;
+        if (accept) begin
+          state_d = CtlDecide;
+        end else if (bg_ok && no_free && skip_found) begin
+          cam_cmd.op    = CamSkip;
+          cam_cmd.index = skip_index;
+          cam_fire      = 1'b1;
+        end else if (bg_ok) begin
+          bg_home_d = 1'b0;
+          if (!full && !rc2f_tested) begin
+            index_d   = rc2f_index;
+            seq_start = 1'b1;
+          end else if (!full && !rc1f_tested) begin
+            index_d   = rc1f_index;
+            seq_start = 1'b1;
+          end else if (victim_found &&
+                       (!home_ok_vec[victim_index] || home_due_vec[victim_index])) begin
+            index_d      = victim_index;
+            victim_row_d = victim_row;
+            bg_home_d    = 1'b1;
+            seq_start    = 1'b1;
+          end else if (victim2_found &&
+                       (!home_ok_vec[victim2_index] || home_due_vec[victim2_index])) begin
+            index_d      = victim2_index;
+            victim_row_d = victim2_row;
+            bg_home_d    = 1'b1;
+            seq_start    = 1'b1;
+          end else if (due_found && gap_done) begin
+            index_d   = due_index;
+            seq_start = 1'b1;
+          end
+          seq_repair = 1'b0;
+          seq_target = bg_home_d ? {1'b0, victim_row_d} : (phys_row_t'(HomeRows) |
+                                                           phys_row_t'(index_d));
+          if (seq_start) begin
+            state_d = CtlBgTest;
+          end
         end
-        if (state_d == CtlTest) begin
-          seq_start  = 1'b1;
-          seq_target = phys_row_t'(HomeRows) | phys_row_t'(index_d);
+      end
+
+      // A command cuts the test short at its next access and its result is
+      // dropped, so the entry keeps its old state
+      CtlBgTest: begin
+        if (accept) begin
+          state_d = CtlDecide;
+        end else if (seq_verdict) begin
+          cam_cmd.index = index_q;
+          cam_fire      = 1'b1;
+          if (bg_home_q) begin
+            cam_cmd.op = seq_fail_multi ? CamHomeFail : CamHomePass;
+          end else begin
+            cam_cmd.op = seq_fail_any ? CamTestFail : CamTestPass;
+            gap_d      = '0;
+          end
+          state_d = CtlIdle;
         end
       end
 
       // Allocation decision on a settled table
-      CtlCheck: begin
-        if (can_start) begin
+      CtlDecide: begin
+        if (can_decide) begin
           old_valid_d       = cmd_q.rehome && search_hit;
           old_index_d       = search_index;
           old_cancellable_d = search_cancellable;
+          next_valid_d      = victim2_found && !(old_valid_d && (victim2_index == search_index));
+          next_index_d      = victim2_index;
+          next_row_d        = victim2_row;
           if (search_hit && !cmd_q.rehome) begin
             done_d  = '{row: cmd_q.row, outcome: RepIgnored, index: search_index};
             state_d = CtlReport;
-          end else if (!full && !target_tested) begin
-            index_d    = target_index;
-            seq_start  = 1'b1;
-            seq_target = phys_row_t'(HomeRows) | phys_row_t'(target_index);
-            state_d    = CtlTest;
-          end else if (!full) begin
-            index_d    = target_index;
-            seq_start  = 1'b1;
-            seq_kind   = SeqMove;
-            seq_target = phys_row_t'(HomeRows) | phys_row_t'(target_index);
-            state_d    = CtlMove;
+          end else if (!no_free) begin
+            plan = '{
+                go: 1'b1,
+                kind: target_tested ? SeqMove : SeqTest,
+                long_test: 1'b1,
+                row: cmd_q.row,
+                target: phys_row_t'(HomeRows) | phys_row_t'(target_index),
+                index: target_index,
+                state: target_tested ? CtlMove : CtlTargetTest
+            };
           end else if (!cmd_q.multi || !victim_found) begin
             done_d  = '{row: cmd_q.row, outcome: RepUnrepaired, index: '0};
             state_d = CtlReport;
-          end else if (!victim_cancellable || (old_valid_d && (victim_index == search_index))) begin
-            // A re-home out of the lowest single entry moves that entry to
-            // the multi region first, so the regions stay apart
+          end else if (old_valid_d && (victim_index == search_index)) begin
+            // A re-home out of the lowest cancellable entry moves that entry
+            // to the multi region first, so the regions stay apart
             cam_cmd.op    = CamSkip;
             cam_cmd.index = victim_index;
             cam_fire      = 1'b1;
           end else begin
-            // The victim home row is out of service while mapped, so it gets
-            // the spare test before the word goes back
-            index_d      = victim_index;
-            victim_row_d = victim_row;
-            seq_start    = 1'b1;
-            seq_target   = {1'b0, victim_row};
-            state_d      = CtlHomeTest;
+            plan = next_victim_plan(1'b1, home_ok_vec[victim_index], victim_index, victim_row);
           end
         end
       end
 
-      CtlTest: begin
-        if (seq_done) begin
-          cam_cmd.op    = seq_fail_any ? CamTestFail : CamTestPass;
+      // Verdict of an on-path test, then the migration
+      CtlTargetTest: begin
+        if (seq_verdict) begin
           cam_cmd.index = index_q;
           cam_fire      = 1'b1;
-          gap_d         = '0;
-          state_d       = cmd_valid_q ? CtlCheck : CtlIdle;
-        end
-      end
-
-      CtlHomeTest: begin
-        if (seq_done) begin
-          state_d = CtlCopyGo;
-        end
-      end
-
-      // Two failing bits in the home row, or a late home-row report, keep
-      // the victim in its spare as a multi-fault entry
-      CtlCopyGo: begin
-        if (seq_fail_multi) begin
-          cam_cmd.op    = CamSkip;
-          cam_cmd.index = index_q;
-          cam_fire      = 1'b1;
-          state_d       = CtlCheck;
-        end else if (can_start) begin
-          if (!victim_cancellable || (victim_index != index_q)) begin
-            cam_cmd.op    = CamSkip;
-            cam_cmd.index = index_q;
-            cam_fire      = 1'b1;
-            state_d       = CtlCheck;
+          if (seq_fail_any) begin
+            cam_cmd.op = CamTestFail;
+            failure    = 1'b1;
+            state_d    = CtlDecide;
           end else begin
-            seq_start  = 1'b1;
-            seq_kind   = SeqCopy;
-            seq_row    = victim_row_q;
-            seq_target = {1'b0, victim_row_q};
-            state_d    = CtlCopy;
+            cam_cmd.op = CamTestPass;
+            plan = '{
+                go: 1'b1,
+                kind: SeqMove,
+                long_test: 1'b0,
+                row: cmd_q.row,
+                target: phys_row_t'(HomeRows) | phys_row_t'(index_q),
+                index: index_q,
+                state: CtlMove
+            };
           end
         end
       end
 
-      // Table updates of a copy-back or migration wait on the grant of the
-      // final write, so they are held ready and fired by the commit
+      // Home row of a victim that was not prepared: two failing bits move it
+      // to the multi region
+      CtlHomeTest: begin
+        if (seq_verdict) begin
+          cam_cmd.index = index_q;
+          cam_fire      = 1'b1;
+          if (seq_fail_multi) begin
+            cam_cmd.op = CamSkip;
+            failure    = 1'b1;
+            plan       = next_victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
+            next_valid_d = 1'b0;
+          end else begin
+            cam_cmd.op = CamHomePass;
+            plan = next_victim_plan(1'b1, 1'b1, index_q, victim_row_q);
+          end
+        end
+      end
+
+      // The entry is freed in the cycle the home write passes L, or kept as a
+      // multi-fault entry when the copy-back ends without it or the entry is
+      // no longer cancellable
       CtlCopy: begin
-        cam_cmd.op    = seq_aborted ? CamSkip : CamFree;
         cam_cmd.index = index_q;
+        cam_cmd.op    = (seq_aborted || !cancellable_vec[index_q]) ? CamSkip : CamFree;
         cam_fire      = seq_commit || seq_aborted;
-        if (seq_done) begin
-          state_d = CtlCheck;
+        if (cam_fire && (cam_cmd.op == CamFree)) begin
+          plan = '{
+              go: 1'b1,
+              kind: SeqTest,
+              long_test: 1'b1,
+              row: cmd_q.row,
+              target: phys_row_t'(HomeRows) | phys_row_t'(index_q),
+              index: index_q,
+              state: CtlFreedTest
+          };
+        end else if (cam_fire) begin
+          failure      = 1'b1;
+          plan         = next_victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
+          next_valid_d = 1'b0;
+        end
+      end
+
+      // Verdict of the freed spare: migrate into it, or retire it and go on
+      // with the second victim
+      CtlFreedTest: begin
+        if (seq_verdict) begin
+          cam_cmd.index = index_q;
+          cam_fire      = 1'b1;
+          if (seq_fail_any) begin
+            cam_cmd.op   = CamTestFail;
+            failure      = 1'b1;
+            plan         = next_victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
+            next_valid_d = 1'b0;
+          end else begin
+            cam_cmd.op = CamTestPass;
+            plan = '{
+                go: 1'b1,
+                kind: SeqMove,
+                long_test: 1'b0,
+                row: cmd_q.row,
+                target: phys_row_t'(HomeRows) | phys_row_t'(index_q),
+                index: index_q,
+                state: CtlMove
+            };
+          end
         end
       end
 
@@ -405,6 +570,10 @@ module hf_remap
         end
       end
 
+      CtlGo: begin
+        plan = go_q;
+      end
+
       CtlReport: begin
         if (rep_done_ready_i) begin
           cmd_valid_d = 1'b0;
@@ -414,6 +583,25 @@ module hf_remap
 
       default: state_d = CtlIdle;
     endcase
+
+    // Start the planned sequence, back to back when the port allows, and
+    // hold the plan while it waits
+    if (plan.go) begin
+      seq_start  = !hold_i;
+      seq_kind   = plan.kind;
+      seq_long   = plan.long_test;
+      seq_row    = plan.row;
+      seq_target = plan.target;
+      seq_repair = 1'b1;
+      go_d       = plan;
+      state_d    = seq_taken ? plan.state : CtlGo;
+      index_d    = plan.index;
+      if (plan.kind == SeqCopy || plan.state == CtlHomeTest) begin
+        victim_row_d = plan.row;
+      end
+    end else if (plan.state != CtlIdle) begin
+      state_d = plan.state;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -423,10 +611,15 @@ module hf_remap
       cmd_q             <= '0;
       no_cancel_q       <= 1'b0;
       index_q           <= '0;
+      victim_row_q      <= '0;
+      next_valid_q      <= 1'b0;
+      next_index_q      <= '0;
+      next_row_q        <= '0;
       old_valid_q       <= 1'b0;
       old_index_q       <= '0;
       old_cancellable_q <= 1'b0;
-      victim_row_q      <= '0;
+      bg_home_q         <= 1'b0;
+      go_q              <= '0;
       done_q            <= '0;
       gap_q             <= '0;
     end else begin
@@ -435,10 +628,15 @@ module hf_remap
       cmd_q             <= cmd_d;
       no_cancel_q       <= no_cancel_d;
       index_q           <= index_d;
+      victim_row_q      <= victim_row_d;
+      next_valid_q      <= next_valid_d;
+      next_index_q      <= next_index_d;
+      next_row_q        <= next_row_d;
       old_valid_q       <= old_valid_d;
       old_index_q       <= old_index_d;
       old_cancellable_q <= old_cancellable_d;
-      victim_row_q      <= victim_row_d;
+      bg_home_q         <= bg_home_d;
+      go_q              <= go_d;
       done_q            <= done_d;
       gap_q             <= gap_d;
     end
@@ -446,7 +644,7 @@ module hf_remap
 
   assign rep_done_valid_o = (state_q == CtlReport);
   assign rep_done_o       = done_q;
-  assign busy_o           = (state_q != CtlIdle) || !seq_ready;
+  assign busy_o           = (state_q != CtlIdle) || !seq_idle;
 
   // ==========================================================================
   // Assertions
@@ -459,18 +657,127 @@ module hf_remap
   `HF_ASSERT(OneRepair_A, cmd_valid_q |-> !rep_ready_o)
   `HF_ASSERT(CommitInMove_A, seq_commit |-> state_q == CtlMove || state_q == CtlCopy)
   `HF_ASSERT(CommitOnWrite_A, seq_commit |-> mnt_valid_o && mnt_ready_i && mnt_req_o.write)
-  `HF_ASSERT(HoldStopsStart_A, hold_i |-> !seq_start)
+  `HF_ASSERT(HoldStopsStart_A, hold_i |-> !seq_taken)
   `HF_ASSERT(NotReadyInReset_A, !rst_ni |-> !rep_ready_o)
+  `HF_ASSERT(BackgroundNotRepair_A,
+             seq_taken && (state_q == CtlIdle) |-> !seq_repair && !seq_long)
+  `HF_ASSERT(RepairStartsOnCommand_A, seq_taken && seq_repair |-> cmd_valid_q)
   `HF_ASSERT_KNOWN(RepReadyKnown_A, {rep_ready_o, rep_done_valid_o})
   `HF_ASSERT_KNOWN(DoneKnown_A, rep_done_valid_o ? rep_done_o : '0)
 
+  // Command accepted to the first request of its chain offered, or to its
+  // report. Cycles in which the port still holds a background request that
+  // waits for its grant, or the decision waits for the table to settle, are
+  // counted apart: the first is the arbiter's, the second follows a change
+  // of the table in the cycle of acceptance or pointer steps past retired
+  // entries.
+  localparam int unsigned OfferW = 8;
+
+  logic              offer_open_q;
+  logic [OfferW-1:0] offer_age_q;
+  logic [OfferW-1:0] offer_held_q;
+  logic              offer_done;
+  logic              offer_held;
+
+  assign offer_done = (mnt_valid_o && mnt_req_o.first && mnt_req_o.repair) ||
+                      (state_q == CtlReport);
+  assign offer_held = (mnt_valid_o && !mnt_req_o.repair && !mnt_ready_i) ||
+                      ((state_q == CtlDecide) && (!can_decide || cam_fire));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_open_q <= 1'b0;
+      offer_age_q  <= '0;
+      offer_held_q <= '0;
+    end else if (accept) begin
+      offer_open_q <= 1'b1;
+      offer_age_q  <= OfferW'(1);
+      offer_held_q <= OfferW'(offer_held);
+    end else if (offer_open_q && offer_done) begin
+      offer_open_q <= 1'b0;
+    end else if (offer_open_q) begin
+      offer_age_q  <= (offer_age_q != '1) ? offer_age_q + 1'b1 : offer_age_q;
+      offer_held_q <= offer_held_q + OfferW'(offer_held);
+    end
+  end
+
+  `HF_ASSERT(RemapOfferBound_A,
+             offer_open_q && offer_done |-> offer_age_q - offer_held_q <= OfferW'(OfferBound))
+
+  // Chain length: from the grant of the first access of the chain to the
+  // spare write of its migration, with every victim prepared, at most
+  // ChainBase plus ChainFailure for each on-path failure. A victim tested on
+  // the path, or a decision taken again inside the chain, leaves the bound.
+  // Each link counts the arbiter's gap up to ChainGap cycles, the bound that
+  // the arbiter keeps for a request with the chain flag. Cycles past it
+  // belong to the arbiter's own check of that gap.
+  localparam int unsigned ChainW = 9;
+  localparam int unsigned FailW = 4;
+
+  logic              chain_open_q;
+  logic [ChainW-1:0] chain_age_q;
+  logic [ChainW-1:0] chain_excess_q;
+  logic [ChainW-1:0] link_wait_q;
+  logic [FailW-1:0]  chain_fail_q;
+  logic              chain_off_q;
+  logic              chain_start;
+  logic              chain_end;
+  logic              chain_off;
+  logic              link_waits;
+
+  assign chain_start = mnt_valid_o && mnt_ready_i && mnt_req_o.first && mnt_req_o.repair &&
+                       !chain_open_q;
+  assign chain_end   = (state_q == CtlMove) && (seq_commit || seq_aborted);
+  assign chain_off   = (state_q == CtlHomeTest) || (chain_open_q && (state_q == CtlDecide));
+  assign link_waits  = mnt_valid_o && mnt_req_o.chain && !mnt_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_open_q   <= 1'b0;
+      chain_age_q    <= '0;
+      chain_excess_q <= '0;
+      link_wait_q    <= '0;
+      chain_fail_q   <= '0;
+      chain_off_q    <= 1'b0;
+    end else if (chain_start) begin
+      chain_open_q   <= 1'b1;
+      chain_age_q    <= ChainW'(1);
+      chain_excess_q <= '0;
+      link_wait_q    <= '0;
+      chain_fail_q   <= '0;
+      chain_off_q    <= chain_off;
+    end else if (chain_open_q && (chain_end || (state_q == CtlReport))) begin
+      chain_open_q <= 1'b0;
+    end else if (chain_open_q) begin
+      chain_age_q    <= (chain_age_q != '1) ? chain_age_q + 1'b1 : chain_age_q;
+      link_wait_q    <= link_waits ? link_wait_q + 1'b1 : '0;
+      chain_excess_q <= chain_excess_q + ChainW'(link_waits && (link_wait_q >= ChainW'(ChainGap)));
+      chain_fail_q <= (chain_fail_q != '1) ? chain_fail_q + FailW'(failure) : chain_fail_q;
+      chain_off_q  <= chain_off_q || chain_off;
+    end
+  end
+
+  logic [ChainW+FailW:0] chain_bound;
+
+  assign chain_bound = (ChainW + FailW + 1)'(ChainBase) +
+                       (ChainW + FailW + 1)'(chain_fail_q) * (ChainW + FailW + 1)'(ChainFailure);
+
+  `HF_ASSERT(ChainLength_A,
+             chain_open_q && chain_end && seq_commit && !chain_off_q |->
+             (ChainW + FailW + 1)'(chain_age_q - chain_excess_q) <= chain_bound)
+
   `HF_COVER(Cancel_C, state_q == CtlCopy && seq_commit)
   `HF_COVER(VictimSkipped_C, cam_fire && cam_cmd.op == CamSkip)
+  `HF_COVER(SkipOffPath_C, state_q == CtlIdle && cam_fire && cam_cmd.op == CamSkip)
+  `HF_COVER(HomeFailOffPath_C, cam_fire && cam_cmd.op == CamHomeFail)
+  `HF_COVER(FreedSpareFailed_C, state_q == CtlFreedTest && cam_fire && cam_cmd.op == CamTestFail)
+  `HF_COVER(SecondVictim_C, failure && plan.go && plan.kind == SeqCopy)
+  `HF_COVER(ChainWaits_C, state_q == CtlGo)
   `HF_COVER(Unrepaired_C, rep_done_valid_o && rep_done_o.outcome == RepUnrepaired)
   `HF_COVER(Ignored_C, rep_done_valid_o && rep_done_o.outcome == RepIgnored)
   `HF_COVER(MoveAborted_C, rep_done_valid_o && rep_done_o.outcome == RepAborted)
   `HF_COVER(Rehome_C, cam_fire && cam_cmd.op == CamValid && cam_cmd.old_valid)
-  `HF_COVER(PassTest_C,
-            state_q == CtlIdle && seq_start && !(!full && (!rc2f_tested || !rc1f_tested)))
+  `HF_COVER(BackgroundCut_C, seq_cut && state_q == CtlBgTest)
+  `HF_COVER(PassTest_C, state_q == CtlIdle && seq_taken && (full || (rc2f_tested && rc1f_tested)))
 
 endmodule : hf_remap

@@ -30,7 +30,6 @@ module hf_remap_cam
     input logic     retire_valid_i,
     input spare_t   retire_index_i,
     input logic     pass_start_i,
-    input logic     touch_i,
 
     // Registered search of the command row
     input  row_t   search_row_i,
@@ -42,18 +41,30 @@ module hf_remap_cam
     output ptr_t rc2f_o,
     output ptr_t rc1f_o,
     output logic full_o,
+    output logic no_free_o,
     output logic settled_o,
     output logic rc2f_tested_o,
     output logic rc1f_tested_o,
     output logic stale_o,
 
-    // Registered selectors
+    // Registered selectors: the two lowest cancellable single-fault entries,
+    // the lowest single-fault entry when it is not cancellable, the next
+    // free spare due for its retest
     output logic   victim_found_o,
     output spare_t victim_index_o,
     output row_t   victim_row_o,
-    output logic   victim_cancellable_o,
+    output logic   victim2_found_o,
+    output spare_t victim2_index_o,
+    output row_t   victim2_row_o,
+    output logic   skip_found_o,
+    output spare_t skip_index_o,
     output logic   due_found_o,
     output spare_t due_index_o,
+
+    // Entry flags, for victims the control holds
+    output logic [NumEntries-1:0] cancellable_o,
+    output logic [NumEntries-1:0] home_ok_o,
+    output logic [NumEntries-1:0] home_due_o,
 
     // Home-row reports as registered here, for a word still in migration
     output logic home_multi_valid_o,
@@ -76,6 +87,8 @@ module hf_remap_cam
   remap_entry_t [NumEntries-1:0] entry_d, entry_q;
   logic [NumEntries-1:0] tested_d, tested_q;
   logic [NumEntries-1:0] due_d, due_q;
+  logic [NumEntries-1:0] home_ok_d, home_ok_q;
+  logic [NumEntries-1:0] home_due_d, home_due_q;
   ptr_t rc2f_d, rc2f_q;
   ptr_t rc1f_d, rc1f_q;
   logic stale_d, stale_q;
@@ -87,12 +100,14 @@ module hf_remap_cam
   logic [NumEntries-1:0] valid_vec;
   logic [NumEntries-1:0] free_vec;
   logic [NumEntries-1:0] single_vec;
+  logic [NumEntries-1:0] cancel_vec;
 
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
       valid_vec[i]  = (entry_q[i].state == EntValid);
       free_vec[i]   = (entry_q[i].state == EntFree);
       single_vec[i] = valid_vec[i] && !entry_q[i].multi;
+      cancel_vec[i] = single_vec[i] && entry_q[i].cancellable;
     end
   end
 
@@ -140,6 +155,7 @@ module hf_remap_cam
   assign rc2f_o        = rc2f_q;
   assign rc1f_o        = rc1f_q;
   assign full_o        = full;
+  assign no_free_o     = (free_vec == '0);
   assign settled_o     = full || (rc2f_free && rc1f_free);
   assign rc2f_tested_o = tested_q[rc2f_index];
   assign rc1f_tested_o = tested_q[rc1f_index];
@@ -163,6 +179,10 @@ module hf_remap_cam
   logic [NumEntries-1:0] tested_op;
   logic [NumEntries-1:0] due_base;
   logic [NumEntries-1:0] due_op;
+  logic [NumEntries-1:0] home_ok_base;
+  logic [NumEntries-1:0] home_ok_op;
+  logic [NumEntries-1:0] home_due_base;
+  logic [NumEntries-1:0] home_due_op;
   ptr_t rc2f_base;
   ptr_t rc2f_op;
   ptr_t rc1f_base;
@@ -178,17 +198,20 @@ module hf_remap_cam
 
   // Home-row reports, boot retires and pointer steps
   always_comb begin
-    entry_base   = entry_q;
-    tested_base  = tested_q;
-    due_base     = due_q;
-    rc2f_base    = rc2f_q;
-    rc1f_base    = rc1f_q;
-    visible_base = 1'b0;
+    entry_base    = entry_q;
+    tested_base   = tested_q;
+    due_base      = due_q;
+    home_ok_base  = home_ok_q;
+    home_due_base = pass_start_i ? (home_due_q | single_vec) : home_due_q;
+    rc2f_base     = rc2f_q;
+    rc1f_base     = rc1f_q;
+    visible_base  = 1'b0;
 
     if (home_multi_valid_q) begin
       for (int i = 0; i < NumEntries; i++) begin
         if (valid_vec[i] && (entry_q[i].row == home_multi_row_q) && entry_q[i].cancellable) begin
           entry_base[i].cancellable = 1'b0;
+          home_ok_base[i]           = 1'b0;
           visible_base              = 1'b1;
         end
       end
@@ -216,12 +239,14 @@ module hf_remap_cam
   // Control update on top, selected last by the fire strobe because a commit
   // fires on the bank grant, which settles late in the cycle
   always_comb begin
-    entry_op   = entry_base;
-    tested_op  = tested_base;
-    due_op     = due_base;
-    rc2f_op    = rc2f_base;
-    rc1f_op    = rc1f_base;
-    visible_op = 1'b0;
+    entry_op    = entry_base;
+    tested_op   = tested_base;
+    due_op      = due_base;
+    home_ok_op  = home_ok_base;
+    home_due_op = home_due_base;
+    rc2f_op     = rc2f_base;
+    rc1f_op     = rc1f_base;
+    visible_op  = 1'b0;
 
     unique case (cmd_i.op)
       CamTestPass: begin
@@ -247,8 +272,12 @@ module hf_remap_cam
         };
         tested_op[op_index] = 1'b0;
         due_op[op_index] = 1'b0;
+        home_ok_op[op_index] = 1'b0;
+        home_due_op[op_index] = 1'b0;
         if (cmd_i.old_valid) begin
           entry_op[old_index].state = EntRetired;
+          home_ok_op[old_index]     = 1'b0;
+          home_due_op[old_index]    = 1'b0;
         end
         if (cmd_i.multi) begin
           rc2f_op = ptr_t'(cmd_i.index) + ptr_t'(1);
@@ -257,21 +286,54 @@ module hf_remap_cam
         end
         visible_op = 1'b1;
       end
+      // Single-fault entries below the victim join the multi region with it
+      // or under it, and both pointers move past the retired entries between
       CamFree: begin
+        for (int i = 0; i < NumEntries; i++) begin
+          if (single_vec[i] && (entry_index_t'(i) < op_index)) begin
+            entry_op[i].multi       = 1'b1;
+            entry_op[i].cancellable = 1'b0;
+            home_ok_op[i]           = 1'b0;
+            home_due_op[i]          = 1'b0;
+          end
+        end
         entry_op[op_index].state       = EntFree;
         entry_op[op_index].multi       = 1'b0;
         entry_op[op_index].cancellable = 1'b0;
         tested_op[op_index]            = 1'b0;
         due_op[op_index]               = 1'b0;
+        home_ok_op[op_index]           = 1'b0;
+        home_due_op[op_index]          = 1'b0;
+        rc2f_op                        = ptr_t'(cmd_i.index);
         rc1f_op                        = ptr_t'(cmd_i.index);
         visible_op                     = 1'b1;
       end
       CamSkip: begin
-        entry_op[op_index].multi       = 1'b1;
-        entry_op[op_index].cancellable = 1'b0;
-        rc2f_op                        = ptr_t'(cmd_i.index) + ptr_t'(1);
-        rc1f_op                        = ptr_t'(cmd_i.index);
-        visible_op                     = 1'b1;
+        for (int i = 0; i < NumEntries; i++) begin
+          if (single_vec[i] && (entry_index_t'(i) <= op_index)) begin
+            entry_op[i].multi       = 1'b1;
+            entry_op[i].cancellable = 1'b0;
+            home_ok_op[i]           = 1'b0;
+            home_due_op[i]          = 1'b0;
+          end
+        end
+        rc2f_op    = ptr_t'(cmd_i.index) + ptr_t'(1);
+        rc1f_op    = ptr_t'(cmd_i.index);
+        visible_op = 1'b1;
+      end
+      CamHomePass: begin
+        if (single_vec[op_index]) begin
+          home_ok_op[op_index]  = entry_base[op_index].cancellable;
+          home_due_op[op_index] = 1'b0;
+        end
+      end
+      CamHomeFail: begin
+        if (single_vec[op_index]) begin
+          entry_op[op_index].cancellable = 1'b0;
+          home_ok_op[op_index]           = 1'b0;
+          home_due_op[op_index]          = 1'b0;
+          visible_op                     = 1'b1;
+        end
       end
       default: ;
     endcase
@@ -281,12 +343,16 @@ module hf_remap_cam
   assign tested_d = fire_i ? tested_op : tested_base;
   assign rc2f_d = fire_i ? rc2f_op : rc2f_base;
   assign rc1f_d = fire_i ? rc1f_op : rc1f_base;
+  assign home_ok_d = fire_i ? home_ok_op : home_ok_base;
+  assign home_due_d = fire_i ? home_due_op : home_due_base;
   assign visible = visible_base || (fire_i && visible_op);
 
   // A new pass wins over a test that ends in the same cycle
   assign due_d = pass_start_i ? '1 : (fire_i ? due_op : due_base);
 
-  assign stale_d = visible || touch_i || pass_start_i || (fire_i && (cmd_i.op != CamNone));
+  // The pass start only marks spares and victims for their retests, which
+  // no selector that a repair uses depends on
+  assign stale_d = visible || (fire_i && (cmd_i.op != CamNone));
 
   // ==========================================================================
   // Registered search and selectors
@@ -296,9 +362,16 @@ module hf_remap_cam
   spare_t search_index_d, search_index_q;
   logic [NumEntries-1:0] search_match;
   logic [NumEntries-1:0] victim_cand;
+  logic [NumEntries-1:0] victim2_cand;
   logic [NumEntries-1:0] due_cand;
   logic victim_found_d, victim_found_q;
   spare_t victim_index_d, victim_index_q;
+  logic victim2_found_d, victim2_found_q;
+  spare_t victim2_index_d, victim2_index_q;
+  logic lowest_found;
+  spare_t lowest_index;
+  logic skip_found_d, skip_found_q;
+  spare_t skip_index_d, skip_index_q;
   logic due_found_d, due_found_q;
   spare_t due_index_d, due_index_q;
 
@@ -311,19 +384,33 @@ module hf_remap_cam
     search_hit_d = (search_match != '0);
   end
 
-  assign victim_cand = single_vec;
-  assign due_cand    = free_vec & due_q;
+  // The second victim is the lowest candidate once the lowest is cleared
+  assign victim_cand  = cancel_vec;
+  assign victim2_cand = cancel_vec & (cancel_vec - 1'b1);
+  assign due_cand     = free_vec & due_q;
 
   // Lowest index first
   always_comb begin
-    victim_found_d = 1'b0;
-    victim_index_d = '0;
-    due_found_d    = 1'b0;
-    due_index_d    = '0;
+    victim_found_d  = 1'b0;
+    victim_index_d  = '0;
+    victim2_found_d = 1'b0;
+    victim2_index_d = '0;
+    lowest_found    = 1'b0;
+    lowest_index    = '0;
+    due_found_d     = 1'b0;
+    due_index_d     = '0;
     for (int i = NumEntries - 1; i >= 0; i--) begin
       if (victim_cand[i]) begin
         victim_found_d = 1'b1;
         victim_index_d = spare_t'(i);
+      end
+      if (victim2_cand[i]) begin
+        victim2_found_d = 1'b1;
+        victim2_index_d = spare_t'(i);
+      end
+      if (single_vec[i]) begin
+        lowest_found = 1'b1;
+        lowest_index = spare_t'(i);
       end
       if (due_cand[i]) begin
         due_found_d = 1'b1;
@@ -332,13 +419,23 @@ module hf_remap_cam
     end
   end
 
+  assign skip_found_d = lowest_found && !entry_q[entry_index_t'(lowest_index)].cancellable;
+  assign skip_index_d = lowest_index;
+
   assign search_hit_o         = search_hit_q;
   assign search_index_o       = search_index_q;
   assign search_cancellable_o = entry_q[entry_index_t'(search_index_q)].cancellable;
   assign victim_found_o       = victim_found_q;
   assign victim_index_o       = victim_index_q;
   assign victim_row_o         = entry_q[entry_index_t'(victim_index_q)].row;
-  assign victim_cancellable_o = entry_q[entry_index_t'(victim_index_q)].cancellable;
+  assign victim2_found_o      = victim2_found_q;
+  assign victim2_index_o      = victim2_index_q;
+  assign victim2_row_o        = entry_q[entry_index_t'(victim2_index_q)].row;
+  assign skip_found_o         = skip_found_q;
+  assign skip_index_o         = skip_index_q;
+  assign cancellable_o        = cancel_vec;
+  assign home_ok_o            = home_ok_q;
+  assign home_due_o           = home_due_q;
   assign due_found_o          = due_found_q;
   assign due_index_o          = due_index_q;
   assign home_multi_valid_o   = home_multi_valid_q;
@@ -353,6 +450,8 @@ module hf_remap_cam
       entry_q            <= '0;
       tested_q           <= '0;
       due_q              <= '0;
+      home_ok_q          <= '0;
+      home_due_q         <= '0;
       rc2f_q             <= '0;
       rc1f_q             <= ptr_t'(NumEntries - 1);
       stale_q            <= 1'b1;
@@ -362,6 +461,10 @@ module hf_remap_cam
       search_index_q     <= '0;
       victim_found_q     <= 1'b0;
       victim_index_q     <= '0;
+      victim2_found_q    <= 1'b0;
+      victim2_index_q    <= '0;
+      skip_found_q       <= 1'b0;
+      skip_index_q       <= '0;
       due_found_q        <= 1'b0;
       due_index_q        <= '0;
       change_count_q     <= '0;
@@ -371,6 +474,8 @@ module hf_remap_cam
       entry_q            <= entry_d;
       tested_q           <= tested_d;
       due_q              <= due_d;
+      home_ok_q          <= home_ok_d;
+      home_due_q         <= home_due_d;
       rc2f_q             <= rc2f_d;
       rc1f_q             <= rc1f_d;
       stale_q            <= stale_d;
@@ -380,6 +485,10 @@ module hf_remap_cam
       search_index_q     <= search_index_d;
       victim_found_q     <= victim_found_d;
       victim_index_q     <= victim_index_d;
+      victim2_found_q    <= victim2_found_d;
+      victim2_index_q    <= victim2_index_d;
+      skip_found_q       <= skip_found_d;
+      skip_index_q       <= skip_index_d;
       due_found_q        <= due_found_d;
       due_index_q        <= due_index_d;
       change_count_q     <= change_count_q + ChangeW'(visible_q);
@@ -442,8 +551,12 @@ module hf_remap_cam
   end
 
   logic old_same_row;
-
   logic rehome_wrong;
+  logic home_wrong;
+
+  // Only cancellable single-fault entries are prepared, and only single-fault
+  // entries wait for a retest of their home row
+  assign home_wrong = ((home_ok_q & ~cancel_vec) != '0) || ((home_due_q & ~single_vec) != '0);
 
   assign old_same_row = valid_vec[old_index] && (entry_q[old_index].row == cmd_i.row);
   assign rehome_wrong = fire_i && (cmd_i.op == CamValid) && cmd_i.old_valid && !old_same_row;
@@ -459,8 +572,11 @@ module hf_remap_cam
       ValidAtPointer_A,
       fire_i && cmd_i.op == CamValid |-> ptr_t'(cmd_i.index) == (cmd_i.multi ? rc2f_q : rc1f_q))
   `HF_ASSERT(ValidNeedsFree_A, fire_i && cmd_i.op == CamValid |-> free_vec[op_index] && !full)
-  `HF_ASSERT(FreeNeedsSingle_A, fire_i && cmd_i.op == CamFree |-> single_vec[op_index] && full)
-  `HF_ASSERT(SkipNeedsSingle_A, fire_i && cmd_i.op == CamSkip |-> single_vec[op_index] && full)
+  `HF_ASSERT(FreeNeedsSingle_A,
+             fire_i && cmd_i.op == CamFree |-> cancel_vec[op_index] && free_vec == '0)
+  `HF_ASSERT(SkipNeedsSingle_A, fire_i && cmd_i.op == CamSkip |-> single_vec[op_index] &&
+                                free_vec == '0)
+  `HF_ASSERT(HomeOnVictim_A, !home_wrong)
   `HF_ASSERT(RehomeOldValid_A, !rehome_wrong)
   `HF_ASSERT_KNOWN(LookupKnown_A, lookup_o)
   `HF_ASSERT_KNOWN(CmdKnown_A, {fire_i, cmd_i.op})
@@ -486,6 +602,8 @@ module hf_remap_cam
   assert property (@(posedge clk_i) !lookup_wrong);
   RehomeOldValid_F :
   assert property (@(posedge clk_i) !rehome_wrong);
+  HomeOnVictim_F :
+  assert property (@(posedge clk_i) !home_wrong);
 `endif
 
 endmodule : hf_remap_cam

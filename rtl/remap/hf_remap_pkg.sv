@@ -64,8 +64,10 @@ package hf_remap_pkg;
     CamTestPass = 3'd1,  // free entry passed its spare test
     CamTestFail = 3'd2,  // free entry failed, retire it
     CamValid    = 3'd3,  // migration write passed L
-    CamFree     = 3'd4,  // copy-back write passed L, RC1F moves to the entry
-    CamSkip     = 3'd5   // victim joins the multi region
+    CamFree     = 3'd4,  // copy-back write passed L, both pointers move to the entry
+    CamSkip     = 3'd5,  // victim and every single entry below it join the multi region
+    CamHomePass = 3'd6,  // victim home row passed its spare test
+    CamHomeFail = 3'd7   // victim home row failed, the entry is not cancellable
   } cam_op_e;
 
   typedef struct packed {
@@ -81,7 +83,35 @@ package hf_remap_pkg;
   typedef enum logic [1:0] {
     SeqTest = 2'd0,  // eight raw accesses on one physical row
     SeqMove = 2'd1,  // locked read through the lookup, write of a spare
-    SeqCopy = 2'd2   // locked read of a spare, write of its home row
+    SeqCopy = 2'd2   // locked read of a spare, home row check, write of the home row
   } seq_kind_e;
+
+  // ==========================================================================
+  // Repair chain figures
+  // ==========================================================================
+
+  // A test on the repair path reads its row three more times, so its last
+  // access meets the answer of its last compare read and the next sequence
+  // follows it back to back
+  localparam int unsigned TestLen      = 8;
+  localparam int unsigned TestLongLen  = 11;
+
+  // Slots of a copy-back: locked read at 0, home row zeros and ones at 1 to 4,
+  // write of the word at 8
+  localparam int unsigned CopyWriteSlot = 8;
+  localparam int unsigned MoveWriteSlot = 4;
+
+  // Arbiter gap allowed between two sequences of one chain
+  localparam int unsigned ChainGap     = 2;
+
+  // Chain from its first access to the spare write of the migration: a
+  // copy-back, a gap, a long test, a gap, the migration
+  localparam int unsigned ChainBase    = (CopyWriteSlot + 1) + ChainGap + TestLongLen + ChainGap +
+                                         MoveWriteSlot;
+  // One on-path failure: a further copy-back, gap, long test and gap
+  localparam int unsigned ChainFailure = (CopyWriteSlot + 1) + ChainGap + TestLongLen + ChainGap;
+
+  // Command accepted to the first request of the chain offered
+  localparam int unsigned OfferBound   = 2;
 
 endpackage : hf_remap_pkg

@@ -18,17 +18,20 @@ module hf_remap_seq
     input  logic      start_i,
     input  seq_kind_e kind_i,
     input  logic      repair_i,
+    input  logic      long_i,
     input  logic      copy_uncorr_i,
     input  row_t      row_i,
     input  phys_row_t target_i,
-    output logic      ready_o,
+    input  logic      cut_i,
+    output logic      taken_o,
+    output logic      idle_o,
 
     // Outcome
-    output logic done_o,
-    output logic commit_o,
-    output logic aborted_o,
+    output logic verdict_o,
     output logic fail_any_o,
     output logic fail_multi_o,
+    output logic commit_o,
+    output logic aborted_o,
 
     // Maintenance port
     output logic     mnt_valid_o,
@@ -46,10 +49,10 @@ module hf_remap_seq
     output phys_row_t fault_clr_row_o
 );
 
-  localparam int unsigned TestLen = 8;
-  localparam int unsigned StepW = $clog2(TestLen);
-  localparam int unsigned PendW = 3;
+  localparam int unsigned StepW = $clog2(TestLongLen);
   localparam int unsigned SeqAgeW = $clog2(MaxSeqLen + 2);
+  localparam int unsigned RspLatency = 3;
+  localparam int unsigned IdW = 2;
 
   localparam code_t PatZeros = '0;
   localparam code_t PatOnes = '1;
@@ -57,17 +60,32 @@ module hf_remap_seq
   localparam code_t PatAltInv = {(CodeW / 8) {8'hAA}};
 
   typedef enum logic [2:0] {
-    SeqIdle     = 3'd0,
-    SeqIssue    = 3'd1,
-    SeqWaitRead = 3'd2,
-    SeqWrite    = 3'd3,
-    SeqClose    = 3'd4,
-    SeqDrain    = 3'd5,
-    SeqJudge    = 3'd6,
-    SeqReport   = 3'd7
+    StepIdle  = 3'd0,
+    StepTest  = 3'd1,  // test steps on one physical row
+    StepRead  = 3'd2,  // locked read of a move or copy-back
+    StepHome  = 3'd3,  // copy-back home row check
+    StepWait  = 3'd4,  // read answer or home row verdict
+    StepWrite = 3'd5,
+    StepClose = 3'd6
   } seq_state_e;
 
+  // Kind of answer an access gives, with the sequence that made it
+  typedef enum logic [1:0] {
+    TagNone = 2'd0,
+    TagTest = 2'd1,
+    TagRead = 2'd2,
+    TagHome = 2'd3
+  } tag_kind_e;
+
   typedef logic [StepW-1:0] step_t;
+  typedef logic [IdW-1:0] seq_id_t;
+
+  typedef struct packed {
+    logic      valid;
+    tag_kind_e kind;
+    step_t     step;
+    seq_id_t   id;
+  } tag_t;
 
   function automatic code_t pattern(logic [1:0] sel);
     unique case (sel)
@@ -78,26 +96,65 @@ module hf_remap_seq
     endcase
   endfunction
 
+  // Test step: write a pattern, read it back, and the reads that hold a long
+  // test open
+  function automatic mnt_req_t test_req(step_t step, step_t len, phys_row_t target, logic cut);
+    mnt_req_t req;
+    req       = '0;
+    req.write = (step < step_t'(TestLen)) && !step[0];
+    req.phys  = 1'b1;
+    req.row   = target;
+    req.first = (step == '0);
+    req.last  = (step == len - 1'b1) || (cut && (step != '0));
+    return req;
+  endfunction
+
+  // Copy-back home row check: zeros at step 1, read, ones at step 3, read
+  function automatic mnt_req_t home_req(logic write, phys_row_t target);
+    mnt_req_t req;
+    req       = '0;
+    req.write = write;
+    req.phys  = 1'b1;
+    req.row   = target;
+    return req;
+  endfunction
+
   // ==========================================================================
   // State
   // ==========================================================================
 
   seq_state_e state_d, state_q;
   seq_kind_e kind_q;
+  logic long_q;
   logic copy_uncorr_q;
   phys_row_t target_q;
   step_t step_d, step_q;
-  step_t rsp_index_q;
-  logic [PendW-1:0] pending_q;
+  seq_id_t id_q;
   code_t data_q;
   phys_row_t read_row_q;
+  logic read_bad_q;
   code_t mask_q;
+  logic req_valid_d, req_valid_q;
+  mnt_req_t req_d, req_q;
+  tag_t [RspLatency-1:0] tag_q;
 
   logic grant;
   logic rsp_mine;
+  tag_t rsp_tag;
+  logic rsp_current;
+  logic free_now;
 
-  assign grant    = mnt_valid_o && mnt_ready_i;
-  assign rsp_mine = mnt_rsp_valid_i && (mnt_rsp_i.src == MntRemap);
+  assign grant       = mnt_valid_o && mnt_ready_i;
+  assign rsp_mine    = mnt_rsp_valid_i && (mnt_rsp_i.src == MntRemap);
+  assign rsp_tag     = tag_q[RspLatency-1];
+  assign rsp_current = rsp_mine && (rsp_tag.kind != TagNone) && (rsp_tag.id == id_q);
+
+  // A new sequence is taken when the port is free, at the grant of the last
+  // access of the one before, or in the close cycle of the one before
+  assign free_now = (state_q == StepIdle) || (state_q == StepClose) ||
+                    (req_valid_q && req_q.last && mnt_ready_i);
+  assign taken_o  = start_i && free_now;
+  assign idle_o   = (state_q == StepIdle);
 
   // ==========================================================================
   // Request
@@ -106,133 +163,51 @@ module hf_remap_seq
   // Valid, row and flags leave from flops because the bank looks the row up
   // and arbitrates on them in the same cycle. The write data goes straight
   // to the macro and may come later in the cycle.
-  logic req_valid_d, req_valid_q;
-  mnt_req_t req_d, req_q;
-
-  function automatic mnt_req_t test_req(step_t step, phys_row_t target);
-    mnt_req_t req;
-    req       = '0;
-    req.write = !step[0];
-    req.phys  = 1'b1;
-    req.row   = target;
-    req.first = (step == '0);
-    req.last  = (step == step_t'(TestLen - 1));
-    return req;
-  endfunction
-
   always_comb begin
-    mnt_req_o       = req_q;
-    mnt_req_o.wdata = (state_q == SeqWrite) ? data_q : pattern(step_q[StepW-1:1]);
+    mnt_req_o = req_q;
+    if (state_q == StepWrite) begin
+      mnt_req_o.wdata = data_q;
+    end else if (state_q == StepHome) begin
+      mnt_req_o.wdata = step_q[1] ? PatOnes : PatZeros;
+    end else begin
+      mnt_req_o.wdata = pattern(step_q[2:1]);
+    end
   end
 
   assign mnt_valid_o = req_valid_q;
-  assign mnt_close_o = (state_q == SeqClose);
+  assign mnt_close_o = (state_q == StepClose);
 
   // ==========================================================================
-  // Control
+  // Answers
   // ==========================================================================
 
-  logic read_uncorr;
+  logic  read_uncorr;
+  code_t rsp_fail;
+  code_t mask_next;
+  logic  test_verdict;
+  logic  home_verdict;
+  logic  read_answer;
 
-  assign read_uncorr = (mnt_rsp_i.status == EccUncorr);
+  logic  read_bad_now;
+
+  assign read_uncorr  = (mnt_rsp_i.status == EccUncorr);
+  assign read_answer  = rsp_current && (rsp_tag.kind == TagRead);
+  assign read_bad_now = read_answer && read_uncorr;
+  assign test_verdict = rsp_current && (rsp_tag.kind == TagTest) &&
+                        (rsp_tag.step == step_t'(TestLen - 1));
+  assign home_verdict = rsp_current && (rsp_tag.kind == TagHome) && (rsp_tag.step == step_t'(4));
 
   always_comb begin
-    state_d     = state_q;
-    step_d      = step_q;
-    req_valid_d = req_valid_q;
-    req_d       = req_q;
-    done_o      = 1'b0;
-    commit_o    = 1'b0;
-    aborted_o   = 1'b0;
-
-    unique case (state_q)
-      SeqIdle: begin
-        if (start_i) begin
-          state_d     = SeqIssue;
-          step_d      = '0;
-          req_valid_d = 1'b1;
-          if (kind_i == SeqTest) begin
-            req_d = test_req('0, target_i);
-          end else begin
-            req_d       = '0;
-            req_d.row   = {1'b0, row_i};
-            req_d.first = 1'b1;
-            req_d.lock  = 1'b1;
-          end
-          // Only the opening request of a repair ranks above the host
-          req_d.repair = repair_i;
-        end
-      end
-      SeqIssue: begin
-        if (grant) begin
-          if (kind_q != SeqTest) begin
-            state_d     = SeqWaitRead;
-            req_valid_d = 1'b0;
-          end else if (step_q == step_t'(TestLen - 1)) begin
-            state_d     = SeqDrain;
-            req_valid_d = 1'b0;
-          end else begin
-            step_d = step_q + 1'b1;
-            req_d  = test_req(step_q + 1'b1, target_q);
-          end
-        end
-      end
-      SeqWaitRead: begin
-        // An uncorrectable word is never copied, neither into a spare nor
-        // back home, because a faulty cell in the target could turn it into
-        // a silent miscorrection. The sequence closes without a write. Before
-        // the initialization sweep the array holds no data, so a migration
-        // then copies what it read and the sweep overwrites it.
-        if (rsp_mine && read_uncorr && !((kind_q == SeqMove) && copy_uncorr_q)) begin
-          state_d = SeqClose;
-        end else if (rsp_mine) begin
-          state_d     = SeqWrite;
-          req_valid_d = 1'b1;
-          req_d       = '0;
-          req_d.write = 1'b1;
-          req_d.phys  = 1'b1;
-          req_d.row   = target_q;
-          req_d.last  = 1'b1;
-        end
-      end
-      SeqWrite: begin
-        commit_o = mnt_ready_i;
-        done_o   = mnt_ready_i;
-        if (mnt_ready_i) begin
-          state_d     = SeqDrain;
-          req_valid_d = 1'b0;
-        end
-      end
-      SeqClose: begin
-        done_o    = 1'b1;
-        aborted_o = 1'b1;
-        state_d   = SeqIdle;
-      end
-      SeqDrain: begin
-        if (kind_q == SeqTest) begin
-          if (rsp_mine && (rsp_index_q == step_t'(TestLen - 1))) begin
-            state_d = SeqJudge;
-          end
-        end else if (pending_q == '0) begin
-          state_d = SeqIdle;
-        end
-      end
-      SeqJudge: begin
-        state_d = SeqReport;
-      end
-      SeqReport: begin
-        done_o  = 1'b1;
-        state_d = SeqIdle;
-      end
-      default: state_d = SeqIdle;
-    endcase
+    rsp_fail = '0;
+    if (rsp_current && (rsp_tag.kind == TagTest) && rsp_tag.step[0] &&
+        (rsp_tag.step < step_t'(TestLen))) begin
+      rsp_fail = mnt_rsp_i.raw ^ pattern(rsp_tag.step[2:1]);
+    end else if (rsp_current && (rsp_tag.kind == TagHome) && !rsp_tag.step[0]) begin
+      rsp_fail = mnt_rsp_i.raw ^ ((rsp_tag.step == step_t'(4)) ? PatOnes : PatZeros);
+    end
   end
 
-  assign ready_o = (state_q == SeqIdle) && (pending_q == '0);
-
-  // ==========================================================================
-  // Test verdict
-  // ==========================================================================
+  assign mask_next = mask_q | rsp_fail;
 
   // Two or more failing bits, as a tree over bytes: no carry chain through
   // the 72-bit mask
@@ -242,74 +217,199 @@ module hf_remap_seq
   logic [NumBytes-1:0] byte_multi;
   logic                mask_any;
   logic                mask_multi;
-  logic fail_any_q, fail_multi_q;
 
   always_comb begin
     for (int b = 0; b < NumBytes; b++) begin
-      byte_any[b]   = (mask_q[8*b+:8] != '0);
-      byte_multi[b] = ((mask_q[8*b+:8] & (mask_q[8*b+:8] - 8'd1)) != '0);
+      byte_any[b]   = (mask_next[8*b+:8] != '0);
+      byte_multi[b] = ((mask_next[8*b+:8] & (mask_next[8*b+:8] - 8'd1)) != '0);
     end
   end
 
   assign mask_any   = (byte_any != '0);
   assign mask_multi = (byte_multi != '0) || ((byte_any & (byte_any - 1'b1)) != '0);
 
+  assign verdict_o    = test_verdict;
+  assign fail_any_o   = mask_any;
+  assign fail_multi_o = mask_multi;
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+
+  step_t test_len;
+
+  assign test_len = long_q ? step_t'(TestLongLen) : step_t'(TestLen);
+
+  always_comb begin
+    state_d     = state_q;
+    step_d      = step_q;
+    req_valid_d = req_valid_q;
+    req_d       = req_q;
+    commit_o    = 1'b0;
+    aborted_o   = 1'b0;
+
+    unique case (state_q)
+      StepTest: begin
+        if (grant && req_q.last) begin
+          state_d     = StepIdle;
+          req_valid_d = 1'b0;
+        end else if (grant) begin
+          step_d = step_q + 1'b1;
+          req_d  = test_req(step_q + 1'b1, test_len, target_q, cut_i);
+        end
+      end
+      StepRead: begin
+        if (grant && (kind_q == SeqCopy)) begin
+          state_d = StepHome;
+          step_d  = step_t'(1);
+          req_d   = home_req(1'b1, target_q);
+        end else if (grant) begin
+          state_d     = StepWait;
+          req_valid_d = 1'b0;
+        end
+      end
+      // An uncorrectable spare read stops the check at once
+      StepHome: begin
+        if (grant && (read_bad_now || read_bad_q)) begin
+          state_d     = StepClose;
+          req_valid_d = 1'b0;
+        end else if (grant && (step_q == step_t'(4))) begin
+          state_d     = StepWait;
+          req_valid_d = 1'b0;
+        end else if (grant) begin
+          step_d = step_q + 1'b1;
+          req_d  = home_req(!step_q[0], target_q);
+        end
+      end
+      // An uncorrectable word is never copied, neither into a spare nor
+      // back home, because a faulty cell in the target could turn it into
+      // a silent miscorrection. Before the initialization sweep the array
+      // holds no data, so a migration then copies what it read and the
+      // sweep overwrites it. A home row with two or more failing bits keeps
+      // the word in its spare.
+      StepWait: begin
+        if ((kind_q == SeqMove) && read_answer) begin
+          if (read_uncorr && !copy_uncorr_q) begin
+            state_d = StepClose;
+          end else begin
+            state_d     = StepWrite;
+            req_valid_d = 1'b1;
+            req_d       = '0;
+            req_d.write = 1'b1;
+            req_d.phys  = 1'b1;
+            req_d.row   = target_q;
+            req_d.last  = 1'b1;
+          end
+        end else if ((kind_q == SeqCopy) && (read_bad_now || read_bad_q)) begin
+          state_d = StepClose;
+        end else if ((kind_q == SeqCopy) && home_verdict) begin
+          if (read_bad_q || mask_multi) begin
+            state_d = StepClose;
+          end else begin
+            state_d     = StepWrite;
+            req_valid_d = 1'b1;
+            req_d       = '0;
+            req_d.write = 1'b1;
+            req_d.phys  = 1'b1;
+            req_d.row   = target_q;
+            req_d.last  = 1'b1;
+          end
+        end
+      end
+      StepWrite: begin
+        commit_o = mnt_ready_i;
+        if (mnt_ready_i) begin
+          state_d     = StepIdle;
+          req_valid_d = 1'b0;
+        end
+      end
+      StepClose: begin
+        aborted_o = 1'b1;
+        state_d   = StepIdle;
+      end
+      default: state_d = StepIdle;
+    endcase
+
+    // A sequence taken at the end of the one before follows it back to back
+    // and carries the chain flag
+    if (taken_o) begin
+      step_d      = '0;
+      req_valid_d = 1'b1;
+      if (kind_i == SeqTest) begin
+        state_d = StepTest;
+        req_d   = test_req('0, long_i ? step_t'(TestLongLen) : step_t'(TestLen), target_i, 1'b0);
+      end else begin
+        state_d     = StepRead;
+        req_d       = '0;
+        req_d.row   = {1'b0, row_i};
+        req_d.first = 1'b1;
+        req_d.lock  = 1'b1;
+      end
+      req_d.repair = repair_i;
+      req_d.chain  = repair_i && (state_q != StepIdle);
+    end
+  end
+
   // ==========================================================================
   // Registers
   // ==========================================================================
 
+  tag_t grant_tag;
+
+  always_comb begin
+    grant_tag = '{valid: grant, kind: TagNone, step: step_q, id: id_q};
+    if (grant) begin
+      unique case (state_q)
+        StepTest: grant_tag.kind = TagTest;
+        StepRead: grant_tag.kind = TagRead;
+        StepHome: grant_tag.kind = TagHome;
+        default: grant_tag.kind = TagNone;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= SeqIdle;
-      fail_any_q    <= 1'b0;
-      fail_multi_q  <= 1'b0;
+      state_q       <= StepIdle;
       req_valid_q   <= 1'b0;
       req_q         <= '0;
       kind_q        <= SeqTest;
+      long_q        <= 1'b0;
       copy_uncorr_q <= 1'b0;
       target_q      <= '0;
       step_q        <= '0;
-      rsp_index_q   <= '0;
-      pending_q     <= '0;
+      id_q          <= '0;
+      tag_q         <= '0;
       data_q        <= '0;
       read_row_q    <= '0;
+      read_bad_q    <= 1'b0;
       mask_q        <= '0;
     end else begin
-      state_q <= state_d;
-      if (state_q == SeqJudge) begin
-        fail_any_q   <= mask_any;
-        fail_multi_q <= mask_multi;
-      end
+      state_q     <= state_d;
       req_valid_q <= req_valid_d;
       req_q       <= req_d;
       step_q      <= step_d;
-      pending_q   <= pending_q + PendW'(grant) - PendW'(rsp_mine);
+      tag_q       <= {tag_q[RspLatency-2:0], grant_tag};
+      mask_q      <= mask_next;
 
-      if (start_i && ready_o) begin
-        copy_uncorr_q <= copy_uncorr_i;
-        kind_q        <= kind_i;
-        target_q      <= target_i;
-        rsp_index_q   <= '0;
-        mask_q        <= '0;
-      end
-
-      // Test reads compare the raw word with the pattern written before
-      if (rsp_mine && (kind_q == SeqTest)) begin
-        rsp_index_q <= rsp_index_q + 1'b1;
-        if (rsp_index_q[0]) begin
-          mask_q <= mask_q | (mnt_rsp_i.raw ^ pattern(rsp_index_q[StepW-1:1]));
-        end
-      end
-
-      if (rsp_mine && (state_q == SeqWaitRead)) begin
+      if (read_answer) begin
         data_q     <= mnt_rsp_i.fixed;
         read_row_q <= mnt_rsp_i.row;
+        read_bad_q <= read_uncorr;
+      end
+
+      if (taken_o) begin
+        copy_uncorr_q <= copy_uncorr_i;
+        kind_q        <= kind_i;
+        long_q        <= long_i;
+        target_q      <= target_i;
+        id_q          <= id_q + 1'b1;
+        mask_q        <= '0;
+        read_bad_q    <= 1'b0;
       end
     end
   end
 
-  assign fail_any_o        = fail_any_q;
-  assign fail_multi_o      = fail_multi_q;
   // The row left behind leaves the fault table in the step that releases
   // the lock: the old home or spare row of a migration, the freed spare of a
   // copy-back
@@ -338,26 +438,38 @@ module hf_remap_seq
     end
   end
 
+  // Locked sequences make their last access by slot 10
+  logic locked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q <= 1'b0;
+    end else if (grant && mnt_req_o.first) begin
+      locked_q <= mnt_req_o.lock;
+    end
+  end
+
   `HF_ASSERT(SeqLength_A, seq_open_q |-> seq_age_q < SeqAgeW'(MaxSeqLen))
-  `HF_ASSERT(ValidInIssue_A, mnt_valid_o == (state_q == SeqIssue || state_q == SeqWrite))
+  `HF_ASSERT(LockedLastAccess_A, seq_open_q && locked_q && grant |-> seq_age_q <= SeqAgeW'(10))
+  `HF_ASSERT(ValidInIssue_A, mnt_valid_o == (state_q inside {StepTest, StepRead, StepHome, StepWrite}))
   `HF_ASSERT(ReqHold_A, mnt_valid_o && !mnt_ready_i |=> mnt_valid_o && $stable(mnt_req_o))
-  `HF_ASSERT(StartWhenReady_A, start_i |-> ready_o)
+  `HF_ASSERT(TakenWhenFree_A, taken_o |-> start_i && free_now)
   `HF_ASSERT(
       LockOnlyToMove_A,
       mnt_valid_o && mnt_req_o.lock |-> mnt_req_o.first && !mnt_req_o.phys && !mnt_req_o.write)
   `HF_ASSERT(LogicalOnlyLocked_A, mnt_valid_o && !mnt_req_o.phys |-> mnt_req_o.lock)
   `HF_ASSERT(OwnerNoReopen_A, mnt_valid_o && mnt_req_o.first |-> !seq_open_q)
   `HF_ASSERT(CloseInSeq_A, mnt_close_o |-> seq_open_q)
-  `HF_ASSERT(PendingBound_A, pending_q <= PendW'(3))
-  `HF_ASSERT(NoStrayAnswer_A, rsp_mine |-> pending_q != '0)
+  `HF_ASSERT(ChainBackToBack_A, mnt_valid_o && mnt_req_o.chain |-> mnt_req_o.first && mnt_req_o.repair)
+  `HF_ASSERT(AnswerTagged_A, rsp_mine |-> rsp_tag.valid)
+  `HF_ASSERT(TaggedAnswered_A, rsp_tag.valid |-> rsp_mine)
   `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, mnt_close_o, fault_clr_valid_o})
 
-  `HF_COVER(CopyAborted_C, aborted_o)
-  `HF_ASSERT(
-      VerdictMatchesMask_A,
-      done_o && kind_q == SeqTest |-> fail_any_q == (mask_q != '0) && fail_multi_q == ($countones
-      (mask_q) >= 2))
-  `HF_COVER(TestFailed_C, done_o && kind_q == SeqTest && fail_any_q)
+  `HF_COVER(CopyAborted_C, aborted_o && kind_q == SeqCopy)
+  `HF_COVER(HomeCheckFailed_C, home_verdict && !read_bad_q && mask_multi)
+  `HF_COVER(TestFailed_C, verdict_o && fail_any_o)
   `HF_COVER(IssueWaits_C, mnt_valid_o && !mnt_ready_i)
+  `HF_COVER(BackToBack_C, taken_o && state_q != StepIdle)
+  `HF_COVER(TestCut_C, grant && state_q == StepTest && req_q.last && step_q < step_t'(TestLen - 1))
 
 endmodule : hf_remap_seq
