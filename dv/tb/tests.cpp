@@ -1576,17 +1576,21 @@ std::function<void()> bank_pressure(Bench& bench, int bank, uint32_t avoid_word,
 }
 
 // The word that the March tests next, from the row that takes four writes
-// in a quiet window. A word of the bank far enough ahead is returned.
+// and five reads in a quiet window, as an element does. The home-row test of
+// a remap victim reads its row only four times and is left out. A word of
+// the bank far enough ahead is returned.
 uint32_t word_ahead_of_march(Bench& bench, int bank, uint32_t distance) {
   bench.drain();
   SramLog log(bench, -1);
   bench.ticks(600);
   std::map<uint32_t, int> writes;
+  std::map<uint32_t, int> reads;
   uint32_t position = 0;
   for (const auto& access : log.accesses) {
-    if (!access.write || access.row >= kHomeRows) continue;
+    if (access.row >= kHomeRows) continue;
     uint32_t word = word_index(access.bank, access.row);
-    if (++writes[word] >= 4) position = std::max(position, word);
+    ++(access.write ? writes : reads)[word];
+    if (writes[word] >= 4 && reads[word] >= 5) position = std::max(position, word);
   }
   expect(position > 0, "no March element seen in 600 cycles");
   uint32_t word = position + distance;

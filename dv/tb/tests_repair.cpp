@@ -1319,6 +1319,270 @@ void test_repair_untested_target(Bench& bench) {
 }
 
 // ============================================================================
+// Repair chain with the CAM full
+// ============================================================================
+
+// A bank whose CAM holds 64 single-fault words with data written, and the
+// words of its lowest entries, which are its victims in order.
+struct FullBank {
+  int                   bank = 0;
+  std::vector<uint32_t> singles;
+  std::vector<uint32_t> victims;
+};
+
+FullBank full_of_singles(Bench& bench, int bank, int first_row, int victims) {
+  FullBank full;
+  full.bank    = bank;
+  full.singles = allocate(bench, bank, 64, false, first_row);
+  for (uint32_t word : full.singles) write_word(bench, word, bench.random());
+  bench.drain();
+  for (int index = 0; index < victims; ++index) {
+    CamEntry entry = read_cam_entry(bench, bank, index);
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable,
+           "entry " + std::to_string(index) + " is not a cancellable single-fault entry");
+    full.victims.push_back(word_index(bank, int(entry.row)));
+  }
+  return full;
+}
+
+// Serves a two-fault word found by a host read while reads and writes to
+// other words of its bank saturate the port. Returns the cycles from the
+// array read that found it to the spare write, and the log position of the
+// finding read.
+int64_t serve_under_traffic(Bench& bench, uint32_t target, uint64_t data, const Timing& timing,
+                            std::set<uint32_t> avoid, ArrayLog& log, std::set<uint32_t>& written,
+                            size_t& mark) {
+  int bank = RefModel::bank_of(target);
+  avoid.insert(target);
+  bool saturate = true;
+  auto pressure = [&]() {
+    if (!saturate) return;
+    while (bench.axi.reads_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (!avoid.count(word)) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
+    }
+    while (bench.axi.writes_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (avoid.count(word)) continue;
+      write_word(bench, word, bench.random(), bench.random_below(4) ? 0xFF : uint8_t(0x0F));
+      written.insert(word);
+    }
+  };
+  EveryCycle driver(bench, pressure);
+  bench.ticks(60 + int64_t(bench.random_below(40)));
+  auto probe = bench.make_read(bench.address_of(target), 0, 3, BurstIncr, 10);
+  bench.submit(probe);
+  mark = log.accesses.size();
+  wait_for(bench, [&]() { return log.spare_write(bank, {data}, mark) != nullptr; }, 4000,
+           "spare write of " + word_name(target));
+  int64_t served = log.spare_write(bank, {data}, mark)->cycle;
+  int64_t found  = probe->first_valid_cycle - 4 + timing.read_skew;
+  saturate = false;
+  bench.drain();
+  std::printf("%s: found at %lld, served at %lld\n", word_name(target).c_str(), static_cast<long long>(found),
+              static_cast<long long>(served));
+  return served - found;
+}
+
+void expect_entry(Bench& bench, int bank, int index, uint32_t state, uint32_t word, bool multi,
+                  const std::string& what) {
+  CamEntry entry = read_cam_entry(bench, bank, index);
+  expect(entry.state == state, what + ": entry " + std::to_string(index) + " in state " +
+                                   std::to_string(entry.state) + ", expected " + std::to_string(state));
+  if (state != HF_BISR_REMAP_STATE_VALID) return;
+  expect(entry.row == uint32_t(RefModel::row_of(word)), what + ": entry " + std::to_string(index) + " holds row " +
+                                                            std::to_string(entry.row) + ", expected " +
+                                                            word_name(word));
+  expect(entry.multi == multi, what + ": entry " + std::to_string(index) + " in the wrong region");
+}
+
+void expect_pointers(Bench& bench, int bank, int rc2f, int rc1f) {
+  CamEntry entry = read_cam_entry(bench, bank, 0);
+  expect(entry.rc2f == rc2f && entry.rc1f == rc1f, "RC2F " + std::to_string(entry.rc2f) + " and RC1F " +
+                                                       std::to_string(entry.rc1f) + ", expected " +
+                                                       std::to_string(rc2f) + " and " + std::to_string(rc1f));
+}
+
+// Writes of a victim's data, or of the 0x55 patterns of a full spare test,
+// to a home row from a log position on
+int home_writes(const ArrayLog& log, int bank, int row, size_t from, uint64_t data, bool& full_test) {
+  int count = 0;
+  for (size_t index = from; index < log.accesses.size(); ++index) {
+    const auto& access = log.accesses[index];
+    if (access.bank != bank || access.row != row || !access.write) continue;
+    if (access.value.data == 0x5555555555555555ULL || access.value.data == 0xAAAAAAAAAAAAAAAAULL) {
+      full_test = true;
+    }
+    Decoded read = hsiao::decode(access.value);
+    if (!is_pattern(access.value) && read.klass != EccClass::Uncorrectable && read.data == data) ++count;
+  }
+  return count;
+}
+
+// The home rows of the first three victims gain two stuck cells after the
+// victims were prepared. The retest of the pass finds them and moves them
+// to the multi region before any repair, so the multi-fault word that
+// follows cancels the fourth entry and meets the bound without a home-row
+// test on its path.
+void test_chain_victims_home_faulty(Bench& bench) {
+  quiet_start(bench);
+  int      bank = 6;
+  FullBank full = full_of_singles(bench, bank, 900, 5);
+  bench.ticks(400);
+  for (int index = 0; index < 3; ++index) {
+    int    row   = RefModel::row_of(full.victims[index]);
+    auto   bits  = two_bits(bench);
+    Code72 cells = bench.cells.peek(bank, row);
+    stick(bench, bank, row, bits.first, !cells.bit(bits.first));
+    stick(bench, bank, row, bits.second, cells.bit(bits.second));
+  }
+
+  // a pass start marks the victims for a retest of their home rows
+  ArrayLog log(bench);
+  bench.set_march(true, kMarchInterval);
+  bench.ticks(3000);
+  for (int index = 0; index < 3; ++index) {
+    expect_entry(bench, bank, index, HF_BISR_REMAP_STATE_VALID, full.victims[index], true,
+                 "before the repair, victim with a faulty home row");
+  }
+  for (int index = 3; index < 5; ++index) {
+    expect_entry(bench, bank, index, HF_BISR_REMAP_STATE_VALID, full.victims[index], false,
+                 "before the repair, victim with a good home row");
+  }
+  expect_pointers(bench, bank, 3, 2);
+
+  uint64_t data   = 0;
+  uint32_t target = prepare_two_fault(bench, word_index(bank, 2500), data);
+  Timing   timing = calibrate(bench, word_index(bank, 3950));
+  std::set<uint32_t> avoid(full.singles.begin(), full.singles.end());
+  avoid.insert(word_index(bank, 3950));
+  std::set<uint32_t> written;
+  size_t  mark    = 0;
+  int64_t latency = serve_under_traffic(bench, target, data, timing, avoid, log, written, mark);
+  metric("chain_victims_home_faulty_cycles", double(latency));
+  expect(latency <= kRepairBound, "multi-fault word served " + std::to_string(latency) + " cycles after its read");
+
+  // no victim home row was tested or written on the path but the one cancelled
+  for (int index = 0; index < 3; ++index) {
+    int row = RefModel::row_of(full.victims[index]);
+    for (size_t position = mark; position < log.accesses.size(); ++position) {
+      const auto& access = log.accesses[position];
+      expect(access.bank != bank || access.row != row,
+             "home row of failed victim " + std::to_string(index) + " accessed on the repair path");
+    }
+    bool   full_test = false;
+    uint64_t victim_data = bench.model.word(full.victims[index]).data;
+    expect(home_writes(log, bank, row, 0, victim_data, full_test) == 0,
+           "failed victim " + std::to_string(index) + " copied to its home row");
+  }
+  bool full_test = false;
+  home_writes(log, bank, RefModel::row_of(full.victims[3]), mark, 0, full_test);
+  expect(!full_test, "prepared victim given a full home-row test on the repair path");
+
+  bench.set_march(false, kMarchInterval);
+  bench.ticks(200);
+  for (int index = 0; index < 3; ++index) {
+    expect_entry(bench, bank, index, HF_BISR_REMAP_STATE_VALID, full.victims[index], true, "after the repair");
+  }
+  expect_entry(bench, bank, 3, HF_BISR_REMAP_STATE_VALID, target, true, "after the repair, cancelled entry");
+  expect_entry(bench, bank, 4, HF_BISR_REMAP_STATE_VALID, full.victims[4], false, "after the repair");
+  expect(mapped_entry_of(bench, full.victims[3]) < 0, word_name(full.victims[3]) + " still mapped");
+  expect_pointers(bench, bank, 4, 3);
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  bench.read_back(full.singles);
+  bench.read_back({target});
+  bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+}
+
+// The spare of the first victim holds a stuck cell that agrees with its
+// word, so the copy-back is clean and the test of the freed spare fails. The
+// spare is retired and the chain goes on with the second prepared victim.
+void test_chain_freed_spare_faulty(Bench& bench) {
+  quiet_start(bench);
+  int      bank = 2;
+  FullBank full = full_of_singles(bench, bank, 1400, 2);
+  bench.ticks(400);
+  Code72 spare = bench.cells.peek(bank, kHomeRows);
+  int    bit   = int(bench.random_below(72));
+  stick(bench, bank, kHomeRows, bit, spare.bit(bit));
+
+  uint64_t data   = 0;
+  uint32_t target = prepare_two_fault(bench, word_index(bank, 333), data);
+  Timing   timing = calibrate(bench, word_index(bank, 3950));
+  std::set<uint32_t> avoid(full.singles.begin(), full.singles.end());
+  avoid.insert(word_index(bank, 3950));
+  std::set<uint32_t> written;
+  ArrayLog log(bench);
+  size_t   mark    = 0;
+  int64_t  latency = serve_under_traffic(bench, target, data, timing, avoid, log, written, mark);
+  metric("chain_freed_spare_faulty_cycles", double(latency));
+  expect(latency <= kRepairBound, "multi-fault word served " + std::to_string(latency) + " cycles after its read");
+
+  bool full_test = false;
+  home_writes(log, bank, RefModel::row_of(full.victims[1]), mark, 0, full_test);
+  expect(!full_test, "second victim given a full home-row test on the repair path");
+  bench.ticks(200);
+  expect_entry(bench, bank, 0, HF_BISR_REMAP_STATE_RETIRED, 0, false, "after the repair, failed freed spare");
+  expect_entry(bench, bank, 1, HF_BISR_REMAP_STATE_VALID, target, true, "after the repair, second victim");
+  expect(mapped_entry_of(bench, full.victims[0]) < 0, word_name(full.victims[0]) + " still mapped");
+  expect(mapped_entry_of(bench, full.victims[1]) < 0, word_name(full.victims[1]) + " still mapped");
+  expect_pointers(bench, bank, 2, 1);
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  bench.read_back(full.singles);
+  bench.read_back({target});
+  bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+}
+
+// The spare of the first victim holds a stuck cell and a soft flip, so the
+// copy-back read is uncorrectable. Nothing is written home, the victim joins
+// the multi region, and the chain goes on with the second prepared victim.
+void test_chain_copy_uncorrectable(Bench& bench) {
+  quiet_start(bench);
+  int      bank = 7;
+  FullBank full = full_of_singles(bench, bank, 1700, 2);
+  bench.ticks(400);
+  Code72 spare = bench.cells.peek(bank, kHomeRows);
+  stick(bench, bank, kHomeRows, 20, !spare.bit(20));
+  bench.cells.flip(bank, kHomeRows, 45);
+  bench.model.note_soft_errors(full.victims[0], 1);
+
+  uint64_t data   = 0;
+  uint32_t target = prepare_two_fault(bench, word_index(bank, 777), data);
+  Timing   timing = calibrate(bench, word_index(bank, 3950));
+  std::set<uint32_t> avoid(full.singles.begin(), full.singles.end());
+  avoid.insert(word_index(bank, 3950));
+  std::set<uint32_t> written;
+  ArrayLog log(bench);
+  size_t   mark    = 0;
+  int64_t  latency = serve_under_traffic(bench, target, data, timing, avoid, log, written, mark);
+  metric("chain_copy_uncorrectable_cycles", double(latency));
+  expect(latency <= kRepairBound, "multi-fault word served " + std::to_string(latency) + " cycles after its read");
+
+  bool full_test = false;
+  for (const auto& access : log.of_row(bank, RefModel::row_of(full.victims[0]))) {
+    expect(!access.write || is_pattern(access.value), "uncorrectable spare word copied to the home row");
+  }
+  home_writes(log, bank, RefModel::row_of(full.victims[1]), mark, 0, full_test);
+  expect(!full_test, "second victim given a full home-row test on the repair path");
+  bench.ticks(200);
+  expect_entry(bench, bank, 0, HF_BISR_REMAP_STATE_VALID, full.victims[0], true, "after the repair, first victim");
+  expect_entry(bench, bank, 1, HF_BISR_REMAP_STATE_VALID, target, true, "after the repair, second victim");
+  expect(mapped_entry_of(bench, full.victims[1]) < 0, word_name(full.victims[1]) + " still mapped");
+  expect_pointers(bench, bank, 2, 1);
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+
+  // the victim stays flagged until a full write, never silently wrong
+  uint64_t errors = bench.axi.r_errors;
+  bench.read_back({full.victims[0]});
+  expect(bench.axi.r_errors > errors, "victim with an uncorrectable spare read without a flag");
+  write_word(bench, full.victims[0], bench.random());
+  bench.drain();
+  bench.read_back(full.singles);
+  bench.read_back({target});
+  bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -1328,6 +1592,9 @@ const NamedCase kCases[] = {
     {"intake_flood",            100000, test_intake_flood},
     {"march_reports_busy",      100000, test_march_reports_busy},
     {"repair_untested_target",  200000, test_repair_untested_target},
+    {"chain_victims_home_faulty", 200000, test_chain_victims_home_faulty},
+    {"chain_freed_spare_faulty",  200000, test_chain_freed_spare_faulty},
+    {"chain_copy_uncorrectable",  200000, test_chain_copy_uncorrectable},
 };
 
 }  // namespace
