@@ -461,14 +461,16 @@ that mode.
 
 The hf_remap of each bank holds 64 entries. Entry i owns spare row
 4,096 + i and is free, valid (logical row, class and a cancellable flag) or
-retired, and a free entry also carries a tested flag. RC2F is the next index
-for a multi-fault word, counting up from 0, and RC1F the next index for a
-single-fault word, counting down from 63, following "Reliability of
-ECC-Based Memory Architectures with Online Self-Repair Capabilities",
-section "Remap CAM Strategy". Both are signed 8-bit values, so RC2F reaches 64
-and RC1F -1. Valid multi-fault entries lie below RC2F and valid single-fault
-entries above RC1F, and the CAM is full when RC2F exceeds RC1F. Allocation
-skips retired entries and moves the pointer past them.
+retired. A free entry also carries a tested flag, and a valid single-fault
+entry a prepared flag, set while its home row has passed the spare test
+(section 6.3). RC2F is the next index for a multi-fault word, counting up
+from 0, and RC1F the next index for a single-fault word, counting down from
+63, following "Reliability of ECC-Based Memory Architectures with Online
+Self-Repair Capabilities", section "Remap CAM Strategy". Both are signed
+8-bit values, so RC2F reaches 64 and RC1F -1. Valid multi-fault entries lie
+below RC2F and valid single-fault entries above RC1F, and the CAM is full
+when RC2F exceeds RC1F. Allocation skips retired entries and moves the
+pointer past them.
 
 Each of the six lookup ports compares its row with every valid entry (one
 12-bit compare per entry and port, the valid decode shared) and returns one
@@ -479,6 +481,12 @@ row that already has a valid entry is reported as ignored unless it is a
 re-home. A read-out port gives one entry (registered), both pointers and a
 16-bit change counter for hf_regs.
 
+Registered selectors beside the entries name the two lowest cancellable
+single-fault entries (the first and second victim), the lowest single-fault
+entry when it is not cancellable, and the next free spare due for its retest.
+The command row is searched from the command port in the cycle the command
+is taken, so the decision follows in the next cycle.
+
 6.2 Sequences
 =============
 
@@ -486,39 +494,41 @@ hf_remap takes one command at a time from hf_diag (row, class, re-home) and
 reports its outcome (repaired, unrepaired or ignored, with the entry). Its
 sequences run on ``MntRemap`` with the request fields held in flops. Each
 lasts at most 12 cycles and takes the lock only where it moves data. The
-table below lists them.
+table below lists them, with slot 0 the cycle of the first access.
 
 +------------------+--------------------------------------------------------------------+
 | Sequence         | Steps                                                              |
 +==================+====================================================================+
 | Spare test       | Eight raw accesses on an unused row: write zeros, read, write      |
 |                  | ones, read, write the ``0x55`` pattern, read, write its            |
-|                  | complement, read. Any mismatch retires the entry.                  |
+|                  | complement, read. On the repair path three more reads follow, so   |
+|                  | the last access (slot 10) meets the answer of the last compare     |
+|                  | read and the next sequence follows at once. Any mismatch retires a |
+|                  | spare, and two or more failing bits fail a home row.               |
 +------------------+--------------------------------------------------------------------+
 | Migration        | Lock the word, read it through the lookup and the fault table,     |
-|                  | write a tested spare, set the entry valid in the cycle the spare   |
-|                  | write passes L, clear the old row's fault-table entry and release. |
-|                  | If the read is uncorrectable, release without writing and report   |
-|                  | the word as not copied.                                            |
+|                  | write a tested spare at slot 4, set the entry valid in the cycle   |
+|                  | the spare write passes L, clear the old row's fault-table entry    |
+|                  | and release. If the read is uncorrectable, close without writing   |
+|                  | and report the word as not copied.                                 |
 +------------------+--------------------------------------------------------------------+
-| Cancellation     | The victim is the valid entry with the lowest index above RC1F.    |
-|                  | Spare-test its home row, then lock the word, read the spare, write |
-|                  | the home row, free the entry with RC1F moved to it, clear the      |
-|                  | spare's fault-table entry and release. The freed spare is tested   |
-|                  | before reuse.                                                      |
+| Copy-back        | Lock the victim's word and read its spare at slot 0, write zeros   |
+|                  | to its home row at slot 1 and read them at slot 2, write ones at   |
+|                  | slot 3 and read them at slot 4, then write the word home at slot 8 |
+|                  | and free the entry in that cycle. The sequence closes without the  |
+|                  | home write when the spare read is uncorrectable (at slot 4) or     |
+|                  | the two home reads show two or more failing bits (at slot 8).      |
 +------------------+--------------------------------------------------------------------+
 | Re-home          | Migrate from the old spare to a tested spare of the new class, and |
 |                  | in one cycle set the new entry valid and retire the old one.       |
 +------------------+--------------------------------------------------------------------+
 
-A victim is skipped, and joins the multi-fault region with RC1F set to it and
-RC2F to it plus one, in three cases: its home row shows two or more failing
-bits in the test, its entry is not cancellable, or the spare read of the
-copy-back is uncorrectable. In the last case nothing is written, the mapping
-stays and the sequence ends by the close input (design rule, S-2). The next
-victim is then tried. A multi-fault word with no victim left is reported
-unrepaired and keeps its fault-table entry. A single-fault command that finds
-no free entry is reported unrepaired too, and hf_diag leaves the word to ECC.
+The zeros and ones of the copy-back catch a stuck cell that appeared in the
+home row after the victim was prepared. Transition and coupling faults that
+appeared since are left to the next retest (section 6.3). A multi-fault word
+with no victim left is reported unrepaired and keeps its fault-table entry.
+A single-fault command that finds no free entry is reported unrepaired too,
+and hf_diag leaves the word to ECC.
 
 The plan's migration copied the raw word when its read was uncorrectable, so
 that the error stayed flagged. The protocol models showed three ways that
@@ -535,12 +545,23 @@ decisions 2 and 6 fix how the pointers move.
 
 The sequencer keeps the free entry at each pointer tested, starting a test as
 soon as an allocation or a retirement moves a pointer onto an untested
-entry. These tests are not paced. A pass start from hf_tmarch marks every
-free spare for a retest, and the retests are started at most one per 1,024
-cycles, so 64 of them take 65,536 cycles, well inside the shortest pass of
-about 1.05 million cycles. Background tests carry ``repair`` clear and run at
-priority 5, while the test of an untested target inside a repair carries it,
-because it lies on the 256-cycle path. The input ``hold_i`` keeps new
+entry. It also keeps the first and second victim prepared: their home rows
+get the spare test as soon as either victim changes (a new single-fault
+entry, a cancellation, a retirement, an entry made not cancellable). A home
+row with two or more failing bits makes its entry not cancellable, and while
+no entry is free the lowest single-fault entry that is not cancellable joins
+the multi-fault region at once, with RC1F set to it and RC2F to it plus one.
+All of this runs off the repair path, and the next victim is prepared in
+turn.
+
+A pass start from hf_tmarch marks every free spare and every single-fault
+entry for a retest. The two victims are retested at once, and their earlier
+result stands until the new one is in. The free spares are retested at most
+one per 1,024 cycles, so 64 of them take 65,536 cycles, well inside the
+shortest pass of about 1.05 million cycles. Every test off the repair path
+carries ``repair`` clear and runs at the priority of other maintenance. A
+command that arrives during one of them ends it at its next access with
+``last`` set, and its result is dropped. The input ``hold_i`` keeps new
 sequences from starting while the boot March tests the spare rows.
 
 6.4 Faults in a spare
@@ -553,6 +574,60 @@ error cannot use up the spares of a bank one re-home at a time. The plan
 also accepted a scrub verify read as proof, and the protocol models showed a
 soft flip that lands between the write-back and the verify read retiring a
 spare with no faulty cell (case 5, decision 3).
+
+6.5 Repair chain
+================
+
+A repair runs as one chain of sequences on ``MntRemap``. With a tested free
+spare at the pointer of its class the chain is the migration alone. With the
+CAM full it is the copy-back of the first victim, the test of the freed
+spare, and the migration into it. The first sequence sets ``repair`` on its
+first request. Each later one sets ``chain`` (and ``repair``) and is offered
+from the cycle after the last access, or the close, of the one before. The
+cancellation frees the victim with both pointers moved to its entry, and the
+migration then takes it from RC2F. Single-fault entries below the victim,
+which are all not cancellable, join the multi-fault region in the same
+cycle.
+
+One failure on the path is absorbed by the second prepared victim. A freed
+spare that fails its test is retired, and a copy-back that closes without its
+home write leaves its victim in the multi-fault region (RC1F set to it and
+RC2F to it plus one). Either way the copy-back of the second victim follows
+back to back. A victim that a home-row report made not cancellable during
+its copy-back is kept in its spare the same way. A further failure, or a
+victim that was not prepared, takes the decision again, with the home-row
+test of the next victim on the path.
+
+The table below gives the exact figure of each part of the repair budget
+that the remap owns, with the assertion that checks it. The arbiter's gap
+between two sequences of one chain is counted at 2 cycles, the bound that
+the arbiter keeps for a request with ``chain`` set.
+
++---------------------------------------------+----------+------------------------------+
+| Part                                        | Cycles   | Assertion                    |
++=============================================+==========+==============================+
+| command accepted to the first request of    | 2        | ``RemapOfferBound_A``        |
+| the chain offered                           |          |                              |
++---------------------------------------------+----------+------------------------------+
+| first access of the chain to the spare      | 28       | ``ChainLength_A``            |
+| write of the migration: copy-back through   |          |                              |
+| its home write (9), gap (2), test (11), gap |          |                              |
+| (2), migration up to its spare write (4)    |          |                              |
++---------------------------------------------+----------+------------------------------+
+| one failure on the path: a further          | 24       | ``ChainLength_A``            |
+| copy-back (9), gap (2), test (11), gap (2)  |          |                              |
++---------------------------------------------+----------+------------------------------+
+
+The acceptance figure counts the decision cycle and the cycle in which the
+request register loads. It grows by one cycle when a home-row report or a
+table change lands in the cycle of acceptance, and by one cycle per retired
+entry that a pointer still steps past while a free entry exists. A
+background test whose first request still waits for its grant when the
+command arrives holds the port until the arbiter grants it, because a
+request once offered is held. ``RemapOfferBound_A`` counts these cycles
+apart. The failure figure is the worst of the three cases: a freed spare
+that fails (24), a copy-back whose home reads fail (11) and a copy-back whose
+spare read is uncorrectable (7).
 
 --------
 7 Test

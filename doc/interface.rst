@@ -612,6 +612,11 @@ through the read-out of section 9.
 * The free entry at each pointer is tested ahead of need. Every other free
   spare is tested again once per transparent pass, at most one such test per
   1,024 cycles in each bank.
+* The home rows of the two lowest cancellable single-fault entries (the
+  victims) are given the spare test ahead of need, again whenever either
+  victim changes and once per transparent pass. A victim whose home row
+  shows two or more failing bits is made not cancellable, and while no entry
+  is free it joins the multi-fault region before any repair needs it.
 
 The table below gives the three repair sequences as seen from outside.
 
@@ -626,14 +631,20 @@ The table below gives the three repair sequences as seen from outside.
 |                  | taken.                                                                 |
 +------------------+------------------------------------------------------------------------+
 | Cancellation     | Used when a multi-fault word needs an entry and the CAM is full. The   |
-|                  | victim is the valid single-fault entry with the lowest index above     |
-|                  | RC1F. Its home row is first given the spare test. The victim is        |
-|                  | skipped when its home row shows two or more failing bits, when its     |
-|                  | entry is not cancellable, or when its spare reads uncorrectable        |
-|                  | (nothing is written then). A skipped victim joins the multi-fault      |
-|                  | region, with RC1F set to its index and RC2F to its index plus one, and |
-|                  | the next victim is tried. Otherwise the word is copied back to its     |
-|                  | home row, the entry is freed and RC1F moves up to it.                  |
+|                  | victim is the cancellable single-fault entry with the lowest index,    |
+|                  | whose home row has passed the spare test ahead of need. The victim's   |
+|                  | word is locked, its home row is written and read with zeros and with   |
+|                  | ones, and the word is copied back to its home row. The entry is freed  |
+|                  | at the end of the cycle of that write, with RC2F and RC1F set to it,   |
+|                  | and any single-fault entry below it, none of them cancellable, joins   |
+|                  | the multi-fault region. The freed spare is then tested and the word    |
+|                  | migrated into it, back to back. The victim is skipped when its spare   |
+|                  | reads uncorrectable or its home row shows two or more failing bits     |
+|                  | (nothing is written home then), or when its entry was made not         |
+|                  | cancellable. A skipped victim joins the multi-fault region, with RC1F  |
+|                  | set to its index and RC2F to its index plus one. A freed spare that    |
+|                  | fails its test is retired. Either way the second victim is cancelled   |
+|                  | next.                                                                  |
 +------------------+------------------------------------------------------------------------+
 | Re-home          | Used when hard bits are proven in the spare of a mapped word. The word |
 |                  | migrates to another tested spare of the class it now has, and the new  |
