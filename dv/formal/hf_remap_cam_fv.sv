@@ -43,35 +43,35 @@ module hf_remap_cam_fv
   // Table
   // ==========================================================================
 
-  remap_hit_t    [NumLookup-1:0] lookup;
-  logic                          search_hit;
-  spare_t                        search_index;
-  logic                          search_cancellable;
-  ptr_t                          rc2f;
-  ptr_t                          rc1f;
-  logic                          full;
-  logic                          no_free;
-  logic                          settled;
-  logic                          rc2f_tested;
-  logic                          rc1f_tested;
-  logic                          stale;
-  logic                          victim_found;
-  spare_t                        victim_index;
-  row_t                          victim_row;
-  logic                          victim2_found;
-  spare_t                        victim2_index;
-  row_t                          victim2_row;
-  logic                          skip_found;
-  spare_t                        skip_index;
+  remap_hit_t    [ NumLookup-1:0] lookup;
+  logic                           search_hit;
+  spare_t                         search_index;
+  logic                           search_cancellable;
+  ptr_t                           rc2f;
+  ptr_t                           rc1f;
+  logic                           full;
+  logic                           no_free;
+  logic                           settled;
+  logic                           rc2f_tested;
+  logic                           rc1f_tested;
+  logic                           stale;
+  logic                           victim_found;
+  spare_t                         victim_index;
+  row_t                           victim_row;
+  logic                           victim2_found;
+  spare_t                         victim2_index;
+  row_t                           victim2_row;
+  logic                           skip_found;
+  spare_t                         skip_index;
   logic          [NumEntries-1:0] cancellable;
   logic          [NumEntries-1:0] home_ok;
   logic          [NumEntries-1:0] home_due;
-  logic                          due_found;
-  spare_t                        due_index;
-  logic                          home_multi_valid;
-  row_t                          home_multi_row;
-  remap_entry_t                  table_entry;
-  change_count_t                 change_count;
+  logic                           due_found;
+  spare_t                         due_index;
+  logic                           home_multi_valid;
+  row_t                           home_multi_row;
+  remap_entry_t                   table_entry;
+  change_count_t                  change_count;
 
   hf_remap_cam #(
       .NumLookup (NumLookup),
@@ -143,7 +143,10 @@ module hf_remap_cam_fv
       SkipBelow_R :
       cover (fire_i && (cmd_i.op == CamFree) && (u_cam.single_vec != u_cam.cancel_vec));
       Prepared_R : cover (home_ok != '0);
-      HomeFail_R : cover (fire_i && (cmd_i.op == CamHomeFail) && cancellable[cmd_i.index[$clog2(NumEntries)-1:0]]);
+      HomeFail_R :
+      cover (fire_i && (cmd_i.op == CamHomeFail) && cancellable[cmd_i.index[$clog2(
+          NumEntries
+      )-1:0]]);
       Rehome_R : cover (fire_i && (cmd_i.op == CamValid) && cmd_i.old_valid);
       StepRetired_R : cover (!settled && (cmd_i.op == CamNone));
       LookupHit_R : cover (lookup[0].hit && lookup[1].hit);

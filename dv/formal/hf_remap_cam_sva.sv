@@ -111,8 +111,7 @@ module hf_remap_cam_sva
   assign cancel_broken = ((cmd_i.op == CamFree) || (cmd_i.op == CamSkip)) &&
                          (!op_index_single || !no_free || victim_not_lowest ||
                           ((cmd_i.op == CamFree) && !op_index_cancellable));
-  assign home_broken = ((cmd_i.op == CamHomePass) || (cmd_i.op == CamHomeFail)) &&
-                       !op_index_single;
+  assign home_broken = ((cmd_i.op == CamHomePass) || (cmd_i.op == CamHomeFail)) && !op_index_single;
   assign contract_broken = fire_i && (index_out_of_range || op_undefined || valid_broken ||
                                       cancel_broken || home_broken);
 

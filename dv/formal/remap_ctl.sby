@@ -13,7 +13,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_remap_fv -G NumEntries=8 hf_pkg.sv hf_remap_pkg.sv hf_remap_cam.sv hf_remap_seq.sv hf_remap.sv hf_remap_cam_sva.sv hf_remap_sva.sv hf_remap_fv.sv

@@ -96,39 +96,39 @@ module hf_remap
   // Table
   // ==========================================================================
 
-  cam_cmd_t cam_cmd;
-  logic     cam_fire;
-  logic     search_hit;
-  spare_t   search_index;
-  logic     search_cancellable;
-  ptr_t     rc2f;
-  ptr_t     rc1f;
-  logic     full;
-  logic     no_free;
-  logic     settled;
-  logic     rc2f_tested;
-  logic     rc1f_tested;
-  logic     stale;
-  logic     victim_found;
-  spare_t   victim_index;
-  row_t     victim_row;
-  logic     victim2_found;
-  spare_t   victim2_index;
-  row_t     victim2_row;
-  logic     skip_found;
-  spare_t   skip_index;
-  logic     due_found;
-  spare_t   due_index;
-  logic     home_multi_valid;
-  row_t     home_multi_row;
+  cam_cmd_t                  cam_cmd;
+  logic                      cam_fire;
+  logic                      search_hit;
+  spare_t                    search_index;
+  logic                      search_cancellable;
+  ptr_t                      rc2f;
+  ptr_t                      rc1f;
+  logic                      full;
+  logic                      no_free;
+  logic                      settled;
+  logic                      rc2f_tested;
+  logic                      rc1f_tested;
+  logic                      stale;
+  logic                      victim_found;
+  spare_t                    victim_index;
+  row_t                      victim_row;
+  logic                      victim2_found;
+  spare_t                    victim2_index;
+  row_t                      victim2_row;
+  logic                      skip_found;
+  spare_t                    skip_index;
+  logic                      due_found;
+  spare_t                    due_index;
+  logic                      home_multi_valid;
+  row_t                      home_multi_row;
 
-  logic [NumEntries-1:0] cancellable_vec;
-  logic [NumEntries-1:0] home_ok_vec;
-  logic [NumEntries-1:0] home_due_vec;
+  logic     [NumEntries-1:0] cancellable_vec;
+  logic     [NumEntries-1:0] home_ok_vec;
+  logic     [NumEntries-1:0] home_due_vec;
 
-  rep_req_t cmd_q;
-  logic     cmd_valid_q;
-  row_t     search_row;
+  rep_req_t                  cmd_q;
+  logic                      cmd_valid_q;
+  row_t                      search_row;
 
   // The command row is searched from the port in the cycle it is taken, so
   // the decision can follow in the next cycle
@@ -281,14 +281,14 @@ module hf_remap
   assign target_tested = cmd_q.multi ? rc2f_tested : rc1f_tested;
 
   // The second victim held for the chain, while it is still cancellable
-  assign next_usable   = next_valid_q && cancellable_vec[next_index_q];
+  assign next_usable = next_valid_q && cancellable_vec[next_index_q];
   assign next_prepared = next_usable && home_ok_vec[next_index_q];
 
   assign rep_ready_o = rst_ni && !cmd_valid_q;
 
   // Victim for the chain after an on-path failure: the second victim,
   // copied back at once when prepared and tested first otherwise
-  function automatic plan_t next_victim_plan(logic usable, logic prepared, spare_t index, row_t row);
+  function automatic plan_t victim_plan(logic usable, logic prepared, spare_t index, row_t row);
     plan_t next;
     next = '{
         go: usable,
@@ -310,33 +310,33 @@ module hf_remap
   // ==========================================================================
 
   always_comb begin
-    state_d           = state_q;
-    cmd_valid_d       = cmd_valid_q;
-    cmd_d             = cmd_q;
-    no_cancel_d       = no_cancel_q || home_multi_cmd;
-    index_d           = index_q;
-    victim_row_d      = victim_row_q;
-    next_valid_d      = next_valid_q;
-    next_index_d      = next_index_q;
-    next_row_d        = next_row_q;
-    old_valid_d       = old_valid_q;
-    old_index_d       = old_index_q;
+    state_d = state_q;
+    cmd_valid_d = cmd_valid_q;
+    cmd_d = cmd_q;
+    no_cancel_d = no_cancel_q || home_multi_cmd;
+    index_d = index_q;
+    victim_row_d = victim_row_q;
+    next_valid_d = next_valid_q;
+    next_index_d = next_index_q;
+    next_row_d = next_row_q;
+    old_valid_d = old_valid_q;
+    old_index_d = old_index_q;
     old_cancellable_d = old_cancellable_q;
-    bg_home_d         = bg_home_q;
-    go_d              = go_q;
-    done_d            = done_q;
-    gap_d             = gap_done ? gap_q : gap_q + 1'b1;
-    cam_cmd           = '0;
-    cam_fire          = 1'b0;
-    plan              = '0;
-    failure           = 1'b0;
-    seq_start         = 1'b0;
-    seq_kind          = SeqTest;
-    seq_repair        = 1'b1;
-    seq_long          = 1'b0;
-    seq_cut           = 1'b0;
-    seq_row           = cmd_q.row;
-    seq_target        = '0;
+    bg_home_d = bg_home_q;
+    go_d = go_q;
+    done_d = done_q;
+    gap_d = gap_done ? gap_q : gap_q + 1'b1;
+    cam_cmd = '0;
+    cam_fire = 1'b0;
+    plan = '0;
+    failure = 1'b0;
+    seq_start = 1'b0;
+    seq_kind = SeqTest;
+    seq_repair = 1'b1;
+    seq_long = 1'b0;
+    seq_cut = 1'b0;
+    seq_row = cmd_q.row;
+    seq_target = '0;
 
     // A test off the repair path ends at its next access once a command waits
     seq_cut = (state_q == CtlDecide) || (state_q == CtlGo) || ((state_q == CtlBgTest) && accept);
@@ -443,7 +443,7 @@ module hf_remap
             cam_cmd.index = victim_index;
             cam_fire      = 1'b1;
           end else begin
-            plan = next_victim_plan(1'b1, home_ok_vec[victim_index], victim_index, victim_row);
+            plan = victim_plan(1'b1, home_ok_vec[victim_index], victim_index, victim_row);
           end
         end
       end
@@ -479,13 +479,13 @@ module hf_remap
           cam_cmd.index = index_q;
           cam_fire      = 1'b1;
           if (seq_fail_multi) begin
-            cam_cmd.op = CamSkip;
-            failure    = 1'b1;
-            plan       = next_victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
+            cam_cmd.op   = CamSkip;
+            failure      = 1'b1;
+            plan         = victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
             next_valid_d = 1'b0;
           end else begin
             cam_cmd.op = CamHomePass;
-            plan = next_victim_plan(1'b1, 1'b1, index_q, victim_row_q);
+            plan = victim_plan(1'b1, 1'b1, index_q, victim_row_q);
           end
         end
       end
@@ -509,7 +509,7 @@ module hf_remap
           };
         end else if (cam_fire) begin
           failure      = 1'b1;
-          plan         = next_victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
+          plan         = victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
           next_valid_d = 1'b0;
         end
       end
@@ -523,7 +523,7 @@ module hf_remap
           if (seq_fail_any) begin
             cam_cmd.op   = CamTestFail;
             failure      = 1'b1;
-            plan         = next_victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
+            plan         = victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
             next_valid_d = 1'b0;
           end else begin
             cam_cmd.op = CamTestPass;
@@ -659,8 +659,7 @@ module hf_remap
   `HF_ASSERT(CommitOnWrite_A, seq_commit |-> mnt_valid_o && mnt_ready_i && mnt_req_o.write)
   `HF_ASSERT(HoldStopsStart_A, hold_i |-> !seq_taken)
   `HF_ASSERT(NotReadyInReset_A, !rst_ni |-> !rep_ready_o)
-  `HF_ASSERT(BackgroundNotRepair_A,
-             seq_taken && (state_q == CtlIdle) |-> !seq_repair && !seq_long)
+  `HF_ASSERT(BackgroundNotRepair_A, seq_taken && (state_q == CtlIdle) |-> !seq_repair && !seq_long)
   `HF_ASSERT(RepairStartsOnCommand_A, seq_taken && seq_repair |-> cmd_valid_q)
   `HF_ASSERT_KNOWN(RepReadyKnown_A, {rep_ready_o, rep_done_valid_o})
   `HF_ASSERT_KNOWN(DoneKnown_A, rep_done_valid_o ? rep_done_o : '0)
@@ -718,7 +717,7 @@ module hf_remap
   logic [ChainW-1:0] chain_age_q;
   logic [ChainW-1:0] chain_excess_q;
   logic [ChainW-1:0] link_wait_q;
-  logic [FailW-1:0]  chain_fail_q;
+  logic [ FailW-1:0] chain_fail_q;
   logic              chain_off_q;
   logic              chain_start;
   logic              chain_end;
@@ -727,9 +726,9 @@ module hf_remap
 
   assign chain_start = mnt_valid_o && mnt_ready_i && mnt_req_o.first && mnt_req_o.repair &&
                        !chain_open_q;
-  assign chain_end   = (state_q == CtlMove) && (seq_commit || seq_aborted);
-  assign chain_off   = (state_q == CtlHomeTest) || (chain_open_q && (state_q == CtlDecide));
-  assign link_waits  = mnt_valid_o && mnt_req_o.chain && !mnt_ready_i;
+  assign chain_end = (state_q == CtlMove) && (seq_commit || seq_aborted);
+  assign chain_off = (state_q == CtlHomeTest) || (chain_open_q && (state_q == CtlDecide));
+  assign link_waits = mnt_valid_o && mnt_req_o.chain && !mnt_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -762,9 +761,9 @@ module hf_remap
   assign chain_bound = (ChainW + FailW + 1)'(ChainBase) +
                        (ChainW + FailW + 1)'(chain_fail_q) * (ChainW + FailW + 1)'(ChainFailure);
 
-  `HF_ASSERT(ChainLength_A,
-             chain_open_q && chain_end && seq_commit && !chain_off_q |->
-             (ChainW + FailW + 1)'(chain_age_q - chain_excess_q) <= chain_bound)
+  `HF_ASSERT(
+      ChainLength_A,
+      chain_open_q && chain_end && seq_commit && !chain_off_q |-> (ChainW + FailW + 1)'(chain_age_q - chain_excess_q) <= chain_bound)
 
   `HF_COVER(Cancel_C, state_q == CtlCopy && seq_commit)
   `HF_COVER(VictimSkipped_C, cam_fire && cam_cmd.op == CamSkip)

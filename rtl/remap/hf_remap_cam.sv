@@ -368,7 +368,7 @@ module hf_remap_cam
   spare_t victim_index_d, victim_index_q;
   logic victim2_found_d, victim2_found_q;
   spare_t victim2_index_d, victim2_index_q;
-  logic lowest_found;
+  logic   lowest_found;
   spare_t lowest_index;
   logic skip_found_d, skip_found_q;
   spare_t skip_index_d, skip_index_q;
@@ -419,8 +419,8 @@ module hf_remap_cam
     end
   end
 
-  assign skip_found_d = lowest_found && !entry_q[entry_index_t'(lowest_index)].cancellable;
-  assign skip_index_d = lowest_index;
+  assign skip_found_d         = lowest_found && !entry_q[entry_index_t'(lowest_index)].cancellable;
+  assign skip_index_d         = lowest_index;
 
   assign search_hit_o         = search_hit_q;
   assign search_index_o       = search_index_q;
@@ -556,7 +556,7 @@ module hf_remap_cam
 
   // Only cancellable single-fault entries are prepared, and only single-fault
   // entries wait for a retest of their home row
-  assign home_wrong = ((home_ok_q & ~cancel_vec) != '0) || ((home_due_q & ~single_vec) != '0);
+  assign home_wrong   = ((home_ok_q & ~cancel_vec) != '0) || ((home_due_q & ~single_vec) != '0);
 
   assign old_same_row = valid_vec[old_index] && (entry_q[old_index].row == cmd_i.row);
   assign rehome_wrong = fire_i && (cmd_i.op == CamValid) && cmd_i.old_valid && !old_same_row;
@@ -574,8 +574,8 @@ module hf_remap_cam
   `HF_ASSERT(ValidNeedsFree_A, fire_i && cmd_i.op == CamValid |-> free_vec[op_index] && !full)
   `HF_ASSERT(FreeNeedsSingle_A,
              fire_i && cmd_i.op == CamFree |-> cancel_vec[op_index] && free_vec == '0)
-  `HF_ASSERT(SkipNeedsSingle_A, fire_i && cmd_i.op == CamSkip |-> single_vec[op_index] &&
-                                free_vec == '0)
+  `HF_ASSERT(SkipNeedsSingle_A,
+             fire_i && cmd_i.op == CamSkip |-> single_vec[op_index] && free_vec == '0)
   `HF_ASSERT(HomeOnVictim_A, !home_wrong)
   `HF_ASSERT(RehomeOldValid_A, !rehome_wrong)
   `HF_ASSERT_KNOWN(LookupKnown_A, lookup_o)

@@ -93,8 +93,8 @@ package hf_remap_pkg;
   // A test on the repair path reads its row three more times, so its last
   // access meets the answer of its last compare read and the next sequence
   // follows it back to back
-  localparam int unsigned TestLen      = 8;
-  localparam int unsigned TestLongLen  = 11;
+  localparam int unsigned TestLen = 8;
+  localparam int unsigned TestLongLen = 11;
 
   // Slots of a copy-back: locked read at 0, home row zeros and ones at 1 to 4,
   // write of the word at 8
@@ -102,7 +102,7 @@ package hf_remap_pkg;
   localparam int unsigned MoveWriteSlot = 4;
 
   // Arbiter gap allowed between two sequences of one chain
-  localparam int unsigned ChainGap     = 2;
+  localparam int unsigned ChainGap = 2;
 
   // Chain from its first access to the spare write of the migration: a
   // copy-back, a gap, a long test, a gap, the migration
@@ -112,6 +112,6 @@ package hf_remap_pkg;
   localparam int unsigned ChainFailure = (CopyWriteSlot + 1) + ChainGap + TestLongLen + ChainGap;
 
   // Command accepted to the first request of the chain offered
-  localparam int unsigned OfferBound   = 2;
+  localparam int unsigned OfferBound = 2;
 
 endpackage : hf_remap_pkg

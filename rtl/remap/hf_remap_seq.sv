@@ -144,17 +144,17 @@ module hf_remap_seq
   logic rsp_current;
   logic free_now;
 
-  assign grant       = mnt_valid_o && mnt_ready_i;
-  assign rsp_mine    = mnt_rsp_valid_i && (mnt_rsp_i.src == MntRemap);
-  assign rsp_tag     = tag_q[RspLatency-1];
+  assign grant = mnt_valid_o && mnt_ready_i;
+  assign rsp_mine = mnt_rsp_valid_i && (mnt_rsp_i.src == MntRemap);
+  assign rsp_tag = tag_q[RspLatency-1];
   assign rsp_current = rsp_mine && (rsp_tag.kind != TagNone) && (rsp_tag.id == id_q);
 
   // A new sequence is taken when the port is free, at the grant of the last
   // access of the one before, or in the close cycle of the one before
   assign free_now = (state_q == StepIdle) || (state_q == StepClose) ||
                     (req_valid_q && req_q.last && mnt_ready_i);
-  assign taken_o  = start_i && free_now;
-  assign idle_o   = (state_q == StepIdle);
+  assign taken_o = start_i && free_now;
+  assign idle_o = (state_q == StepIdle);
 
   // ==========================================================================
   // Request
@@ -190,8 +190,8 @@ module hf_remap_seq
 
   logic  read_bad_now;
 
-  assign read_uncorr  = (mnt_rsp_i.status == EccUncorr);
-  assign read_answer  = rsp_current && (rsp_tag.kind == TagRead);
+  assign read_uncorr = (mnt_rsp_i.status == EccUncorr);
+  assign read_answer = rsp_current && (rsp_tag.kind == TagRead);
   assign read_bad_now = read_answer && read_uncorr;
   assign test_verdict = rsp_current && (rsp_tag.kind == TagTest) &&
                         (rsp_tag.step == step_t'(TestLen - 1));
@@ -363,7 +363,7 @@ module hf_remap_seq
         StepTest: grant_tag.kind = TagTest;
         StepRead: grant_tag.kind = TagRead;
         StepHome: grant_tag.kind = TagHome;
-        default: grant_tag.kind = TagNone;
+        default:  grant_tag.kind = TagNone;
       endcase
     end
   end
@@ -451,7 +451,8 @@ module hf_remap_seq
 
   `HF_ASSERT(SeqLength_A, seq_open_q |-> seq_age_q < SeqAgeW'(MaxSeqLen))
   `HF_ASSERT(LockedLastAccess_A, seq_open_q && locked_q && grant |-> seq_age_q <= SeqAgeW'(10))
-  `HF_ASSERT(ValidInIssue_A, mnt_valid_o == (state_q inside {StepTest, StepRead, StepHome, StepWrite}))
+  `HF_ASSERT(ValidInIssue_A,
+             mnt_valid_o == (state_q inside {StepTest, StepRead, StepHome, StepWrite}))
   `HF_ASSERT(ReqHold_A, mnt_valid_o && !mnt_ready_i |=> mnt_valid_o && $stable(mnt_req_o))
   `HF_ASSERT(TakenWhenFree_A, taken_o |-> start_i && free_now)
   `HF_ASSERT(
@@ -460,7 +461,8 @@ module hf_remap_seq
   `HF_ASSERT(LogicalOnlyLocked_A, mnt_valid_o && !mnt_req_o.phys |-> mnt_req_o.lock)
   `HF_ASSERT(OwnerNoReopen_A, mnt_valid_o && mnt_req_o.first |-> !seq_open_q)
   `HF_ASSERT(CloseInSeq_A, mnt_close_o |-> seq_open_q)
-  `HF_ASSERT(ChainBackToBack_A, mnt_valid_o && mnt_req_o.chain |-> mnt_req_o.first && mnt_req_o.repair)
+  `HF_ASSERT(ChainBackToBack_A,
+             mnt_valid_o && mnt_req_o.chain |-> mnt_req_o.first && mnt_req_o.repair)
   `HF_ASSERT(AnswerTagged_A, rsp_mine |-> rsp_tag.valid)
   `HF_ASSERT(TaggedAnswered_A, rsp_tag.valid |-> rsp_mine)
   `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, mnt_close_o, fault_clr_valid_o})
