@@ -457,6 +457,23 @@ interface specification.
 |                              | them failing, all under saturating host     |             |
 |                              | traffic to the bank                         |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``chain_victims_home_faulty``| a CAM full of single-fault words whose      | 8.1, R2-3   |
+|                              | first three victims' home rows gain two     |             |
+|                              | stuck cells after they were prepared: the   |             |
+|                              | retest of the pass moves them to the multi  |             |
+|                              | region before the repair, and the repair    |             |
+|                              | under traffic cancels the fourth entry      |             |
+|                              | without a home-row test on its path         |             |
++------------------------------+---------------------------------------------+-------------+
+| ``chain_freed_spare_faulty`` | the freed spare of the first victim fails   | 8.1         |
+|                              | its test inside the chain, is retired, and  |             |
+|                              | the second prepared victim is cancelled     |             |
++------------------------------+---------------------------------------------+-------------+
+| ``chain_copy_uncorrectable`` | the copy-back read of the first victim is   | 8.1         |
+|                              | uncorrectable inside the chain, nothing is  |             |
+|                              | written home, and the second prepared       |             |
+|                              | victim is cancelled                         |             |
++------------------------------+---------------------------------------------+-------------+
 
 Every write to the word under test carries data that agrees with its stuck
 cells, so that its host reads are clean and its bank's event queue stays
@@ -908,6 +925,12 @@ within the last 80 cycles, twice the intake bound) is reported with a
 | ``repair_untested_target``   | ``repair_untested_target_cycles``,                 |
 |                              | ``repair_back_to_back_cycles``                     |
 +------------------------------+----------------------------------------------------+
+| ``chain_victims_home_faulty``| ``chain_victims_home_faulty_cycles``               |
++------------------------------+----------------------------------------------------+
+| ``chain_freed_spare_faulty`` | ``chain_freed_spare_faulty_cycles``                |
++------------------------------+----------------------------------------------------+
+| ``chain_copy_uncorrectable`` | ``chain_copy_uncorrectable_cycles``                |
++------------------------------+----------------------------------------------------+
 
 ``march_word_traffic`` also bounds the start of each element under
 traffic. An element starts 16 cycles after the one before, and it may wait
@@ -1202,7 +1225,7 @@ with the run times measured on one core each.
 | ``remap_cam:cover``    | smtbmc, Yices            | every cover reached   | 3 s     |
 |                        |                          | within 16 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
-| ``remap_ctl:prove``    | smtbmc, Yices            | complete, k-induction | 16 s    |
+| ``remap_ctl:prove``    | smtbmc, Bitwuzla         | complete, k-induction | 56 s    |
 |                        |                          | at depth 4            |         |
 +------------------------+--------------------------+-----------------------+---------+
 | ``remap_ctl:cover``    | smtbmc, Yices            | every cover reached   | 215 s   |
