@@ -178,7 +178,32 @@ module hf_remap_cam_sva
     end
   end
 
-  logic mapping_lost;
+  logic   mapping_lost;
+
+  // A victim that joins the multi region leaves the pointers crossed by
+  // exactly one, and a cancellation leaves both on the freed entry
+  logic   skip_q;
+  logic   free_q;
+  spare_t op_index_q;
+  logic   skip_wrong;
+  logic   free_wrong;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q     <= 1'b0;
+      free_q     <= 1'b0;
+      op_index_q <= '0;
+    end else begin
+      skip_q     <= fire_i && (cmd_i.op == CamSkip);
+      free_q     <= fire_i && (cmd_i.op == CamFree);
+      op_index_q <= cmd_i.index;
+    end
+  end
+
+  assign skip_wrong = skip_q && ((rc1f_i != ptr_t'(op_index_q)) ||
+                                 (rc2f_i != ptr_t'(op_index_q) + ptr_t'(1)));
+  assign free_wrong = free_q && ((rc1f_i != ptr_t'(op_index_q)) || (rc2f_i != ptr_t'(op_index_q)) ||
+                                 (entry_i[op_index_q[EntryW-1:0]].state != EntFree));
 
   assign mapping_lost = ((valid_q & ~released_q & ~valid) != '0);
 
@@ -199,6 +224,8 @@ module hf_remap_cam_sva
   `HF_ASSERT(LookupExact_A, lookup_wrong == '0)
   `HF_ASSERT(RetiredStays_A, !retired_revived)
   `HF_ASSERT(MappingKept_A, !mapping_lost)
+  `HF_ASSERT(SkipCrossesByOne_A, !skip_wrong)
+  `HF_ASSERT(FreeMeetsPointers_A, !free_wrong)
   `HF_ASSERT(SettleBound_A, !settle_late)
   `HF_ASSERT(SettleSteps_A, !steps_lost)
 
@@ -217,6 +244,10 @@ module hf_remap_cam_sva
   assert property (@(posedge clk_i) !retired_revived);
   MappingKept_F :
   assert property (@(posedge clk_i) !mapping_lost);
+  SkipCrossesByOne_F :
+  assert property (@(posedge clk_i) !skip_wrong);
+  FreeMeetsPointers_F :
+  assert property (@(posedge clk_i) !free_wrong);
   SettleBound_F :
   assert property (@(posedge clk_i) !settle_late);
   SettleSteps_F :

@@ -454,8 +454,8 @@ module hf_remap
           cam_cmd.index = index_q;
           cam_fire      = 1'b1;
           if (seq_fail_any) begin
+            // A new decision leaves the chain bound, so no failure counts
             cam_cmd.op = CamTestFail;
-            failure    = 1'b1;
             state_d    = CtlDecide;
           end else begin
             cam_cmd.op = CamTestPass;
@@ -479,8 +479,8 @@ module hf_remap
           cam_cmd.index = index_q;
           cam_fire      = 1'b1;
           if (seq_fail_multi) begin
+            // Outside the chain bound already, so no failure counts
             cam_cmd.op   = CamSkip;
-            failure      = 1'b1;
             plan         = victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
             next_valid_d = 1'b0;
           end else begin
