@@ -482,7 +482,8 @@ re-home. A read-out port gives one entry (registered), both pointers and a
 16-bit change counter for hf_regs.
 
 Registered selectors beside the entries name the two lowest cancellable
-single-fault entries (the first and second victim), the lowest single-fault
+single-fault entries (the first and second victim) while at most one entry
+is free, the lowest single-fault
 entry when it is not cancellable, and the next free spare due for its retest.
 The command row is searched from the command port in the cycle the command
 is taken, so the decision follows in the next cycle.
@@ -545,9 +546,11 @@ decisions 2 and 6 fix how the pointers move.
 
 The sequencer keeps the free entry at each pointer tested, starting a test as
 soon as an allocation or a retirement moves a pointer onto an untested
-entry. It also keeps the first and second victim prepared: their home rows
-get the spare test as soon as either victim changes (a new single-fault
-entry, a cancellation, a retirement, an entry made not cancellable). A home
+entry. Once at most one entry is free, it also keeps the first and second
+victim prepared: their home rows get the spare test as soon as either victim
+changes (a new single-fault entry, a cancellation, a retirement, an entry
+made not cancellable). Victims are not prepared earlier, because with many
+free entries every single-fault repair would bring a new first victim. A home
 row with two or more failing bits makes its entry not cancellable, and while
 no entry is free the lowest single-fault entry that is not cancellable joins
 the multi-fault region at once, with RC1F set to it and RC2F to it plus one.
@@ -560,8 +563,10 @@ result stands until the new one is in. The free spares are retested at most
 one per 1,024 cycles, so 64 of them take 65,536 cycles, well inside the
 shortest pass of about 1.05 million cycles. Every test off the repair path
 carries ``repair`` clear and runs at the priority of other maintenance. A
-command that arrives during one of them ends it at its next access with
-``last`` set, and its result is dropped. The input ``hold_i`` keeps new
+command that arrives during a victim test or a retest ends it at its next
+access with ``last`` set, and its result is dropped. The test of an entry at
+a pointer runs on, because the command may need that entry, and the decision
+follows its verdict. The input ``hold_i`` keeps new
 sequences from starting while the boot March tests the spare rows.
 
 6.4 Faults in a spare
@@ -624,8 +629,9 @@ table change lands in the cycle of acceptance, and by one cycle per retired
 entry that a pointer still steps past while a free entry exists. A
 background test whose first request still waits for its grant when the
 command arrives holds the port until the arbiter grants it, because a
-request once offered is held. ``RemapOfferBound_A`` counts these cycles
-apart. The failure figure is the worst of the three cases: a freed spare
+request once offered is held, and a command that meets the test of a
+pointer entry waits for its verdict. ``RemapOfferBound_A`` counts these
+cycles apart. With the CAM full no pointer test runs. The failure figure is the worst of the three cases: a freed spare
 that fails (24), a copy-back whose home reads fail (11) and a copy-back whose
 spare read is uncorrectable (7).
 

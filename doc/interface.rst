@@ -612,9 +612,10 @@ through the read-out of section 9.
 * The free entry at each pointer is tested ahead of need. Every other free
   spare is tested again once per transparent pass, at most one such test per
   1,024 cycles in each bank.
-* The home rows of the two lowest cancellable single-fault entries (the
-  victims) are given the spare test ahead of need, again whenever either
-  victim changes and once per transparent pass. A victim whose home row
+* Once at most one entry is free, the home rows of the two lowest
+  cancellable single-fault entries (the victims) are given the spare test
+  ahead of need, again whenever either victim changes and once per
+  transparent pass. A victim whose home row
   shows two or more failing bits is made not cancellable, and while no entry
   is free it joins the multi-fault region before any repair needs it.
 

@@ -114,8 +114,11 @@ module hf_remap_sva
     end
   end
 
-  assign full    = (rc2f_i > rc1f_i);
-  assign no_free = (free == '0);
+  logic few_free;
+
+  assign full     = (rc2f_i > rc1f_i);
+  assign no_free  = (free == '0);
+  assign few_free = ((free & (free - 1'b1)) == '0);
 
   // ==========================================================================
   // Invariants
@@ -173,13 +176,14 @@ module hf_remap_sva
                        (next_valid_i && (32'(next_index_i) >= NumEntries));
   assign command_lost = !cmd_valid_i && (state_i != StIdle) && (state_i != StBgTest);
 
-  // Selectors agree with the table unless it changed, and so does the
-  // search of a command held
+  // Selectors agree with the table unless it changed, victims named only
+  // while at most one entry is free, and the search of a command held agrees
+  // too
   assign selectors_old = !stale_i &&
-                         ((victim_found_i != any_cancel) ||
-                          (any_cancel && (victim_index_i != lowest_cancel)) ||
-                          (victim2_found_i != two_cancel) ||
-                          (two_cancel && (victim2_index_i != second_cancel)) ||
+                         ((victim_found_i != (few_free && any_cancel)) ||
+                          (victim_found_i && (victim_index_i != lowest_cancel)) ||
+                          (victim2_found_i != (few_free && two_cancel)) ||
+                          (victim2_found_i && (victim2_index_i != second_cancel)) ||
                           (skip_found_i != (any_single && !cancel[lowest_single[EntryW-1:0]])) ||
                           (skip_found_i && (skip_index_i != lowest_single)) ||
                           (cmd_valid_i && (search_hit_i != row_found)) ||

@@ -253,6 +253,7 @@ module hf_remap
   logic [GapW-1:0] gap_d, gap_q;
 
   logic   accept;
+  logic   bg_cut;
   logic   bg_ok;
   logic   can_decide;
   logic   gap_done;
@@ -267,6 +268,7 @@ module hf_remap
   logic   failure;
 
   assign accept = rep_valid_i && rep_ready_o;
+  assign bg_cut = bg_home_q || ((index_q != rc2f_index) && (index_q != rc1f_index));
 
   // Work off the repair path starts on an idle port and a settled table
   // whose selectors are up to date
@@ -339,7 +341,7 @@ module hf_remap
     seq_target = '0;
 
     // A test off the repair path ends at its next access once a command waits
-    seq_cut = (state_q == CtlDecide) || (state_q == CtlGo) || ((state_q == CtlBgTest) && accept);
+    seq_cut = (state_q == CtlDecide) || (state_q == CtlGo) || ((state_q == CtlBgTest) && accept && bg_cut);
 
     // Command intake
     if (accept) begin
@@ -393,10 +395,10 @@ module hf_remap
         end
       end
 
-      // A command cuts the test short at its next access and its result is
-      // dropped, so the entry keeps its old state
+      // A command cuts a victim test or a retest short at its next access and
+      // drops its result. The test of a pointer entry runs on for the command.
       CtlBgTest: begin
-        if (accept) begin
+        if (accept && bg_cut) begin
           state_d = CtlDecide;
         end else if (seq_verdict) begin
           cam_cmd.index = index_q;
@@ -407,7 +409,7 @@ module hf_remap
             cam_cmd.op = seq_fail_any ? CamTestFail : CamTestPass;
             gap_d      = '0;
           end
-          state_d = CtlIdle;
+          state_d = (cmd_valid_q || accept) ? CtlDecide : CtlIdle;
         end
       end
 
@@ -681,7 +683,7 @@ module hf_remap
   assign offer_done = (mnt_valid_o && mnt_req_o.first && mnt_req_o.repair) ||
                       (state_q == CtlReport);
   assign offer_held = (mnt_valid_o && !mnt_req_o.repair && !mnt_ready_i) ||
-                      ((state_q == CtlDecide) && (!can_decide || cam_fire));
+                      ((state_q == CtlDecide) && (!can_decide || cam_fire)) || (state_q == CtlBgTest);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

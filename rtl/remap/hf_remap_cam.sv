@@ -384,9 +384,15 @@ module hf_remap_cam
     search_hit_d = (search_match != '0);
   end
 
-  // The second victim is the lowest candidate once the lowest is cleared
-  assign victim_cand  = cancel_vec;
-  assign victim2_cand = cancel_vec & (cancel_vec - 1'b1);
+  // Victims are named once at most one entry is free, so that they are
+  // prepared before the CAM fills and not for every single-fault repair
+  // long before. The second victim is the lowest candidate once the lowest
+  // is cleared.
+  logic few_free;
+
+  assign few_free     = ((free_vec & (free_vec - 1'b1)) == '0);
+  assign victim_cand  = few_free ? cancel_vec : '0;
+  assign victim2_cand = victim_cand & (victim_cand - 1'b1);
   assign due_cand     = free_vec & due_q;
 
   // Lowest index first
