@@ -57,12 +57,16 @@ module hf_remap_cam_sva
   // ==========================================================================
 
   // The control allocates a free entry at the pointer of the class, for a
-  // row that has no entry unless it re-homes that entry, and cancels or
-  // skips the lowest single-fault entry of a full table. It names entries of
-  // this table only.
+  // row that has no entry unless it re-homes that entry. It frees or skips a
+  // single-fault entry only while no entry is free and no cancellable
+  // single-fault entry lies below it, frees only a cancellable one, and
+  // reports home-row tests on single-fault entries. It names entries of this
+  // table only.
   logic full;
+  logic no_free;
   logic op_index_free;
   logic op_index_single;
+  logic op_index_cancellable;
   logic old_same_row;
   logic index_out_of_range;
   logic valid_row_taken;
@@ -70,8 +74,10 @@ module hf_remap_cam_sva
   logic op_undefined;
 
   assign full = (rc2f_i > rc1f_i);
+  assign no_free = (valid | retired) == '1;
   assign op_index_free = (entry_i[cmd_i.index[EntryW-1:0]].state == EntFree);
   assign op_index_single = single[cmd_i.index[EntryW-1:0]];
+  assign op_index_cancellable = op_index_single && entry_i[cmd_i.index[EntryW-1:0]].cancellable;
   assign old_same_row    = valid[cmd_i.old_index[EntryW-1:0]] &&
                            (entry_i[cmd_i.old_index[EntryW-1:0]].row == cmd_i.row);
 
@@ -86,15 +92,16 @@ module hf_remap_cam_sva
           !(cmd_i.old_valid && (cmd_i.old_index == spare_t'(i)))) begin
         valid_row_taken = 1'b1;
       end
-      if (single[i] && (spare_t'(i) < cmd_i.index)) begin
+      if (single[i] && entry_i[i].cancellable && (spare_t'(i) < cmd_i.index)) begin
         victim_not_lowest = 1'b1;
       end
     end
-    op_undefined = (cmd_i.op > CamSkip);
+    op_undefined = 1'b0;
   end
 
   logic valid_broken;
   logic cancel_broken;
+  logic home_broken;
   logic contract_broken;
 
   assign valid_broken = (cmd_i.op == CamValid) &&
@@ -102,9 +109,11 @@ module hf_remap_cam_sva
                          !op_index_free || full || valid_row_taken ||
                          (cmd_i.old_valid && !old_same_row));
   assign cancel_broken = ((cmd_i.op == CamFree) || (cmd_i.op == CamSkip)) &&
-                         (!op_index_single || !full || victim_not_lowest);
+                         (!op_index_single || !no_free || victim_not_lowest ||
+                          ((cmd_i.op == CamFree) && !op_index_cancellable));
+  assign home_broken = ((cmd_i.op == CamHomePass) || (cmd_i.op == CamHomeFail)) && !op_index_single;
   assign contract_broken = fire_i && (index_out_of_range || op_undefined || valid_broken ||
-                                      cancel_broken);
+                                      cancel_broken || home_broken);
 
   // ==========================================================================
   // Lookup
@@ -169,7 +178,32 @@ module hf_remap_cam_sva
     end
   end
 
-  logic mapping_lost;
+  logic   mapping_lost;
+
+  // A victim that joins the multi region leaves the pointers crossed by
+  // exactly one, and a cancellation leaves both on the freed entry
+  logic   skip_q;
+  logic   free_q;
+  spare_t op_index_q;
+  logic   skip_wrong;
+  logic   free_wrong;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q     <= 1'b0;
+      free_q     <= 1'b0;
+      op_index_q <= '0;
+    end else begin
+      skip_q     <= fire_i && (cmd_i.op == CamSkip);
+      free_q     <= fire_i && (cmd_i.op == CamFree);
+      op_index_q <= cmd_i.index;
+    end
+  end
+
+  assign skip_wrong = skip_q && ((rc1f_i != ptr_t'(op_index_q)) ||
+                                 (rc2f_i != ptr_t'(op_index_q) + ptr_t'(1)));
+  assign free_wrong = free_q && ((rc1f_i != ptr_t'(op_index_q)) || (rc2f_i != ptr_t'(op_index_q)) ||
+                                 (entry_i[op_index_q[EntryW-1:0]].state != EntFree));
 
   assign mapping_lost = ((valid_q & ~released_q & ~valid) != '0);
 
@@ -190,6 +224,8 @@ module hf_remap_cam_sva
   `HF_ASSERT(LookupExact_A, lookup_wrong == '0)
   `HF_ASSERT(RetiredStays_A, !retired_revived)
   `HF_ASSERT(MappingKept_A, !mapping_lost)
+  `HF_ASSERT(SkipCrossesByOne_A, !skip_wrong)
+  `HF_ASSERT(FreeMeetsPointers_A, !free_wrong)
   `HF_ASSERT(SettleBound_A, !settle_late)
   `HF_ASSERT(SettleSteps_A, !steps_lost)
 
@@ -208,6 +244,10 @@ module hf_remap_cam_sva
   assert property (@(posedge clk_i) !retired_revived);
   MappingKept_F :
   assert property (@(posedge clk_i) !mapping_lost);
+  SkipCrossesByOne_F :
+  assert property (@(posedge clk_i) !skip_wrong);
+  FreeMeetsPointers_F :
+  assert property (@(posedge clk_i) !free_wrong);
   SettleBound_F :
   assert property (@(posedge clk_i) !settle_late);
   SettleSteps_F :
