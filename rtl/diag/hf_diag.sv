@@ -123,6 +123,8 @@ module hf_diag
   entry_vec_t                   forced;
   entry_vec_t                   spare;
   entry_vec_t                   diag_want;
+  entry_vec_t                   diag_run;
+  entry_vec_t                   renew;
   bank_t      [DiagEntries-1:0] entry_bank;
   row_t       [DiagEntries-1:0] entry_row;
   entry_vec_t [DiagEntries-1:0] older_than;
@@ -158,6 +160,8 @@ module hf_diag
       .forced_o         (forced),
       .spare_o          (spare),
       .diag_want_o      (diag_want),
+      .diag_run_o       (diag_run),
+      .renew_o          (renew),
       .entry_bank_o     (entry_bank),
       .entry_row_o      (entry_row),
       .older_than_o     (older_than),
@@ -204,6 +208,8 @@ module hf_diag
       .forced_i         (forced),
       .spare_i          (spare),
       .diag_want_i      (diag_want),
+      .diag_run_i       (diag_run),
+      .renew_i          (renew),
       .entry_bank_i     (entry_bank),
       .entry_row_i      (entry_row),
       .older_than_i     (older_than),
@@ -352,29 +358,41 @@ module hf_diag
   `HF_ASSERT(OutcomeWord_A,
              outcome |-> result_log_q.bank == unrepaired_bank && result_log_q.row == unrepaired_row)
 
-  // A merged pair report with two or more bits, taken while its bank has no
-  // repair pending or running, has its repair command accepted at most
-  // DispatchMax cycles after the take. The report sits in the intake
-  // register one cycle after it. The count is the testbench's own.
+  // A merged pair report with two or more bits has its repair command
+  // accepted at most DispatchMax cycles after the take, when no older entry
+  // of its bank wants or runs a pair and no repair of its bank is pending
+  // ahead of it (older, dispatched or offered). The entry that runs the
+  // bank's pair is the report's own. The report sits in the intake register
+  // one cycle after the take. The count is the testbench's own.
 `ifndef SYNTHESIS
 `ifndef HF_NO_SVA
   localparam int unsigned DispatchW = $clog2(DispatchMax + 2);
 
   typedef logic [DispatchW-1:0] dispatch_age_t;
 
-  logic [NumBanks-1:0] rep_pending_bank;
+  logic [NumBanks-1:0] work_ahead_bank;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_dispatch_bound
     logic          armed_q;
     dispatch_age_t age_q;
     logic          report_multi;
     entry_vec_t    in_bank;
+    entry_vec_t    ahead;
 
     for (genvar i = 0; i < DiagEntries; i++) begin : g_entry
       assign in_bank[i] = (entry_bank[i] == bank_t'(b));
     end
 
-    assign rep_pending_bank[b] = |(pending & in_bank);
+    always_comb begin
+      ahead = '0;
+      for (int i = 0; i < DiagEntries; i++) begin
+        if (diag_run[i] && in_bank[i]) begin
+          ahead = ahead | older_than[i];
+        end
+      end
+    end
+
+    assign work_ahead_bank[b] = |(ahead & in_bank & (pending | diag_want | diag_run));
     assign report_multi = event_valid && (event_data.kind == EvPair) && event_data.multi
                        && (event_data.bank == bank_t'(b));
 
@@ -383,7 +401,7 @@ module hf_diag
         armed_q <= 1'b0;
         age_q   <= '0;
       end else if (report_multi) begin
-        armed_q <= !rep_busy[b] && !rep_valid_o[b] && !rep_pending_bank[b];
+        armed_q <= !rep_busy[b] && !rep_valid_o[b] && !work_ahead_bank[b];
         age_q   <= dispatch_age_t'(2);
       end else if (rep_valid_o[b] && rep_ready_i[b]) begin
         armed_q <= 1'b0;

@@ -26,6 +26,8 @@ module hf_diag_cam
     output entry_vec_t                   forced_o,
     output entry_vec_t                   spare_o,
     output entry_vec_t                   diag_want_o,
+    output entry_vec_t                   diag_run_o,
+    output entry_vec_t                   renew_o,
     output bank_t      [DiagEntries-1:0] entry_bank_o,
     output row_t       [DiagEntries-1:0] entry_row_o,
     output entry_vec_t [DiagEntries-1:0] older_than_o,
@@ -114,6 +116,7 @@ module hf_diag_cam
     assign diag_want_vec[i]  = ctl_q[i].valid && (ctl_q[i].state == StDiagWant);
     assign record_vec[i]     = idle_vec[i] && unrepaired_vec[i];
     assign diag_want_o[i]    = diag_want_vec[i];
+    assign diag_run_o[i]     = ctl_q[i].valid && (ctl_q[i].state == StDiagWait);
     assign entry_bank_o[i]   = data_q[i].bank;
     assign entry_row_o[i]    = data_q[i].row;
 
@@ -665,7 +668,8 @@ module hf_diag_cam
   // so that requests for pairs are served in the order they were made
   logic renew;
 
-  assign renew = allocate || requeue;
+  assign renew   = allocate || requeue;
+  assign renew_o = renew ? update_slot_q : '0;
 
   for (genvar i = 0; i < DiagEntries; i++) begin : g_age_row
     for (genvar j = i + 1; j < DiagEntries; j++) begin : g_age_col

@@ -26,6 +26,8 @@ module hf_diag_dispatch
     input entry_vec_t                   forced_i,
     input entry_vec_t                   spare_i,
     input entry_vec_t                   diag_want_i,
+    input entry_vec_t                   diag_run_i,
+    input entry_vec_t                   renew_i,
     input bank_t      [DiagEntries-1:0] entry_bank_i,
     input row_t       [DiagEntries-1:0] entry_row_i,
     input entry_vec_t [DiagEntries-1:0] older_than_i,
@@ -99,8 +101,31 @@ module hf_diag_dispatch
     assign bank_free[i] = !busy_q[entry_bank_i[i]] && !bank_hold_i[entry_bank_i[i]];
   end
 
-  assign eligible  = forced_i | multi_i | {DiagEntries{single_allowed}};
-  assign candidate = pending_i & eligible & bank_free & ~hold_i & ~(single_hold_i ? ~multi_i : '0);
+  // A repair waits while an older entry of its bank wants or runs a pair.
+  // The compare is registered to keep it off the choice. An entry asks for
+  // a pair only as the youngest, so the register can only be stale for an
+  // entry renewed at the last edge, which sits out one cycle.
+  entry_vec_t pair_active;
+  entry_vec_t pair_older;
+  entry_vec_t pair_older_q;
+
+  assign pair_active = diag_want_i | diag_run_i;
+
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_pair_older
+    assign pair_older[i] = |(pair_active & older_than_i[i] & in_bank[entry_bank_i[i]]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_older_q <= '0;
+    end else begin
+      pair_older_q <= pair_older | renew_i;
+    end
+  end
+
+  assign eligible = forced_i | multi_i | {DiagEntries{single_allowed}};
+  assign candidate = pending_i & eligible & bank_free & ~hold_i & ~pair_older_q
+                   & ~(single_hold_i ? ~multi_i : '0);
 
   // Each bank chooses its oldest candidate, multi-fault first, in one cycle
   // and dispatches it in the next, which keeps the age compare and the
@@ -284,6 +309,7 @@ module hf_diag_dispatch
   `HF_ASSERT(PickOnePerBank_A, pick_twice == '0)
   `HF_ASSERT(PickBankFree_A, (pick_bank & busy_q) == '0)
   `HF_ASSERT(CommandWhileBusy_A, (rep_valid_q & ~busy_q) == '0)
+  `HF_ASSERT(RepairAfterOlderPair_A, (pick & pair_older) == '0)
   `HF_ASSERT(DoneWhileBusy_A, done_valid_i |-> busy_q[done_bank_i] && !rep_valid_q[done_bank_i])
   `HF_ASSERT(DiagPickOnePerBank_A, diag_pick_twice == '0)
   `HF_ASSERT(PairPickBankFree_A, (diag_pick_bank & pair_busy_q) == '0)
@@ -391,6 +417,7 @@ module hf_diag_dispatch
   `HF_COVER(AllBanksBusy_C, &busy_q)
   `HF_COVER(PairsInTwoBanks_C, $countones(pair_busy_q) > 1)
   `HF_COVER(PairPassedOver_C, |(diag_want_i & passed_over_q & ~diag_pick) && |diag_pick)
+  `HF_COVER(RepairWaitsForPair_C, |(pending_i & eligible & pair_older_q & ~hold_i))
   `HF_COVER(SingleHeldByPolicy_C, |(pending_i & ~multi_i & ~forced_i) && !single_allowed)
 
 endmodule : hf_diag_dispatch
