@@ -1734,11 +1734,24 @@ void test_repair_worst_case(Bench& bench) {
 // Words queued in one bank
 // ============================================================================
 
+// Position of the first record of a kind for a word in a popped log, or -1
+int record_position(const std::vector<Record>& records, uint32_t kind, uint32_t word) {
+  for (size_t index = 0; index < records.size(); ++index) {
+    const auto& record = records[index];
+    if (record.kind == kind && record.bank == RefModel::bank_of(word) && record.row == RefModel::row_of(word)) {
+      return int(index);
+    }
+  }
+  return -1;
+}
+
 // Four two-fault words of one bank read uncorrectable in consecutive beats,
 // with the CAM full. Each word is served within the queued bound of the
 // specification: the base bound and a cost for every pair and every repair
-// of the bank that was pending ahead of it at its finding read. No event may
-// be lost, and each pair gives one merged report.
+// of the bank whose finding diagnosis took ahead of its own and that was
+// still pending at its finding read. The words are served in the order
+// diagnosis took their findings. No event may be lost, and each pair gives
+// one merged report.
 void test_repair_queued_bank(Bench& bench) {
   quiet_start(bench);
   const int bank    = 3;
@@ -1767,6 +1780,7 @@ void test_repair_queued_bank(Bench& bench) {
   worst_to_scrub = diag.handed_to_scrub();
   expect(diag.lost() == 0, "model: an event of four words lost");
 
+  pop_log(bench);
   ArrayLog log(bench);
   for (uint32_t word : words) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 11));
   std::vector<int64_t> served(count, -1);
@@ -1794,11 +1808,22 @@ void test_repair_queued_bank(Bench& bench) {
   int64_t spread = *std::max_element(found.begin(), found.end()) - *std::min_element(found.begin(), found.end());
   expect(spread <= 2 * (count - 1), "the four finding reads spread over " + std::to_string(spread) + " cycles");
 
+  // Intake order of the findings, from the log, whose records leave in the
+  // order diagnosis takes the events
+  auto             records = pop_log(bench);
+  std::vector<int> taken(count, -1);
+  for (int index = 0; index < count; ++index) {
+    int host  = record_position(records, HF_BISR_LOG_HOST_UE, words[size_t(index)]);
+    int scrub = record_position(records, HF_BISR_LOG_SCRUB_UE, words[size_t(index)]);
+    taken[size_t(index)] = (host >= 0 && (scrub < 0 || host < scrub)) ? host : scrub;
+    expect(taken[size_t(index)] >= 0, word_name(words[size_t(index)]) + " has no uncorrectable-read record");
+  }
+
   int64_t worst = 0;
   for (int index = 0; index < count; ++index) {
     int ahead = 0;
     for (int other = 0; other < count; ++other) {
-      bool earlier = found[size_t(other)] < found[size_t(index)];
+      bool earlier = taken[size_t(other)] < taken[size_t(index)];
       bool pending = served[size_t(other)] < 0 || served[size_t(other)] > found[size_t(index)];
       ahead += other != index && earlier && pending;
     }
@@ -1816,12 +1841,12 @@ void test_repair_queued_bank(Bench& bench) {
   }
   metric("repair_queued_bank_cycles", double(worst));
 
-  // multi-fault repairs of one bank are served by age
+  // served in the order diagnosis took the findings
   for (int index = 0; index < count; ++index) {
     for (int other = 0; other < count; ++other) {
-      if (found[size_t(other)] < found[size_t(index)] && served[size_t(other)] > served[size_t(index)]) {
+      if (taken[size_t(other)] < taken[size_t(index)] && served[size_t(other)] > served[size_t(index)]) {
         fail(word_name(words[size_t(index)]) + " served before " + word_name(words[size_t(other)]) +
-             ", which was found earlier");
+             ", whose finding diagnosis took earlier");
       }
     }
   }
@@ -2296,6 +2321,240 @@ void test_pair_report_overtakes(Bench& bench) {
 }
 
 // ============================================================================
+// Order of service within a bank
+// ============================================================================
+
+// A word that a pass element is testing, with two stuck cells at the values
+// it holds, so that it reads clean until its element finds both.
+uint32_t prepare_pass_two_fault(Bench& bench, uint32_t word, uint64_t& data) {
+  data = bench.random();
+  write_word(bench, word, data);
+  bench.drain();
+  bench.ticks(8);
+  auto   bits  = two_bits(bench);
+  Code72 cells = bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word));
+  stick(bench, RefModel::bank_of(word), RefModel::row_of(word), bits.first, cells.bit(bits.first));
+  stick(bench, RefModel::bank_of(word), RefModel::row_of(word), bits.second, cells.bit(bits.second));
+  bench.model.touch(word);
+  return word;
+}
+
+// A two-fault word W of a bank with a full CAM is read uncorrectable just
+// before the pass element of another two-fault word X of the bank takes
+// the lock, so that W's pair waits behind the element. The element proves
+// both bits of X and its report is taken after W's finding event and before
+// W's pair report. W was found first, so it must be served within the base
+// bound and ahead of X, and X within the queued bound with W's pair and
+// repair ahead of it.
+void test_repair_behind_pass(Bench& bench) {
+  quiet_start(bench);
+  const int bank    = 2;
+  const int rounds  = 6;
+  auto      singles = allocate(bench, bank, 64, false, 2000);
+  CamEntry  pointer = read_cam_entry(bench, bank, 0);
+  expect(pointer.rc2f > pointer.rc1f, "CAM of bank " + std::to_string(bank) + " not full");
+  Timing timing = calibrate(bench, word_index(bank, 3000));
+
+  std::vector<uint32_t> passes;
+  std::vector<uint64_t> pass_data(rounds);
+  std::vector<uint32_t> founds;
+  std::vector<uint64_t> found_data(rounds);
+  for (int round = 0; round < rounds; ++round) {
+    passes.push_back(prepare_pass_two_fault(bench, word_index(bank, 4 + 4 * round), pass_data[size_t(round)]));
+    founds.push_back(prepare_two_fault(bench, word_index(bank, 1500 + 9 * round), found_data[size_t(round)]));
+  }
+  bench.drain();
+  pop_log(bench);
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+  ArrayLog log(bench);
+  int64_t  enabled = bench.cycle;
+  bench.set_march(true, kMarchInterval);
+  int64_t offset = march_offset(bench, log, enabled);
+  int     built  = 0;
+  int64_t worst  = 0;
+  for (int round = 0; round < rounds; ++round) {
+    std::string where = "round " + std::to_string(round);
+    uint32_t    pass  = passes[size_t(round)];
+    uint32_t    word  = founds[size_t(round)];
+    int64_t     start = element_due(enabled, pass) + offset;
+    tick_until(bench, start - 60);
+    size_t mark = log.accesses.size();
+    pop_log(bench);
+
+    // The element of the word ahead of X in the pass, one word slot earlier,
+    // gives X's element start without the scheduler's drift
+    int64_t ahead = -1;
+    wait_for(bench, [&]() {
+      for (size_t index = mark; index < log.accesses.size(); ++index) {
+        const auto& access = log.accesses[index];
+        if (access.bank == bank - 1 && access.row == RefModel::row_of(pass) && !access.write) {
+          ahead = access.cycle;
+          return true;
+        }
+      }
+      return false;
+    }, 200, where + ": pass element on the word ahead of " + word_name(pass));
+    start = ahead + 2 * kMarchInterval;
+    tick_until(bench, start - 9 + (round % 3));
+    TxnPtr probe = bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 7);
+    bench.submit(probe);
+    const Access* word_served = nullptr;
+    const Access* pass_served = nullptr;
+    wait_for(bench, [&]() {
+      word_served = log.spare_write(bank, {found_data[size_t(round)]}, mark);
+      pass_served = log.spare_write(bank, {pass_data[size_t(round)]}, mark);
+      return word_served != nullptr && pass_served != nullptr;
+    }, 3000, where + ": spare writes of both two-fault words");
+    bench.drain();
+    auto records = pop_log(bench);
+
+    expect(probe->beats_done > 0, where + ": finding read not answered");
+    int64_t    found  = probe->first_valid_cycle - 4 + timing.read_skew;
+    PairWindow window = pair_window(log, word, found);
+    expect(window.last_read >= 0, where + ": no diagnostic pair on " + word_name(word));
+    int64_t element = -1;
+    for (const auto& access : log.of_row(bank, RefModel::row_of(pass))) {
+      if (access.cycle >= start - 2 && !access.write) {
+        element = access.cycle;
+        break;
+      }
+    }
+    expect(element >= 0, where + ": no pass element on " + word_name(pass));
+
+    // W's finding, X's element report and W's pair report in intake order
+    int finding = record_position(records, HF_BISR_LOG_HOST_UE, word);
+    int reports[2] = {-1, -1};
+    int seen       = 0;
+    for (size_t index = 0; index < records.size() && seen < 2; ++index) {
+      const auto& record = records[index];
+      if (record.kind == HF_BISR_LOG_MARCH && record.bank == bank && record.row == RefModel::row_of(word)) {
+        reports[seen++] = int(index);
+      }
+    }
+    int pass_report = record_position(records, HF_BISR_LOG_MARCH, pass);
+    expect(finding >= 0 && seen == 1 && pass_report >= 0,
+           where + ": expected one finding record and one pair report of " + word_name(word) +
+               " and a report of " + word_name(pass));
+    bool waited = element < window.first;
+    bool between = finding < pass_report && pass_report < reports[0];
+    bool route   = waited && between;
+    built += route ? 1 : 0;
+
+    int64_t latency      = word_served->cycle - found;
+    int64_t pass_latency = pass_served->cycle - element;
+    worst                = std::max(worst, latency);
+    std::printf("%s: read at %lld, element at %lld, pair from %lld to %lld, %s served at %lld, %s at %lld%s\n",
+                where.c_str(), static_cast<long long>(found), static_cast<long long>(element),
+                static_cast<long long>(window.first), static_cast<long long>(window.close()),
+                word_name(word).c_str(), static_cast<long long>(word_served->cycle), word_name(pass).c_str(),
+                static_cast<long long>(pass_served->cycle), route ? ", report between" : "");
+    expect(latency <= kRepairBound, where + ": " + word_name(word) + " served " + std::to_string(latency) +
+                                        " cycles after its finding read");
+    if (finding < pass_report) {
+      expect(word_served->cycle < pass_served->cycle,
+             where + ": " + word_name(pass) + ", found after " + word_name(word) + ", was served first");
+      int64_t bound = kRepairBound + kQueuedPairCost + kQueuedRepairCost;
+      expect(pass_latency <= bound, where + ": " + word_name(pass) + " served " + std::to_string(pass_latency) +
+                                        " cycles after its element, queued bound " + std::to_string(bound));
+    }
+    expect(mapped_entry_of(bench, word) >= 0, where + ": " + word_name(word) + " not mapped");
+    expect(mapped_entry_of(bench, pass) >= 0, where + ": " + word_name(pass) + " not mapped");
+  }
+  bench.set_march(false, kMarchInterval);
+  bench.ticks(100);
+  metric("repair_behind_pass_cycles", double(worst));
+  metric("repair_behind_pass_rounds_built", double(built));
+  expect(built >= rounds / 2, "the pair waited behind the element and its report came between in " +
+                                  std::to_string(built) + " of " + std::to_string(rounds) + " rounds");
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(2 * rounds), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  bench.read_back(passes);
+  bench.read_back(founds);
+  bench.read_back(singles);
+  bench.check_counts("after repairs behind pass elements");
+}
+
+// A multi-fault allocation of another word Z of the bank is written while
+// the pair of a two-fault word W runs, with the CAM full. W was found first,
+// so it is served within the base bound and ahead of Z.
+void test_repair_behind_alloc(Bench& bench) {
+  quiet_start(bench);
+  const int bank    = 6;
+  const int rounds  = 3;
+  auto      singles = allocate(bench, bank, 64, false, 2000);
+  CamEntry  pointer = read_cam_entry(bench, bank, 0);
+  expect(pointer.rc2f > pointer.rc1f, "CAM of bank " + std::to_string(bank) + " not full");
+  Timing timing = calibrate(bench, word_index(bank, 3000));
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+  int64_t worst = 0;
+  std::vector<uint32_t> checked;
+  for (int round = 0; round < rounds; ++round) {
+    std::string where = "round " + std::to_string(round);
+    uint64_t    data  = 0;
+    uint32_t    word  = prepare_two_fault(bench, word_index(bank, 1500 + 9 * round), data);
+    int         row   = 1700 + 9 * round;
+    uint32_t    other = word_index(bank, row);
+    uint64_t    other_data = bench.random();
+    write_word(bench, other, other_data);
+    bench.drain();
+    bench.ticks(8);
+
+    ArrayLog log(bench);
+    TxnPtr   probe = bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 5);
+    bench.submit(probe);
+    // the finding read, then the pair's first read
+    wait_for(bench, [&]() {
+      int reads = 0;
+      for (const auto& access : log.of_row(bank, RefModel::row_of(word))) reads += access.write ? 0 : 1;
+      return reads >= 2;
+    }, 400, where + ": pair on " + word_name(word));
+    bench.apb_write(reg::kRemapAlloc, (uint32_t(row) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
+                                          (uint32_t(bank) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
+                                          HF_BISR_REMAP_ALLOC_MULTI_MASK);
+    bench.model.touch(other);
+    int64_t written = bench.cycle;
+    const Access* word_served  = nullptr;
+    const Access* other_served = nullptr;
+    wait_for(bench, [&]() {
+      word_served  = log.spare_write(bank, {data});
+      other_served = log.spare_write(bank, {other_data});
+      return word_served != nullptr && other_served != nullptr;
+    }, 3000, where + ": spare writes of both words");
+    bench.drain();
+
+    expect(probe->beats_done > 0, where + ": finding read not answered");
+    int64_t    found  = probe->first_valid_cycle - 4 + timing.read_skew;
+    PairWindow window = pair_window(log, word, found);
+    expect(window.last_read >= 0, where + ": no diagnostic pair on " + word_name(word));
+    expect(written < window.close(), where + ": allocation written at " + std::to_string(written) +
+                                         ", after the pair closed at " + std::to_string(window.close()));
+    int64_t latency = word_served->cycle - found;
+    worst           = std::max(worst, latency);
+    std::printf("%s: read at %lld, pair from %lld to %lld, allocation at %lld, %s served at %lld, %s at %lld\n",
+                where.c_str(), static_cast<long long>(found), static_cast<long long>(window.first),
+                static_cast<long long>(window.close()), static_cast<long long>(written), word_name(word).c_str(),
+                static_cast<long long>(word_served->cycle), word_name(other).c_str(),
+                static_cast<long long>(other_served->cycle));
+    expect(latency <= kRepairBound, where + ": " + word_name(word) + " served " + std::to_string(latency) +
+                                        " cycles after its finding read");
+    expect(word_served->cycle < other_served->cycle,
+           where + ": the allocation of " + word_name(other) + ", written during the pair of " + word_name(word) +
+               ", was served first");
+    checked.push_back(word);
+    checked.push_back(other);
+  }
+  bench.ticks(100);
+  metric("repair_behind_alloc_cycles", double(worst));
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(2 * rounds), "REPAIR_COUNT");
+  for (uint32_t word : checked) expect(mapped_entry_of(bench, word) >= 0, word_name(word) + " not mapped");
+  bench.read_back(checked);
+  bench.read_back(singles);
+  bench.check_counts("after repairs behind allocations");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -2311,6 +2570,8 @@ const NamedCase kCases[] = {
     {"pairs_two_banks",         100000, test_pairs_two_banks},
     {"pair_parks_pass",         100000, test_pair_parks_pass},
     {"pair_report_overtakes",   100000, test_pair_report_overtakes},
+    {"repair_behind_pass",      100000, test_repair_behind_pass},
+    {"repair_behind_alloc",     100000, test_repair_behind_alloc},
 };
 
 }  // namespace
