@@ -1100,6 +1100,25 @@ that can rewrite a pending entry (a March report, a software allocation, or
 an uncorrectable read of a single-fault word), so the corrected reads of a
 word listed in the fault table never delay its repair.
 
+Within a bank, findings are served in the order in which the intake takes
+them. A repair is therefore not a candidate while an older entry of its bank
+wants a diagnostic pair or runs one. Without this rule a later finding whose
+repair needs no pair, such as the report of a pass element that the pair
+waits behind or a software allocation, would be dispatched ahead of the
+word in diagnosis and add a whole repair chain to its bound (design review,
+V-2). The check is an age compare of its own, so it is registered to keep
+it off the choice. An entry that wants a pair has asked for it at its
+allocation or by a new request, both of which make it the youngest, so an
+entry never becomes older than a pending entry while it wants or runs a
+pair. The registered check can therefore only be stale for an entry renewed
+at the last edge, and such an entry is kept out for that one cycle.
+``RepairAfterOlderPair_A`` checks every dispatch against the unregistered
+compare. The multi-fault entry whose pair report has just been merged is
+older than every repair that waited behind it, so it is chosen first. An
+idle entry that a later finding makes pending keeps its age and is not held
+back by younger entries in diagnosis, which is why the interface
+specification counts such a finding as ahead of them.
+
 Diagnostic pairs are requested per bank, one at a time, on ``pair_valid_o``
 and ``pair_row_o`` with ``pair_ready_i`` from the bank's element engine. A
 bank's pair is running from its pick until the intake takes its merged
@@ -1117,7 +1136,10 @@ out those that passed it over, and fails when the count reaches
 ``DispatchNotRewritten_A`` check that no pick meets a write of its entry.
 
 The table below gives the cycles from the intake grant of an event to the
-request it leads to, for a bank with no earlier pair or repair pending.
+request it leads to. The first row holds for a bank with no pair pending.
+The second holds when no older entry of the bank wants or runs a pair and no
+repair of the bank is ahead (an older pending entry, or a repair dispatched
+or offered).
 
 +--------------------------------------+--------+---------+----------------------+
 | From, to                             | Cycles | At most | Assertion            |

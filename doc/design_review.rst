@@ -22,8 +22,11 @@ Rows DR-1 to DR-11 come from the first review of the plan. Rows S-1 to S-6
 come from a second review of the repair, cancellation and test sequences.
 Rows R-1 to R-12 come from a review of the changes that added the lock
 count, the 12-cycle hold, the diagnosis intake bound, the patrol and demand
-scrub, the error log and the interrupt. Rows M-1 to M-8 are the counterexamples of the protocol models, checked
-before the RTL of the repair loop was written. Tests are top-level tests of
+scrub, the error log and the interrupt. Rows starting with V come from a
+review of the changed rules of the repair path (per-bank diagnostic pairs,
+merged pair reports, the repair chain and the queued bound). Rows M-1 to M-8
+are the counterexamples of the protocol models, checked before the RTL of the
+repair loop was written. Tests are top-level tests of
 the C++ testbench unless stated, and a test that is not written yet is
 marked planned.
 
@@ -247,6 +250,22 @@ the architecture document.
 |        |         | word whose pair proves one bit  | proven bit in the spare is      |                                  |
 |        |         | in its spare could spend a      | enough for a re-home.           |                                  |
 |        |         | spare or not.                   |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| V-2    | high    | Under the base conditions of    | Within a bank, findings are     | ``repair_behind_pass``,          |
+|        |         | the repair bound, a word W of   | served in the order diagnosis   | ``repair_behind_alloc``,         |
+|        |         | bank 2 is read uncorrectable at | takes them, and a word's bound  | ``repair_queued_bank``.          |
+|        |         | cycle 0 and a scrub patrol read | counts the pairs and repairs    |                                  |
+|        |         | finds Y of the bank at cycle 1, | taken ahead of it (interface    |                                  |
+|        |         | both with two stuck cells and   | 8.1, 8.2). Y is ahead of W, so  |                                  |
+|        |         | the CAM full. Y's event is      | W's case is a queued one. A     |                                  |
+|        |         | granted first, so Y's pair and  | repair is not dispatched while  |                                  |
+|        |         | repair run before W's and W is  | an older entry of its bank      |                                  |
+|        |         | served at 264. A pass element   | wants or runs a pair (9.3,      |                                  |
+|        |         | that W's pair waits behind, or  | ``RepairAfterOlderPair_A``).    |                                  |
+|        |         | a multi-fault ``REMAP_ALLOC``   |                                 |                                  |
+|        |         | written during W's pair,        |                                 |                                  |
+|        |         | likewise has its repair         |                                 |                                  |
+|        |         | dispatched ahead of W's.        |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 
 -----------------------------------

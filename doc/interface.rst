@@ -663,6 +663,21 @@ element, or the read of the host beat) to the spare write of the migration.
 Until then, and for as long as it stays unrepaired, the word is read through
 the fault table and returns its data with OKAY.
 
+Within a bank, diagnostic pairs and repairs are served in the order in which
+diagnosis takes the findings that ask for them (section 8.2), and the
+error-log records of the findings leave in that order. The one exception is
+a later finding of a word that diagnosis already holds in an older entry,
+which keeps the age of that entry. A finding is ahead of a word when
+diagnosis took it before the word's own finding event, or when it is such a
+later finding of an older entry. The 256 cycles hold for a word whose
+finding event diagnosis takes while no diagnostic pair or repair of its bank
+is pending or ahead of it. A word with p pairs and r repairs of its bank
+ahead of it, and still pending at its finding read, is served within 256 +
+46 p + 85 r cycles. For example, when a host read finds a word of a bank
+uncorrectable and a scrub read finds another word of the bank one cycle
+later, and diagnosis takes the scrub's finding first, the scrub's word is
+served first and the host's word within 256 + 46 + 85 cycles.
+
 A multi-fault word that finds the CAM full with no victim left is not
 repaired. It stays in its home row, read through the fault table. Such a
 word is unrepaired, which means exactly that no spare of its bank can take
@@ -748,6 +763,11 @@ because the word is passed over for that one choice. The age of an entry,
 which also orders the replacement below, runs from its allocation or from
 its latest request for a pair. Repairs of one bank are dispatched
 multi-fault words first and then by age, and banks dispatch independently.
+A repair is not dispatched while an older word of its bank waits for its
+pair or runs it. A later finding that needs no pair, such as the report of a
+transparent element that the pair waited behind or a software allocation,
+therefore never goes ahead of an earlier word still in diagnosis, and the
+order of section 8.1 holds.
 
 A word whose pair proved no hard bit is flagged with the syndrome of the
 uncorrectable read that asked for the pair. Its later uncorrectable reads

@@ -476,8 +476,8 @@ interface specification.
 | ``repair_queued_bank``       | four two-fault words of one bank read       | 8.1, 8.2    |
 |                              | uncorrectable in consecutive beats with the |             |
 |                              | CAM full, each within the queued bound and  |             |
-|                              | in the order found, no event lost, one      |             |
-|                              | merged report per pair                      |             |
+|                              | in the order diagnosis took the findings,   |             |
+|                              | no event lost, one merged report per pair   |             |
 +------------------------------+---------------------------------------------+-------------+
 | ``repair_flagged_syndrome``  | a word flagged by a pair that proved no     | 8.1, 8.2    |
 |                              | bit, rewritten, then read uncorrectable     |             |
@@ -485,6 +485,22 @@ interface specification.
 |                              | served within 256 cycles, and a second      |             |
 |                              | flagged word read again with its own        |             |
 |                              | syndrome getting no pair                    |             |
++------------------------------+---------------------------------------------+-------------+
+| ``repair_behind_pass``       | a two-fault word read uncorrectable just    | 8.1, 8.2    |
+|                              | before a pass element takes the lock of     |             |
+|                              | another two-fault word of its bank, with    |             |
+|                              | the CAM full. The pair waits behind the     |             |
+|                              | element, whose report is taken between the  |             |
+|                              | word's finding and its pair report. The     |             |
+|                              | word is served within 256 cycles and ahead  |             |
+|                              | of the element's word, which meets the      |             |
+|                              | queued bound                                |             |
++------------------------------+---------------------------------------------+-------------+
+| ``repair_behind_alloc``      | a multi-fault ``REMAP_ALLOC`` of another    | 8.1, 8.2    |
+|                              | word of the bank written while the pair of  |             |
+|                              | a two-fault word runs, with the CAM full.   |             |
+|                              | The word is served within 256 cycles and    |             |
+|                              | ahead of the allocation                     |             |
 +------------------------------+---------------------------------------------+-------------+
 
 Every write to the word under test carries data that agrees with its stuck
@@ -1061,17 +1077,17 @@ cancelled entries are checked at the end. The metrics are
 8.2 Words queued in one bank
 ============================
 
-``repair_queued_bank`` reads four two-fault words of bank 3 uncorrectable
-in consecutive beats with the CAM full. A word with p pairs and r repairs of
-its bank pending ahead of it at its finding read must be served within
-256 + 46 p + 85 r cycles (``repair_bound`` in ``dv/tb/bench.h``).
-The words found earlier and served after the finding read count as one
-pair and one repair each, and the words must be served in the order they
-were found. The test also checks that ``EVENT_DROP_COUNT``
-does not rise, that ``SCRUB_UE_COUNT`` is within the hand-off the model
-predicts, and that ``MARCH_FAIL_COUNT`` rises by one merged report per
-pair. The metrics are ``repair_queued_bank_word<k>_cycles`` and
-``repair_queued_bank_cycles``.
+``repair_queued_bank`` reads four two-fault words of bank 3 uncorrectable in
+consecutive beats with the CAM full. A word with p pairs and r repairs of
+its bank ahead of it must be served within 256 + 46 p + 85 r cycles
+(``repair_bound`` in ``dv/tb/bench.h``). The order in which diagnosis took
+the findings is read from the error log, whose records leave in that order.
+The words taken earlier and served after the finding read count as one pair
+and one repair each, and the words must be served in the order taken. The
+test also checks that ``EVENT_DROP_COUNT`` does not rise, that
+``SCRUB_UE_COUNT`` is within the hand-off the model predicts, and that
+``MARCH_FAIL_COUNT`` rises by one merged report per pair. The metrics are
+``repair_queued_bank_word<k>_cycles`` and ``repair_queued_bank_cycles``.
 
 8.3 Random seeds
 ================
