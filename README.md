@@ -178,9 +178,6 @@ tools/README.rst.
   background spare test can wait in the bank during the repair, and the
   worst case of the repair budget cannot be built in full on this build. Its
   rounds measured repairs of 98 to 123 cycles.
-- `repair_queued_bank` fails. Each diagnostic pair gives two element reports
-  instead of one merged report, so `MARCH_FAIL_COUNT` rises by 8 for four
-  pairs. The four words were served within their queued bounds.
 - The bank pipeline model finds two open faults in the repair-bound
   arbitration. A held partial write on a diagnostic pair's word stretches
   the gap before element 1 from 2 to 6 cycles, and a pair and a repair
