@@ -1560,83 +1560,148 @@ The table below gives each target and how the design meets it.
 | and 90% of intra-word coupling   |                                                    |
 | faults                           |                                                    |
 +----------------------------------+----------------------------------------------------+
-| Two-fault word served from a     | fault table, spares tested ahead, repair sequences |
-| spare within 256 cycles, no      | at priority 1 once started and at priority 3 to    |
-| write lost                       | start, multi-fault work first, sequences on the    |
-|                                  | repair path locking without waiting for host beats |
+| Two-fault word served from a     | fault table, per-bank diagnostic pairs with one    |
+| spare within 256 cycles, no      | merged report taken first at the intake, repair    |
+| write lost                       | starts above aged maintenance, chains back to      |
+|                                  | back, victims and spares prepared ahead, every     |
+|                                  | term asserted (12.1)                               |
 +----------------------------------+----------------------------------------------------+
 | Host held on a locked word 12    | one sequence per bank of 12 cycles at most, held   |
 | cycles at most                   | host beats right below the sequence, a held read   |
 |                                  | in the close cycle, no sequence opening while a    |
-|                                  | beat is held (4.5)                                 |
+|                                  | beat is held, chains only behind held beats (4.5)  |
 +----------------------------------+----------------------------------------------------+
 
 At the default interval a bank sees one element every 2,048 cycles, 12 of its
 slots, and at most one spare retest every 1,024 cycles, so maintenance takes
 under 1% of its slots. A pass of 65,536 elements takes about 16.8 million
-cycles (40 ms at 425 MHz). A scrub verify read, or the write-back of a
-partial write to another word, can wait up to 8 cycles behind the priority-1
-steps of an element (protocol models, decision 8), which adds to the B
-latency of that write but to no bound of the interface.
+cycles (40 ms at 425 MHz).
 
-The table below adds up the worst case of a two-fault word found by a host
-read, with no fault-table entry, the remap CAM full and saturating host
-traffic, from the bounds of the sections above. The repair runs six
-sequences, and four of them take the lock of the word (the two diagnostic
-elements, the copy-back and the migration), all without waiting for host
-beats (section 4.5). Only transparent pass elements wait for host beats to
-their word, and two of them can stand ahead of the diagnostic pair in the
-bank's element engine and offer register (section 7.2).
+12.1 Repair bound
+=================
 
-+--------------------------------------------------------+----------+
-| Step                                                   | Cycles   |
-+========================================================+==========+
-| event queue and intake, two grants of the bank within  | 58       |
-| 29 cycles each                                         |          |
-+--------------------------------------------------------+----------+
-| diagnosis update and pair request                      | 5        |
-+--------------------------------------------------------+----------+
-| two pass elements ahead of the pair, each with a lock  | 60       |
-| count of 16, 12 cycles and its report                  |          |
-+--------------------------------------------------------+----------+
-| diagnostic pair, two elements and their reports        | 28       |
-+--------------------------------------------------------+----------+
-| intake wait of the two reports, 8 cycles each          | 16       |
-+--------------------------------------------------------+----------+
-| fault-table set and dispatch                           | 7        |
-+--------------------------------------------------------+----------+
-| spare test of the victim home row                      | 12       |
-+--------------------------------------------------------+----------+
-| cancellation copy-back                                 | 12       |
-+--------------------------------------------------------+----------+
-| spare test of the freed spare                          | 12       |
-+--------------------------------------------------------+----------+
-| migration into the spare                               | 12       |
-+--------------------------------------------------------+----------+
-| delay of 8 sequence starts (the two pass elements and  | 96       |
-| the six of the repair) by a sequence of another        |          |
-| source, held host beats, write-backs or aged           |          |
-| maintenance, 12 each                                   |          |
-+--------------------------------------------------------+----------+
-| total                                                  | 318      |
-+--------------------------------------------------------+----------+
+A word found with two hard faults is served from a spare within 256 cycles
+of the array read that found it (interface specification, section 8.1). The
+bound holds by construction. The table below gives the worst case of every
+step for a word W found by an uncorrectable host read, together with the
+assertion that fails any simulation in which that step alone takes longer.
+The case is the longest one: W has no fault-table entry, so it needs a
+diagnostic pair, and the remap CAM is full, so its repair needs a
+cancellation. W's finding event is taken by the intake with no pair or
+repair of its bank pending or ahead of it (section 9.3). Host traffic and
+every other source, in every bank, are at their worst. Time 0 is the array
+read of the finding read in stage A.
 
-The sum of the worst case of every step is 318 cycles, which passes the 256
-of the interface specification. The steps cannot all reach their worst at
-once (a flood of uncorrectable reads from other banks that slows the intake
-does not delay the sequence starts in this bank, and the lock count of a
-pass element runs during the delays of its own start), but no tighter bound
-has been derived, so the bound is met in every test run and not proven. The
-longest repair measured is 136 cycles, under back-to-back beats to the word
-(``repair_word_traffic``). A word found by a March element needs no
-diagnostic pair, and its worst case (close and report, dispatch, the four
-repair sequences and their starts) is 110 cycles. With the lock count on
-every locked start, as first built, the four starts of the repair added
-another 64 cycles (design review, R-2).
++------+-------------------------------------------+--------+-----------------------------+---------+
+| Term | Step                                      | Cycles | Assertion                   | Section |
++======+===========================================+========+=============================+=========+
+| T1   | array read to the event at the head of    | 3      | ``EventFromRead_A``,        | 4.9     |
+|      | the bank's event queue                    |        | ``UncorrAtHead_A``          |         |
++------+-------------------------------------------+--------+-----------------------------+---------+
+| T2   | intake wait of the uncorrectable event    | 42     | ``UeIntakeBound_A``         | 9.1     |
++------+-------------------------------------------+--------+-----------------------------+---------+
+| T3   | intake grant to the pair offered to the   | 6      | ``PairIssueBound_A``        | 9.3     |
+|      | bank's element engine                     |        |                             |         |
++------+-------------------------------------------+--------+-----------------------------+---------+
+| T4   | pair offered to element 0's first access  | 17     | ``PairStartBound_A``,       | 4.2,    |
+|      | passing L                                 |        | ``RepairStartBound_A``      | 7.1     |
++------+-------------------------------------------+--------+-----------------------------+---------+
+| T5   | element 0's first access to element 1's   | 28     | ``PairLength_A``,           | 4.2,    |
+|      | close                                     |        | ``ChainWaitBound_A``        | 7.1     |
++------+-------------------------------------------+--------+-----------------------------+---------+
+| T6   | element 1's close to the merged report    | 10     | ``PairReportBound_A``       | 7.2,    |
+|      | taken by the intake                       |        |                             | 9.1     |
++------+-------------------------------------------+--------+-----------------------------+---------+
+| T7   | report taken to the remap command         | 9      | ``DispatchBound_A``         | 9.3     |
+|      | accepted                                  |        |                             |         |
++------+-------------------------------------------+--------+-----------------------------+---------+
+| T8   | command accepted to the chain's first     | 18     | ``RemapOfferBound_A``,      | 4.2,    |
+|      | access passing L                          |        | ``RepairStartBound_A``      | 6.2     |
++------+-------------------------------------------+--------+-----------------------------+---------+
+| T9   | copy-back, freed-spare test and migration | 32     | ``ChainLength_A``,          | 4.2,    |
+|      | back to back, to the spare write          |        | ``ChainGapBound_A``,        | 6.2     |
+|      |                                           |        | ``ChainWaitBound_A``        |         |
++------+-------------------------------------------+--------+-----------------------------+---------+
+| T10  | one failure on the chain (a freed spare   | 28     | ``ChainLength_A``,          | 6.2     |
+|      | that fails its test, an uncorrectable     |        | ``ChainWaitBound_A``        |         |
+|      | copy-back read or a failed home check),   |        |                             |         |
+|      | which cancels the second prepared victim  |        |                             |         |
++------+-------------------------------------------+--------+-----------------------------+---------+
+|      | total                                     | 193    |                             |         |
++------+-------------------------------------------+--------+-----------------------------+---------+
 
-Pairs that other words asked for earlier come on top of the table, at most 31
-of them (section 9.3). A word flooded with uncorrectable reads asks for one
-pair only, because a pair that proves no bit flags the word.
+The terms are derived as follows.
+
+* T2. A source becomes overdue after 8 cycles of waiting, and the overdue
+  round robin then serves each of the 18 other sources once before it. Pair
+  reports rank above every other source, and each bank runs one pair at a
+  time, 24 cycles at least, so the 35 cycles after the event becomes overdue
+  hold at most 16 pair grants.
+* T3 is 5 cycles (intake register, update, per-bank choice, pick, offer),
+  and one more when a March report of the same word is merged in the pick
+  cycle.
+* T4. The engine takes the pair in the cycle it is offered and offers
+  element 0 in the next, parking a pass element that has not started. In the
+  arbiter the request then waits at most 16 cycles: the rest of one open
+  sequence of any source with the held read in its close cycle (11), the
+  held write (1), and the write-backs of the 4-entry in-flight table. No
+  aged request or other lower class may open a sequence while it waits
+  (section 4.2). Behind a pass element that holds the lock, element 0
+  follows that element's close as a chain within the same figure.
+* T5. Each element closes 11 cycles after its first access. Element 1
+  continues element 0 as a chain and waits at most 6 cycles, when a held
+  partial write to the word passes in the gap and its write-back follows.
+* T6 is 2 cycles in the engine and at most 7 behind other banks' pair
+  reports in hf_tmarch's pair register, and the intake takes a pair report in
+  the cycle it is offered.
+* T7 is 5 cycles (lookup, update, choice, pick, command accepted), 2 more
+  when the entry is under update in the pick cycle and 2 more while a
+  fault-table set of diagnosis is under way in the bank.
+* T8 is the remap's 2 cycles from the command to its first request and the
+  arbiter's 16 of T4. The remap offers its chain in place of a background
+  request that has not been granted yet.
+* T9. The copy-back makes its home write at slot 8 (9 cycles), the test of
+  the freed spare takes 11 accesses and the migration writes the spare at
+  slot 3 (4 cycles). The link into the spare test, which addresses a
+  physical row, waits at most 2 cycles for held beats. The link into the
+  migration, which locks W, waits at most 6.
+* T10. A failure is found by the test's verdict or by the copy-back, and the
+  chain goes on with the second prepared victim: a link of 6, its copy-back
+  of 9, a link of 2 and the test of 11.
+
+The sum is 193 cycles, 63 under the bound. A word found by a March element
+with two or more failing bits needs no pair, and the element lists the pair
+in the fault table before it releases the word. Its repair then costs T7 to
+T10 (87 cycles) after its report is taken. The report waits in the March's
+pass lane behind pair reports and earlier pass reports, and that wait is
+bounded but not derived term by term, so this case is checked by the
+repair-latency tests only.
+
+Of the arbiter's terms, the proofs at small sizes cover those listed in the
+verification plan, section 11. The assertions of the table check every
+simulation. ``repair_worst_case`` builds the case of the table in one bank,
+and ``repair_queued_bank``, ``repair_behind_pass`` and
+``repair_behind_alloc`` build the queued cases below.
+
+12.2 Words queued in one bank
+=============================
+
+Within a bank, findings are served in the order diagnosis takes them
+(section 9.3). A pair ahead of W in its bank costs W at most T4 + T5 = 45
+cycles, and a repair ahead at most T8 + T9 + T10 = 78 cycles. A word with p
+pairs and r repairs of its bank ahead of it is therefore served within
+256 + 46 p + 85 r cycles, the figures of the interface specification with a
+cycle of margin on each pair and 7 on each repair. No word waits without
+bound, since every item ahead ends and the number ahead is at most the 32
+entries of the diagnosis CAM.
+
+The exceptions are stated in the interface specification, section 8.2. A
+word flagged by a pair that proved no bit, and read uncorrectable again with
+the flag's syndrome within the hold-off, gets no pair until the hold-off
+ends. A row that finds the bank's event queue holding two other
+uncorrectable rows is handed to the demand scrub, and its delay adds the
+scrub's slot wait to the queued bound, with the two rows ahead counted as
+two pairs and two repairs.
 
 ----------------------------------------
 13 Rules changed since the plan

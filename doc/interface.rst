@@ -693,7 +693,9 @@ ahead of it, and still pending at its finding read, is served within 256 +
 46 p + 85 r cycles. For example, when a host read finds a word of a bank
 uncorrectable and a scrub read finds another word of the bank one cycle
 later, and diagnosis takes the scrub's finding first, the scrub's word is
-served first and the host's word within 256 + 46 + 85 cycles.
+served first and the host's word within 256 + 46 + 85 cycles. Two cases
+are outside these figures, a flagged word read again with the flag's
+syndrome and a row handed to the demand scrub, and section 8.2 gives both.
 
 A multi-fault word that finds the CAM full with no victim left is not
 repaired. It stays in its home row, read through the fault table. Such a
