@@ -22,7 +22,9 @@ Rows DR-1 to DR-11 come from the first review of the plan. Rows S-1 to S-6
 come from a second review of the repair, cancellation and test sequences.
 Rows R-1 to R-12 come from a review of the changes that added the lock
 count, the 12-cycle hold, the diagnosis intake bound, the patrol and demand
-scrub, the error log and the interrupt. Rows starting with V come from a
+scrub, the error log and the interrupt. Rows R2-1 to R2-5 come from a review
+of the redesign that brought the repair bound within 256 cycles by
+construction, held before it was built. Rows starting with V come from a
 review of the changed rules of the repair path (per-bank diagnostic pairs,
 merged pair reports, the repair chain and the queued bound). Rows M-1 to M-8
 are the counterexamples of the protocol models, checked before the RTL of the
@@ -250,6 +252,59 @@ the architecture document.
 |        |         | word whose pair proves one bit  | proven bit in the spare is      |                                  |
 |        |         | in its spare could spend a      | enough for a re-home.           |                                  |
 |        |         | spare or not.                   |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R2-1   | high    | Words X and W of bank 0 read    | Each bank's element engine runs | ``repair_queued_bank``,          |
+|        |         | uncorrectable in cycles 0 and   | its own pairs, one at a time    | ``pairs_two_banks``.             |
+|        |         | 1. W's event needs a second     | and in the order diagnosis      |                                  |
+|        |         | intake grant, X's pair and      | takes their findings. The bound |                                  |
+|        |         | repair go first, and pairs of   | is stated for a word with       |                                  |
+|        |         | other banks run ahead of W's,   | nothing of its bank ahead, with |                                  |
+|        |         | since pairs run one at a time   | a cost for each pair and repair |                                  |
+|        |         | block-wide. W is served at      | ahead (7.1, 9.3, 12.2).         |                                  |
+|        |         | about 290 cycles.               |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R2-2   | high    | Word F reads uncorrectable      | The queue merges events of one  | ``events_three_rows``,           |
+|        |         | twice and fills the 2-entry     | row, and an uncorrectable row   | ``events_three_rows_demand_full``|
+|        |         | event queue, so the             | that finds two others queued is | and ``events_merge``.            |
+|        |         | uncorrectable event of word W   | handed to the demand scrub,     |                                  |
+|        |         | one cycle later is dropped. W   | whose report is never dropped   |                                  |
+|        |         | is found only by another read   | (4.9, 8.2).                     |                                  |
+|        |         | or the pass.                    |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R2-3   | high    | The CAM is full of single-fault | Two victims are prepared ahead  | ``chain_victims_home_faulty``,   |
+|        |         | entries whose home rows have    | of need, and a victim that      | ``chain_freed_spare_faulty``,    |
+|        |         | gained a second fault. Each     | fails joins the multi-fault     | ``chain_copy_uncorrectable``.    |
+|        |         | victim costs a home-row test on | region off the path. One        |                                  |
+|        |         | the repair path before it is    | failure on the chain goes on    |                                  |
+|        |         | skipped, up to 54 of them.      | with the second prepared victim |                                  |
+|        |         |                                 | (6.2, 12.1).                    |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R2-4   | medium  | A flagged word rewritten by     | The flag keeps the syndrome of  | ``flag_new_syndrome``,           |
+|        |         | full writes gains two stuck     | the read that asked for the     | ``repair_flagged_syndrome``,     |
+|        |         | cells and waits for the         | pair. Another syndrome asks at  | ``flag_same_syndrome``.          |
+|        |         | hold-off before it gets a pair, | once, and the same syndrome     |                                  |
+|        |         | while a short hold-off lets     | only after the hold-off, the    |                                  |
+|        |         | soft double errors flood the    | one exception to the bound      |                                  |
+|        |         | pairs.                          | (9.2).                          |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| R2-5   | medium  | The pass element's report takes | A pair parks a pass element     | ``pair_parks_pass``,             |
+|        |         | the ordinary March lane while   | that has not started, repair    | ``pair_report_overtakes``, the   |
+|        |         | an aged scrub slot and a        | starts rank above aged          | bank testbench's                 |
+|        |         | background spare test win the   | maintenance, no lower class     | ``repair_aged``.                 |
+|        |         | round robin, so the pair starts | opens a sequence while a repair |                                  |
+|        |         | after about 25 cycles, not 12.  | start waits, and pair reports   |                                  |
+|        |         |                                 | go first at the intake (4.2,    |                                  |
+|        |         |                                 | 7.1, 9.1).                      |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| V-1    | medium  | A read and a partial write to W | No lower class opens a sequence | The bank testbench's ``chain``   |
+|        |         | are held at element 0's first   | while a chain or a repair start | and ``chain_random``, protocol   |
+|        |         | access. The write passes at     | waits, and a chain waits at     | models cases 10 and 13.          |
+|        |         | slot 12 and its in-flight entry | most 6 cycles for a held        |                                  |
+|        |         | keeps element 1 off W, and an   | partial write on its word       |                                  |
+|        |         | aged scrub slot of another word | (``ChainWaitBound_A``). T5      |                                  |
+|        |         | opens meanwhile, so element 1   | counts the 6 cycles (4.2,       |                                  |
+|        |         | loses its rank and the pair     | 12.1).                          |                                  |
+|        |         | takes 30 to 40 cycles.          |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | V-2    | high    | Under the base conditions of    | Within a bank, findings are     | ``repair_behind_pass``,          |
 |        |         | the repair bound, a word W of   | served in the order diagnosis   | ``repair_behind_alloc``,         |

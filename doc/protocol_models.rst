@@ -558,8 +558,10 @@ at slot 12. Its in-flight entry keeps element 1 off W until the write-back
 at slot 16 (or, when the read was uncorrectable because element 0 left the
 pair unlisted, until the entry is freed for slot 17), so element 1 passes at
 slot 17, six cycles after the close. Violated: chain gap of at most 2
-cycles. Fixed by decision 11, which the designers of the redesign must take
-over or replace, since the figure of 2 cycles is the redesign's own.
+cycles. Fixed by decision 11, which the architecture takes over: a chain
+waits at most 6 cycles for a held partial write on its word
+(``ChainWaitBound_A``), and the repair budget counts the 6 cycles
+(architecture, section 12.1).
 
 **Case 11: a continuation ahead of a held write.**
 Stimulus: a host full write of W is offered in slot 0. Expected: the write
@@ -601,10 +603,12 @@ the pair's gap add up to 6 more. The same holds the other way round: a pair
 offered just after a repair chain started waits for the copy-back, the
 spare test and the migration. Without host writes the longest start wait
 that the model finds is 30 cycles, a pair behind a repair chain. Violated:
-repair start within 20 cycles. Not fixed. It goes back to the owners of the
-redesign, whose budget counts one open sequence ahead of a pair start (T4)
-and of a chain start (T8) but not a pair or a chain that has started. The
-replay fails on purpose until the budget or the rule is changed.
+repair start within 20 cycles. Fixed outside the pipeline: diagnosis serves
+the pairs and repairs of a bank in the order in which it takes their
+findings, so a pair and a repair chain of one bank never compete for a
+start, and the one that comes second counts the first as an item ahead in
+its queued bound (architecture, sections 9.3 and 12.2). The pipeline model
+has no diagnosis, so it keeps the case as a replay that fails.
 
 8 Running
 =========
