@@ -1957,8 +1957,15 @@ The table below lists the make targets, what each runs and when it joins CI.
 +------------------+----------------------------------------------------+------------------+
 | ``synth``        | full-size synthesis with the macro count           | outside CI       |
 +------------------+----------------------------------------------------+------------------+
-| ``pnr``          | synthesis, place and route, equivalence of the     | release          |
-|                  | routed netlist and a gate-level test               |                  |
+| ``pnr``          | synthesis, place and route of each unit as its own | release          |
+|                  | top at both corners, with a table of the reports   |                  |
++------------------+----------------------------------------------------+------------------+
+| ``equiv``        | each routed unit netlist proven equal to its RTL,  | release          |
+|                  | the macros as black boxes                          |                  |
++------------------+----------------------------------------------------+------------------+
+| ``gate``         | the synthesized netlist of the whole block through | release          |
+|                  | one top-level test, and a reset from unknown state |                  |
+|                  | with every control output known                    |                  |
 +------------------+----------------------------------------------------+------------------+
 | ``march-pass``   | one whole transparent pass per fault family        | outside CI       |
 |                  | (section 7.2), 13 minutes with ``-j3``             |                  |
