@@ -254,6 +254,8 @@ module hf_remap
 
   logic   accept;
   logic   bg_cut;
+  logic   bg_unstarted;
+  logic   bg_leave;
   logic   bg_ok;
   logic   can_decide;
   logic   gap_done;
@@ -269,6 +271,12 @@ module hf_remap
 
   assign accept = rep_valid_i && rep_ready_o;
   assign bg_cut = bg_home_q || ((index_q != rc2f_index) && (index_q != rc1f_index));
+
+  // A command leaves a background test whose first request still waits, and
+  // the chain's first request replaces it on the port. The test starts again
+  // once the repair is done, because its entry still asks for it.
+  assign bg_unstarted = mnt_valid_o && mnt_req_o.first && !mnt_req_o.repair && !mnt_ready_i;
+  assign bg_leave = (state_q == CtlBgTest) && accept && (bg_cut || bg_unstarted);
 
   // Work off the repair path starts on an idle port and a settled table
   // whose selectors are up to date
@@ -341,7 +349,7 @@ module hf_remap
     seq_target = '0;
 
     // A test off the repair path ends at its next access once a command waits
-    seq_cut = (state_q == CtlDecide) || (state_q == CtlGo) || ((state_q == CtlBgTest) && accept && bg_cut);
+    seq_cut = (state_q == CtlDecide) || (state_q == CtlGo) || bg_leave;
 
     // Command intake
     if (accept) begin
@@ -396,9 +404,10 @@ module hf_remap
       end
 
       // A command cuts a victim test or a retest short at its next access and
-      // drops its result. The test of a pointer entry runs on for the command.
+      // drops its result. The test of a pointer entry runs on for the command
+      // once its first access has passed.
       CtlBgTest: begin
-        if (accept && bg_cut) begin
+        if (bg_leave) begin
           state_d = CtlDecide;
         end else if (seq_verdict) begin
           cam_cmd.index = index_q;
@@ -667,11 +676,13 @@ module hf_remap
   `HF_ASSERT_KNOWN(DoneKnown_A, rep_done_valid_o ? rep_done_o : '0)
 
   // Command accepted to the first request of its chain offered, or to its
-  // report. Cycles in which the port still holds a background request that
-  // waits for its grant, or the decision waits for the table to settle, are
-  // counted apart: the first is the arbiter's, the second follows a change
-  // of the table in the cycle of acceptance or pointer steps past retired
-  // entries.
+  // report. Cycles in which the decision waits for the table to settle, or
+  // for the verdict of a pointer test that had started, are counted apart.
+  // The first follows a change of the table in the cycle of acceptance or
+  // pointer steps past retired entries, and the second needs a free entry,
+  // so neither occurs with the CAM full. A chain that follows a background
+  // test cut at its next access carries the chain flag and may come one
+  // cycle later.
   localparam int unsigned OfferW = 8;
 
   logic              offer_open_q;
@@ -679,11 +690,14 @@ module hf_remap
   logic [OfferW-1:0] offer_held_q;
   logic              offer_done;
   logic              offer_held;
+  logic [OfferW-1:0] offer_limit;
 
   assign offer_done = (mnt_valid_o && mnt_req_o.first && mnt_req_o.repair) ||
                       (state_q == CtlReport);
-  assign offer_held = (mnt_valid_o && !mnt_req_o.repair && !mnt_ready_i) ||
-                      ((state_q == CtlDecide) && (!can_decide || cam_fire)) || (state_q == CtlBgTest);
+  assign offer_held = ((state_q == CtlDecide) && (!can_decide || cam_fire)) ||
+                      ((state_q == CtlBgTest) && !bg_leave);
+  assign offer_limit = (mnt_valid_o && mnt_req_o.chain) ? OfferW'(OfferCutBound) :
+                                                          OfferW'(OfferBound);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -703,7 +717,7 @@ module hf_remap
   end
 
   `HF_ASSERT(RemapOfferBound_A,
-             offer_open_q && offer_done |-> offer_age_q - offer_held_q <= OfferW'(OfferBound))
+             offer_open_q && offer_done |-> offer_age_q - offer_held_q <= offer_limit)
 
   // Chain length: from the grant of the first access of the chain to the
   // spare write of its migration, with every victim prepared, at most

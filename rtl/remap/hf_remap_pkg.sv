@@ -111,7 +111,9 @@ package hf_remap_pkg;
   // One on-path failure: a further copy-back, gap, long test and gap
   localparam int unsigned ChainFailure = (CopyWriteSlot + 1) + ChainGap + TestLongLen + ChainGap;
 
-  // Command accepted to the first request of the chain offered
-  localparam int unsigned OfferBound = 2;
+  // Command accepted to the first request of the chain offered, and to a
+  // chain that follows a background test cut at its next access
+  localparam int unsigned OfferBound    = 2;
+  localparam int unsigned OfferCutBound = 3;
 
 endpackage : hf_remap_pkg

@@ -143,6 +143,7 @@ module hf_remap_seq
   tag_t rsp_tag;
   logic rsp_current;
   logic free_now;
+  logic swap;
 
   assign grant = mnt_valid_o && mnt_ready_i;
   assign rsp_mine = mnt_rsp_valid_i && (mnt_rsp_i.src == MntRemap);
@@ -153,7 +154,12 @@ module hf_remap_seq
   // access of the one before, or in the close cycle of the one before
   assign free_now = (state_q == StepIdle) || (state_q == StepClose) ||
                     (req_valid_q && req_q.last && mnt_ready_i);
-  assign taken_o = start_i && free_now;
+
+  // A repair takes the place of a test off the repair path whose first
+  // request still waits, so a command never queues behind it
+  assign swap = (state_q == StepTest) && req_valid_q && req_q.first && !req_q.repair &&
+                !mnt_ready_i && repair_i;
+  assign taken_o = start_i && (free_now || swap);
   assign idle_o = (state_q == StepIdle);
 
   // ==========================================================================
@@ -346,7 +352,7 @@ module hf_remap_seq
         req_d.lock  = 1'b1;
       end
       req_d.repair = repair_i;
-      req_d.chain  = repair_i && (state_q != StepIdle);
+      req_d.chain  = repair_i && (state_q != StepIdle) && !swap;
     end
   end
 
@@ -453,8 +459,13 @@ module hf_remap_seq
   `HF_ASSERT(LockedLastAccess_A, seq_open_q && locked_q && grant |-> seq_age_q <= SeqAgeW'(10))
   `HF_ASSERT(ValidInIssue_A,
              mnt_valid_o == (state_q inside {StepTest, StepRead, StepHome, StepWrite}))
-  `HF_ASSERT(ReqHold_A, mnt_valid_o && !mnt_ready_i |=> mnt_valid_o && $stable(mnt_req_o))
-  `HF_ASSERT(TakenWhenFree_A, taken_o |-> start_i && free_now)
+  `HF_ASSERT(ReqHold_A, mnt_valid_o && !mnt_ready_i && !taken_o |=> mnt_valid_o && $stable
+                       (mnt_req_o))
+  `HF_ASSERT(TakenWhenFree_A, taken_o |-> start_i && (free_now || swap))
+  `HF_ASSERT(SwapOnlyUnstarted_A,
+             taken_o && !free_now |-> mnt_req_o.first && !mnt_req_o.repair && repair_i)
+  `HF_ASSERT(SwapStartsRepair_A, taken_o && !free_now |=> mnt_valid_o && mnt_req_o.first &&
+                                 mnt_req_o.repair && !mnt_req_o.chain)
   `HF_ASSERT(
       LockOnlyToMove_A,
       mnt_valid_o && mnt_req_o.lock |-> mnt_req_o.first && !mnt_req_o.phys && !mnt_req_o.write)
@@ -472,6 +483,7 @@ module hf_remap_seq
   `HF_COVER(TestFailed_C, verdict_o && fail_any_o)
   `HF_COVER(IssueWaits_C, mnt_valid_o && !mnt_ready_i)
   `HF_COVER(BackToBack_C, taken_o && state_q != StepIdle)
+  `HF_COVER(Swap_C, taken_o && !free_now)
   `HF_COVER(TestCut_C, grant && state_q == StepTest && req_q.last && step_q < step_t'(TestLen - 1))
 
 endmodule : hf_remap_seq
