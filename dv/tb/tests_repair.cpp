@@ -26,6 +26,9 @@ constexpr int64_t kLockAge       = 16;   // section 7
 constexpr int64_t kIntakeBound   = 42;   // section 8.2
 constexpr int64_t kSequenceMax   = 12;   // one open sequence of another source
 constexpr int64_t kMarchInterval = 16;
+// Spare write of a repair to the copy-back of the next, queued command: the
+// migration's close and report (2), dispatch (9), and the chain start (20)
+constexpr int64_t kChainAfterRepair = 2 + 9 + 20;
 
 constexpr int64_t kDerivedRepairBound = repair_bound::kDerived;
 constexpr int64_t kQueuedPairCost     = repair_bound::kPairCost;
@@ -2818,6 +2821,106 @@ void test_repair_behind_alloc(Bench& bench) {
   bench.check_counts("after repairs behind allocations");
 }
 
+// Multi-fault allocations follow each other with the CAM full and the host
+// saturating the bank. Each repair cancels the first victim, so the next
+// victim's home-row test is offered at the lowest class just as the next
+// command arrives, and waits behind the host beats. The command's chain
+// takes its place, so the copy-back starts within the dispatch and chain
+// start figures of the previous repair's spare write.
+void test_chain_background_waiting(Bench& bench) {
+  quiet_start(bench);
+  const int bank   = 4;
+  const int rounds = 4;
+  FullBank  full   = full_of_singles(bench, bank, 600, 2);
+  bench.ticks(400);
+
+  std::vector<uint32_t> targets;
+  std::vector<uint64_t> values;
+  std::set<uint32_t>    avoid(full.singles.begin(), full.singles.end());
+  for (int round = 0; round < rounds; ++round) {
+    uint32_t word = word_index(bank, 2600 + 5 * round);
+    uint64_t data = bench.random();
+    write_word(bench, word, data);
+    targets.push_back(word);
+    values.push_back(data);
+    avoid.insert(word);
+  }
+  bench.drain();
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+  // host pressure on the bank
+  std::set<uint32_t> written;
+  bool saturate = true;
+  auto pressure = [&]() {
+    if (!saturate) return;
+    while (bench.axi.reads_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (!avoid.count(word)) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
+    }
+    while (bench.axi.writes_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (avoid.count(word)) continue;
+      write_word(bench, word, bench.random(), bench.random_below(4) ? 0xFF : uint8_t(0x0F));
+      written.insert(word);
+    }
+  };
+  ArrayLog   log(bench);
+  EveryCycle driver(bench, pressure);
+  bench.ticks(60);
+
+  // each allocation is written while the one before still runs
+  for (int round = 0; round < rounds; ++round) {
+    wait_for(bench, [&]() { return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0; },
+             4000, "REMAP_ALLOC idle");
+    bench.apb_write(reg::kRemapAlloc, (uint32_t(RefModel::row_of(targets[round])) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
+                                          (uint32_t(bank) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
+                                          HF_BISR_REMAP_ALLOC_MULTI_MASK);
+    bench.model.touch(targets[round]);
+  }
+  wait_for(bench, [&]() { return log.spare_write(bank, {values.back()}) != nullptr; }, 4000,
+           "spare write of the last allocation");
+  saturate = false;
+  bench.drain();
+
+  // round r cancels entry r, whose copy-back opens with a read of its spare
+  int64_t worst = 0;
+  for (int round = 1; round < rounds; ++round) {
+    std::string   where    = "round " + std::to_string(round);
+    const Access* previous = log.spare_write(bank, {values[round - 1]});
+    expect(previous != nullptr, where + ": no spare write of the allocation before");
+    const Access* start = nullptr;
+    for (const auto& access : log.accesses) {
+      if (access.cycle > previous->cycle && access.bank == bank && !access.write &&
+          access.row == int(kHomeRows) + round) {
+        start = &access;
+        break;
+      }
+    }
+    expect(start != nullptr, where + ": no copy-back of entry " + std::to_string(round));
+    int64_t gap = start->cycle - previous->cycle;
+    worst       = std::max(worst, gap);
+    std::printf("%s: spare write before at %lld, copy-back from %lld, %lld cycles\n", where.c_str(),
+                static_cast<long long>(previous->cycle), static_cast<long long>(start->cycle),
+                static_cast<long long>(gap));
+    expect(gap <= kChainAfterRepair, where + ": copy-back " + std::to_string(gap) +
+                                         " cycles after the spare write before, over " +
+                                         std::to_string(kChainAfterRepair));
+  }
+  metric("chain_background_waiting_cycles", double(worst));
+
+  bench.ticks(400);
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(rounds), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  for (int round = 0; round < rounds; ++round) {
+    expect_entry(bench, bank, round, HF_BISR_REMAP_STATE_VALID, targets[round], true,
+                 "after round " + std::to_string(round));
+  }
+  bench.read_back(targets);
+  bench.read_back(full.singles);
+  bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+  bench.check_counts("after chains over waiting background tests");
+}
+
 // ============================================================================
 // Test table
 // ============================================================================
@@ -2837,6 +2940,7 @@ const NamedCase kCases[] = {
     {"chain_victims_home_faulty", 200000, test_chain_victims_home_faulty},
     {"chain_freed_spare_faulty",  200000, test_chain_freed_spare_faulty},
     {"chain_copy_uncorrectable",  200000, test_chain_copy_uncorrectable},
+    {"chain_background_waiting",  200000, test_chain_background_waiting},
     {"repair_behind_pass",      100000, test_repair_behind_pass},
     {"repair_behind_alloc",     100000, test_repair_behind_alloc},
 };
