@@ -681,11 +681,16 @@ result stands until the new one is in. The free spares are retested at most
 one per 1,024 cycles, so 64 of them take 65,536 cycles, well inside the
 shortest pass of about 1.05 million cycles. Every test off the repair path
 carries ``repair`` clear and runs at the priority of other maintenance. A
-command that arrives during a victim test or a retest ends it at its next
-access with ``last`` set, and its result is dropped. The test of an entry at
-a pointer runs on, because the command may need that entry, and the decision
-follows its verdict. The input ``hold_i`` keeps new
-sequences from starting while the boot March tests the spare rows.
+command that arrives while the first request of such a test still waits for
+its grant takes the test's place: the chain's first request is loaded over
+it in the request register, as the element engine parks a pass element
+(section 7.1). The test is dropped and starts again after the repair,
+because its entry still asks for it. A command that arrives during a victim
+test or a retest that has started ends it at its next access with ``last``
+set, and its result is dropped. The test of an entry at a pointer that has
+started runs on, because the command may need that entry, and the decision
+follows its verdict. The input ``hold_i`` keeps new sequences from starting
+while the boot March tests the spare rows.
 
 6.4 Faults in a spare
 =====================
@@ -719,7 +724,10 @@ RC2F to it plus one). Either way the copy-back of the second victim follows
 back to back. A victim that a home-row report made not cancellable during
 its copy-back is kept in its spare the same way. A further failure, or a
 victim that was not prepared, takes the decision again, with the home-row
-test of the next victim on the path.
+test of the next victim on the path. The second victim is not prepared when
+a command replaced or cut its preparation test. The first failure on the
+path then costs the home-row test of the second victim as well (37 cycles in
+place of 24), and the chain leaves the bound of ``ChainLength_A``.
 
 The table below gives the exact figure of each part of the repair budget
 that the remap owns, with the assertion that checks it. The arbiter's gap
@@ -732,6 +740,10 @@ the arbiter keeps for a request with ``chain`` set.
 | command accepted to the first request of    | 2        | ``RemapOfferBound_A``        |
 | the chain offered                           |          |                              |
 +---------------------------------------------+----------+------------------------------+
+| command accepted to the first request of    | 3        | ``RemapOfferBound_A``        |
+| the chain offered as the continuation of a  |          |                              |
+| background test cut at its next access      |          |                              |
++---------------------------------------------+----------+------------------------------+
 | first access of the chain to the spare      | 28       | ``ChainLength_A``            |
 | write of the migration: copy-back through   |          |                              |
 | its home write (9), gap (2), test (11), gap |          |                              |
@@ -742,14 +754,19 @@ the arbiter keeps for a request with ``chain`` set.
 +---------------------------------------------+----------+------------------------------+
 
 The acceptance figure counts the decision cycle and the cycle in which the
-request register loads. It grows by one cycle when a home-row report or a
-table change lands in the cycle of acceptance, and by one cycle per retired
-entry that a pointer still steps past while a free entry exists. A
-background test whose first request still waits for its grant when the
-command arrives holds the port until the arbiter grants it, because a
-request once offered is held, and a command that meets the test of a
-pointer entry waits for its verdict. ``RemapOfferBound_A`` counts these
-cycles apart. With the CAM full no pointer test runs. The failure figure is the worst of the three cases: a freed spare
+request register loads. A background test whose first request still waits
+adds nothing, because the chain's first request replaces it (section 6.3).
+One whose first access passes L in the cycle after acceptance ends with its
+next access, and the chain's first request then follows it with ``chain``
+set, one cycle later but at priority 3. The acceptance figure grows by one
+cycle when a home-row report or a table change lands in the cycle of
+acceptance, by one cycle per retired entry that a pointer still steps past
+while a free entry exists, and by the rest of a pointer test that had
+started. ``RemapOfferBound_A`` counts these cycles apart. None of them occurs
+with the CAM full, so the remap part of the chain start is 2 cycles, or 3
+cycles to a continuation.
+
+The failure figure is the worst of the three cases: a freed spare
 that fails (24), a copy-back whose home reads fail (11) and a copy-back whose
 spare read is uncorrectable (7).
 

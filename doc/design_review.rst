@@ -296,6 +296,37 @@ the architecture document.
 |        |         | the flag's syndrome gets no     |                                 |                                  |
 |        |         | pair.                           |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| V-3    | medium  | With the CAM full and the host  | When a command arrives, the     | ``chain_background_waiting``,    |
+|        |         | saturating the bank, a victim   | chain's first request takes the | and ``RemapOfferBound_A`` in     |
+|        |         | test's first request is offered | place of a background request   | every simulation.                |
+|        |         | at the lowest class at cycle    | not yet granted, and the test   |                                  |
+|        |         | a-1 and the repair command is   | runs again after the repair.    |                                  |
+|        |         | accepted at a. The request is   | The remap part of the chain     |                                  |
+|        |         | held until granted, and the     | start is 2 cycles, or 3 to a    |                                  |
+|        |         | chain's first request cannot be | continuation after a test cut   |                                  |
+|        |         | offered before it. An aged      | at its next access, with no     |                                  |
+|        |         | scrub slot, write-backs and a   | wait for a background request   |                                  |
+|        |         | parked pass element go first,   | (architecture 6.3, 6.5).        |                                  |
+|        |         | and the chain starts at a+23 or |                                 |                                  |
+|        |         | later (about 36 at worst).      |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| V-6    | low     | The second victim's preparation | Not fixed. Letting a started    | None yet. ``ChainLength_A`` does |
+|        |         | test is waiting, or is cut by   | preparation run on puts its     | not cover a chain with a         |
+|        |         | the command, so the second      | rest and its verdict ahead of   | victim tested on the path.       |
+|        |         | victim is not prepared. The     | the chain start, past the 20    |                                  |
+|        |         | first failure on the path then  | cycles of T8, and testing the   |                                  |
+|        |         | adds the second victim's        | unprepared second victim inside |                                  |
+|        |         | home-row test and costs 37      | the chain (11 cycles and a gap) |                                  |
+|        |         | cycles instead of 24.           | takes T9 to 41, past its 40.    |                                  |
+|        |         |                                 | The fix that fits is a short    |                                  |
+|        |         |                                 | test of the second victim as    |                                  |
+|        |         |                                 | the chain's first sequence,     |                                  |
+|        |         |                                 | whose verdict is taken during   |                                  |
+|        |         |                                 | the copy-back that follows (T9  |                                  |
+|        |         |                                 | 38). The sequencer does not yet |                                  |
+|        |         |                                 | keep a verdict across           |                                  |
+|        |         |                                 | sequences (architecture 6.5).   |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
 
 -----------------------------------
 3 Protocol model counterexamples

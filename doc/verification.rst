@@ -523,6 +523,13 @@ interface specification.
 |                              | written home, and the second prepared       |             |
 |                              | victim is cancelled                         |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``chain_background_waiting`` | multi-fault allocations follow each other   | 8.1         |
+|                              | with the CAM full and the bank saturated,   |             |
+|                              | so each chain after the first meets the     |             |
+|                              | next victim's home-row test waiting at the  |             |
+|                              | lowest class, and its copy-back starts      |             |
+|                              | within 31 cycles of the spare write before  |             |
++------------------------------+---------------------------------------------+-------------+
 | ``repair_behind_pass``       | a two-fault word read uncorrectable just    | 8.1, 8.2    |
 |                              | before a pass element takes the lock of     |             |
 |                              | another two-fault word of its bank, with    |             |
@@ -1072,6 +1079,8 @@ within the last 80 cycles, twice the intake bound) is reported with a
 | ``chain_freed_spare_faulty`` | ``chain_freed_spare_faulty_cycles``                |
 +------------------------------+----------------------------------------------------+
 | ``chain_copy_uncorrectable`` | ``chain_copy_uncorrectable_cycles``                |
++------------------------------+----------------------------------------------------+
+| ``chain_background_waiting`` | ``chain_background_waiting_cycles``                |
 +------------------------------+----------------------------------------------------+
 
 ``march_word_traffic`` also bounds the start of each element under

@@ -187,6 +187,11 @@ tools/README.rst.
   background spare test can wait in the bank during the repair, and the
   worst case of the repair budget cannot be built in full on this build. Its
   rounds measured repairs of 98 to 123 cycles.
+- The second prepared victim of a remap chain is not prepared when a command
+  replaced or cut its preparation test. The first failure on the chain then
+  adds that victim's home-row test and costs 37 cycles instead of the 24 of
+  the repair budget, outside the chain length assertion (architecture
+  specification, section 6.5).
 - The bank pipeline model finds two open faults in the repair-bound
   arbitration. A held partial write on a diagnostic pair's word stretches
   the gap before element 1 from 2 to 6 cycles, and a pair and a repair
