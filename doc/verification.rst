@@ -1995,8 +1995,6 @@ The limits below hold for this release.
   the R handshake.
 * ``DEFERRED`` records are compared with ``DEFERRED_COUNT`` only when the
   log dropped nothing, because forty findings in forty cycles overflow it.
-* ``repair_worst_case`` is known to fail on this build. With the CAM full
-  no background spare test can stand in the bank.
 * The hold figure of the random seeds is an upper estimate (section 8.3).
 * The whole-pass coverage of section 10 is measured with the scrub off,
   as the coverage of the transparent pass alone.

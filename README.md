@@ -183,10 +183,6 @@ tools/README.rst.
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- `repair_worst_case` fails. With the CAM full no free spare is left, so no
-  background spare test can wait in the bank during the repair, and the
-  worst case of the repair budget cannot be built in full on this build. Its
-  rounds measured repairs of 98 to 123 cycles.
 - The second prepared victim of a remap chain is not prepared when a command
   replaced or cut its preparation test. The first failure on the chain then
   adds that victim's home-row test and costs 37 cycles instead of the 24 of
