@@ -113,7 +113,7 @@ package hf_remap_pkg;
 
   // Command accepted to the first request of the chain offered, and to a
   // chain that follows a background test cut at its next access
-  localparam int unsigned OfferBound    = 2;
+  localparam int unsigned OfferBound = 2;
   localparam int unsigned OfferCutBound = 3;
 
 endpackage : hf_remap_pkg

@@ -460,12 +460,13 @@ module hf_remap_seq
   `HF_ASSERT(ValidInIssue_A,
              mnt_valid_o == (state_q inside {StepTest, StepRead, StepHome, StepWrite}))
   `HF_ASSERT(ReqHold_A, mnt_valid_o && !mnt_ready_i && !taken_o |=> mnt_valid_o && $stable
-                       (mnt_req_o))
+                        (mnt_req_o))
   `HF_ASSERT(TakenWhenFree_A, taken_o |-> start_i && (free_now || swap))
   `HF_ASSERT(SwapOnlyUnstarted_A,
              taken_o && !free_now |-> mnt_req_o.first && !mnt_req_o.repair && repair_i)
-  `HF_ASSERT(SwapStartsRepair_A, taken_o && !free_now |=> mnt_valid_o && mnt_req_o.first &&
-                                 mnt_req_o.repair && !mnt_req_o.chain)
+  `HF_ASSERT(
+      SwapStartsRepair_A,
+      taken_o && !free_now |=> mnt_valid_o && mnt_req_o.first && mnt_req_o.repair && !mnt_req_o.chain)
   `HF_ASSERT(
       LockOnlyToMove_A,
       mnt_valid_o && mnt_req_o.lock |-> mnt_req_o.first && !mnt_req_o.phys && !mnt_req_o.write)
