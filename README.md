@@ -64,7 +64,7 @@ from the top-level tests on seed 1 unless stated.
 | Cells and macros | 56 macros | 264,932 cells, 56 macros | `make synth` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 97.8%, branches 97.1%, 81 of 83 properties (one more excluded), 106 of 106 points; `boot_march_cam_records`, added after that run and run alone, hits one more property | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 8 of 8 | `make formal` |
-| Mutants of the unit shares in CI | killed, at most two waived | 42 killed, 2 waived | `make mutants` |
+| Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
 The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 over
 every row in service and every free spare of all eight banks, with the
