@@ -527,8 +527,10 @@ interface specification.
 |                              | with the CAM full and the bank saturated,   |             |
 |                              | so each chain after the first meets the     |             |
 |                              | next victim's home-row test waiting at the  |             |
-|                              | lowest class, and its copy-back starts      |             |
-|                              | within 31 cycles of the spare write before  |             |
+|                              | lowest class, no access of that test comes  |             |
+|                              | ahead of the chain, and the copy-back       |             |
+|                              | starts within 31 cycles of the spare write  |             |
+|                              | before                                      |             |
 +------------------------------+---------------------------------------------+-------------+
 | ``repair_behind_pass``       | a two-fault word read uncorrectable just    | 8.1, 8.2    |
 |                              | before a pass element takes the lock of     |             |

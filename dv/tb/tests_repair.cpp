@@ -29,6 +29,7 @@ constexpr int64_t kMarchInterval = 16;
 // Spare write of a repair to the copy-back of the next, queued command: the
 // migration's close and report (2), dispatch (9), and the chain start (20)
 constexpr int64_t kChainAfterRepair = 2 + 9 + 20;
+constexpr int     kPathTestAccesses = 11;  // spare test on the repair path
 
 constexpr int64_t kDerivedRepairBound = repair_bound::kDerived;
 constexpr int64_t kQueuedPairCost     = repair_bound::kPairCost;
@@ -2883,6 +2884,8 @@ void test_chain_background_waiting(Bench& bench) {
   bench.drain();
 
   // round r cancels entry r, whose copy-back opens with a read of its spare
+  std::set<int> home_rows;
+  for (uint32_t word : full.singles) home_rows.insert(RefModel::row_of(word));
   int64_t worst = 0;
   for (int round = 1; round < rounds; ++round) {
     std::string   where    = "round " + std::to_string(round);
@@ -2897,6 +2900,22 @@ void test_chain_background_waiting(Bench& bench) {
       }
     }
     expect(start != nullptr, where + ": no copy-back of entry " + std::to_string(round));
+
+    // The host stays off the home rows of the mapped words, so accesses to
+    // them ahead of the copy-back are home-row tests. A victim whose
+    // preparation a command replaced gets its test on the path (11
+    // accesses), and any other access is a background test that kept the
+    // port, whose request cannot have aged past the host beats before the
+    // command was dispatched.
+    int background = 0;
+    for (const auto& access : log.accesses) {
+      if (access.cycle > previous->cycle && access.cycle < start->cycle && access.bank == bank &&
+          home_rows.count(access.row)) {
+        ++background;
+      }
+    }
+    expect(background == 0 || background == kPathTestAccesses,
+           where + ": " + std::to_string(background) + " home-row accesses ahead of the copy-back");
     int64_t gap = start->cycle - previous->cycle;
     worst       = std::max(worst, gap);
     std::printf("%s: spare write before at %lld, copy-back from %lld, %lld cycles\n", where.c_str(),
