@@ -727,7 +727,9 @@ victim that was not prepared, takes the decision again, with the home-row
 test of the next victim on the path. The second victim is not prepared when
 a command replaced or cut its preparation test. The first failure on the
 path then costs the home-row test of the second victim as well (37 cycles in
-place of 24), and the chain leaves the bound of ``ChainLength_A``.
+place of 24), and the chain leaves the bound of ``ChainLength_A``. Commands
+that follow each other can leave the first victim unprepared the same way,
+and its home-row test then opens the chain.
 
 The table below gives the exact figure of each part of the repair budget
 that the remap owns, with the assertion that checks it. The arbiter's gap

@@ -317,10 +317,10 @@ the architecture document.
 |        |         | first failure on the path then  | cycles of T8, and testing the   |                                  |
 |        |         | adds the second victim's        | unprepared second victim inside |                                  |
 |        |         | home-row test and costs 37      | the chain (11 cycles and a gap) |                                  |
-|        |         | cycles instead of 24.           | takes T9 to 41, past its 40.    |                                  |
-|        |         |                                 | The fix that fits is a short    |                                  |
-|        |         |                                 | test of the second victim as    |                                  |
-|        |         |                                 | the chain's first sequence,     |                                  |
+|        |         | cycles instead of 24. Commands  | takes T9 to 41, past its 40.    |                                  |
+|        |         | that follow each other can      | The fix that fits is a short    |                                  |
+|        |         | leave the first victim          | test of the second victim as    |                                  |
+|        |         | unprepared the same way.        | the chain's first sequence,     |                                  |
 |        |         |                                 | whose verdict is taken during   |                                  |
 |        |         |                                 | the copy-back that follows (T9  |                                  |
 |        |         |                                 | 38). The sequencer does not yet |                                  |

@@ -187,7 +187,9 @@ tools/README.rst.
   replaced or cut its preparation test. The first failure on the chain then
   adds that victim's home-row test and costs 37 cycles instead of the 24 of
   the repair budget, outside the chain length assertion (architecture
-  specification, section 6.5).
+  specification, section 6.5). Commands that follow each other can leave
+  the first victim unprepared the same way, and its home-row test then
+  opens the chain (13 cycles more, seen in `chain_background_waiting`).
 - The bank pipeline model finds two open faults in the repair-bound
   arbitration. A held partial write on a diagnostic pair's word stretches
   the gap before element 1 from 2 to 6 cycles, and a pair and a repair
