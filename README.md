@@ -64,7 +64,7 @@ from the top-level tests on seed 1 unless stated.
 | Cells and macros | 56 macros | 264,932 cells, 56 macros | `make synth` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 97.8%, branches 97.1%, 81 of 83 properties (one more excluded), 106 of 106 points; `boot_march_cam_records`, added after that run and run alone, hits one more property | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 8 of 8 | `make formal` |
-| Mutants of the unit shares in CI | killed, at most two waived | 42 killed, 2 waived | `make mutants` |
+| Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
 The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 over
 every row in service and every free spare of all eight banks, with the
@@ -183,10 +183,13 @@ tools/README.rst.
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- `repair_worst_case` fails. With the CAM full no free spare is left, so no
-  background spare test can wait in the bank during the repair, and the
-  worst case of the repair budget cannot be built in full on this build. Its
-  rounds measured repairs of 98 to 123 cycles.
+- The second prepared victim of a remap chain is not prepared when a command
+  replaced or cut its preparation test. The first failure on the chain then
+  adds that victim's home-row test and costs 37 cycles instead of the 24 of
+  the repair budget, outside the chain length assertion (architecture
+  specification, section 6.5). Commands that follow each other can leave
+  the first victim unprepared the same way, and its home-row test then
+  opens the chain (13 cycles more, seen in `chain_background_waiting`).
 - The bank pipeline model finds two open faults in the repair-bound
   arbitration. A held partial write on a diagnostic pair's word stretches
   the gap before element 1 from 2 to 6 cycles, and a pair and a repair
