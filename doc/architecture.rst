@@ -1687,6 +1687,13 @@ The terms are derived as follows.
 * T10. A failure is found by the test's verdict or by the copy-back, and the
   chain goes on with the second prepared victim: a link of 6, its copy-back
   of 9, a link of 2 and the test of 11.
+* A victim left unprepared. Repair commands back to back can cut the
+  preparation of a victim (section 6.5), and its home-row test (11 accesses
+  and a link of 2) then runs on the path, in front of the copy-back. With
+  both victims unprepared T9 is 45 and T10 is 41, and the sum is 219, still
+  under the bound. ``ChainLength_A`` leaves out a chain that tests a victim
+  on the path, so this case is derived here and not asserted (design review,
+  V-6).
 
 The sum is 193 cycles, 63 under the bound. A word found by a March element
 with two or more failing bits needs no pair, and the element lists the pair
