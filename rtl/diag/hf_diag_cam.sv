@@ -354,6 +354,7 @@ module hf_diag_cam
 
   logic        update_write;
   logic        requeue;
+  logic        wake;
   entry_ctl_t  next_ctl;
   entry_data_t next_data;
   logic        repaired;
@@ -396,6 +397,7 @@ module hf_diag_cam
   always_comb begin
     update_write  = 1'b0;
     requeue       = 1'b0;
+    wake          = 1'b0;
     allocate      = 1'b0;
     release_entry = 1'b0;
     next_ctl      = old_ctl;
@@ -521,6 +523,7 @@ module hf_diag_cam
           unique case (old_ctl.state)
             StIdle: begin
               if (old_ctl.cls != DiagUnrepaired && new_bits) begin
+                wake           = 1'b1;
                 next_ctl.state = need_state;
               end
             end
@@ -589,6 +592,7 @@ module hf_diag_cam
         EvAlloc: begin
           if (old_ctl.state == StIdle || old_ctl.state == StPending) begin
             update_write     = 1'b1;
+            wake             = (old_ctl.state == StIdle);
             next_ctl.forced  = 1'b1;
             next_ctl.flagged = 1'b0;
             next_ctl.state   = StPending;
@@ -665,11 +669,12 @@ module hf_diag_cam
     end
   end
 
-  // A new entry, or one that asks for a pair again, becomes the youngest,
-  // so that requests for pairs are served in the order they were made
+  // A new entry, one that asks for a pair again, and an idle entry woken by
+  // a new finding become the youngest, so that pairs and repairs of a bank
+  // are served in the order their findings were taken
   logic renew;
 
-  assign renew   = allocate || requeue;
+  assign renew   = allocate || requeue || wake;
   assign renew_o = renew ? update_slot_q : '0;
 
   for (genvar i = 0; i < DiagEntries; i++) begin : g_age_row
@@ -792,6 +797,11 @@ module hf_diag_cam
     assign bank_busy_twice[b] = |(busy_in_bank[b] & (busy_in_bank[b] - 1'b1));
   end
 
+  // A renewed entry is younger than every other entry
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_renew
+    `HF_ASSERT(RenewYoungest_A, renew_o[i] |=> &(older_than[i] | (entry_vec_t'(1) << i)))
+  end
+
   `HF_ASSERT(KeyOnce_A, !key_duplicate)
   `HF_ASSERT(OneRepairPerBank_A, !(|bank_busy_twice))
   `HF_ASSERT(LookupOneHot_A, $onehot0(lookup_hit))
@@ -834,6 +844,7 @@ module hf_diag_cam
       update_valid_q && update_hit_q && update_event_q.kind == EvUncorr && old_ctl.flagged && same_syndrome)
   `HF_COVER(FlagOtherSyndrome_C, requeue && old_ctl.flagged && !same_syndrome)
   `HF_COVER(FlagExpired_C, |expire)
+  `HF_COVER(IdleWoken_C, wake && next_ctl.state == StPending)
 
 `ifdef HF_FORMAL
   KeyOnce_F :
