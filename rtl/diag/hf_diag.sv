@@ -157,6 +157,9 @@ module hf_diag
   entry_vec_t                   diag_want;
   entry_vec_t                   diag_run;
   entry_vec_t                   renew;
+  logic                         settle;
+  logic                         settle_single;
+  entry_vec_t                   update_slot;
   bank_t      [DiagEntries-1:0] entry_bank;
   row_t       [DiagEntries-1:0] entry_row;
   entry_vec_t [DiagEntries-1:0] older_than;
@@ -194,6 +197,9 @@ module hf_diag
       .diag_want_o      (diag_want),
       .diag_run_o       (diag_run),
       .renew_o          (renew),
+      .settle_o         (settle),
+      .settle_single_o  (settle_single),
+      .update_slot_o    (update_slot),
       .entry_bank_o     (entry_bank),
       .entry_row_o      (entry_row),
       .older_than_o     (older_than),
@@ -242,6 +248,9 @@ module hf_diag
       .diag_want_i      (diag_want),
       .diag_run_i       (diag_run),
       .renew_i          (renew),
+      .settle_i         (settle),
+      .settle_single_i  (settle_single),
+      .update_slot_i    (update_slot),
       .entry_bank_i     (entry_bank),
       .entry_row_i      (entry_row),
       .older_than_i     (older_than),

@@ -28,6 +28,9 @@ module hf_diag_cam
     output entry_vec_t                   diag_want_o,
     output entry_vec_t                   diag_run_o,
     output entry_vec_t                   renew_o,
+    output logic                         settle_o,
+    output logic                         settle_single_o,
+    output entry_vec_t                   update_slot_o,
     output bank_t      [DiagEntries-1:0] entry_bank_o,
     output row_t       [DiagEntries-1:0] entry_row_o,
     output entry_vec_t [DiagEntries-1:0] older_than_o,
@@ -674,8 +677,14 @@ module hf_diag_cam
   // are served in the order their findings were taken
   logic renew;
 
-  assign renew   = allocate || requeue || wake;
+  assign renew = allocate || requeue || wake;
   assign renew_o = renew ? update_slot_q : '0;
+
+  // An entry that keeps its age and turns pending at this edge, which a
+  // registered age check of dispatch has not seen yet
+  assign settle_o = update_write && !renew && next_ctl.valid && (next_ctl.state == StPending);
+  assign settle_single_o = (next_ctl.cls != DiagHardMulti) && !next_ctl.forced;
+  assign update_slot_o = update_slot_q;
 
   for (genvar i = 0; i < DiagEntries; i++) begin : g_age_row
     for (genvar j = i + 1; j < DiagEntries; j++) begin : g_age_col
@@ -845,6 +854,7 @@ module hf_diag_cam
   `HF_COVER(FlagOtherSyndrome_C, requeue && old_ctl.flagged && !same_syndrome)
   `HF_COVER(FlagExpired_C, |expire)
   `HF_COVER(IdleWoken_C, wake && next_ctl.state == StPending)
+  `HF_COVER(HeldSettled_C, settle_o && old_ctl.state == StHeld)
 
 `ifdef HF_FORMAL
   KeyOnce_F :

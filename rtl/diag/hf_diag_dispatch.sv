@@ -28,6 +28,9 @@ module hf_diag_dispatch
     input entry_vec_t                   diag_want_i,
     input entry_vec_t                   diag_run_i,
     input entry_vec_t                   renew_i,
+    input logic                         settle_i,
+    input logic                         settle_single_i,
+    input entry_vec_t                   update_slot_i,
     input bank_t      [DiagEntries-1:0] entry_bank_i,
     input row_t       [DiagEntries-1:0] entry_row_i,
     input entry_vec_t [DiagEntries-1:0] older_than_i,
@@ -84,14 +87,17 @@ module hf_diag_dispatch
   entry_vec_t choice_q;
   entry_vec_t pick;
   logic       single_allowed;
+  logic       single_allowed_d;
 
   // Policy and the boot hold act on single-fault words only. They are
   // registered here, so a change applies from the decision after next.
+  assign single_allowed_d = (policy_i == PolicySpareWhileLast) && boot_done_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       single_allowed <= 1'b0;
     end else begin
-      single_allowed <= (policy_i == PolicySpareWhileLast) && boot_done_i;
+      single_allowed <= single_allowed_d;
     end
   end
 
@@ -228,11 +234,48 @@ module hf_diag_dispatch
   logic       [NumBanks-1:0] diag_pick_bank;
   row_t       [NumBanks-1:0] diag_pick_row;
 
-  for (genvar i = 0; i < DiagEntries; i++) begin : g_pair_free
-    assign pair_free[i] = !pair_busy_q[entry_bank_i[i]];
+  // A pair also waits while its bank runs a repair, and while an older
+  // entry of its bank runs a pair or has a repair that may be dispatched
+  // pending. Every repair dispatched is older than the entries that want a
+  // pair, so the bank's busy flag stands for it. The age check is
+  // registered as for repairs, and is built from the next cycle's view: a
+  // renewed entry counts every such entry of its bank, an entry that turns
+  // pending with its age kept counts for the younger entries of its bank,
+  // and eligibility follows the next policy.
+  entry_vec_t                repair_ahead;
+  entry_vec_t                repair_ahead_d;
+  entry_vec_t                repair_older;
+  entry_vec_t                repair_older_d;
+  entry_vec_t                repair_older_q;
+  entry_vec_t                slot_older;
+  logic                      settle_ahead;
+
+  // The slot compare uses registers only, and the late settle decision of
+  // the update stage gates its result
+  assign repair_ahead_d = diag_run_i | (pending_i & (forced_i | multi_i | {DiagEntries{single_allowed_d}}));
+  assign settle_ahead = settle_i && (!settle_single_i || single_allowed_d);
+
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_repair_older
+    assign slot_older[i] = |(update_slot_i & older_than_i[i] & in_bank[entry_bank_i[i]]);
+    assign repair_older_d[i] = renew_i[i]
+                             ? |(repair_ahead_d & in_bank[entry_bank_i[i]] & ~renew_i)
+                             : (|(repair_ahead_d & older_than_i[i] & in_bank[entry_bank_i[i]]))
+                               || (settle_ahead && slot_older[i]);
   end
 
-  assign diag_candidate = diag_want_i & pair_free;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_older_q <= '0;
+    end else begin
+      repair_older_q <= repair_older_d;
+    end
+  end
+
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_pair_free
+    assign pair_free[i] = !pair_busy_q[entry_bank_i[i]] && !busy_q[entry_bank_i[i]];
+  end
+
+  assign diag_candidate = diag_want_i & pair_free & ~repair_older_q;
 
   always_comb begin
     diag_choice = '0;
@@ -301,6 +344,12 @@ module hf_diag_dispatch
   logic [NumBanks-1:0] pick_twice;
   logic [NumBanks-1:0] diag_pick_twice;
 
+  assign repair_ahead = diag_run_i | (pending_i & eligible);
+
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_repair_older_now
+    assign repair_older[i] = |(repair_ahead & older_than_i[i] & in_bank[entry_bank_i[i]]);
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_one_per_bank
     assign pick_twice[b]      = !$onehot0(pick & in_bank[b]);
     assign diag_pick_twice[b] = !$onehot0(diag_pick & in_bank[b]);
@@ -312,6 +361,8 @@ module hf_diag_dispatch
   `HF_ASSERT(RepairAfterOlderPair_A, (pick & pair_older) == '0)
   `HF_ASSERT(DoneWhileBusy_A, done_valid_i |-> busy_q[done_bank_i] && !rep_valid_q[done_bank_i])
   `HF_ASSERT(DiagPickOnePerBank_A, diag_pick_twice == '0)
+  `HF_ASSERT(PairAfterOlderRepair_A,
+             ((diag_pick & repair_older) == '0) && ((diag_pick_bank & busy_q) == '0))
   `HF_ASSERT(PairPickBankFree_A, (diag_pick_bank & pair_busy_q) == '0)
   `HF_ASSERT(PairWhileBusy_A, (pair_valid_q & ~pair_busy_q) == '0)
   `HF_ASSERT(PairDoneWhileBusy_A,
@@ -354,9 +405,10 @@ module hf_diag_dispatch
     `HF_ASSERT(PairWaitBounded_A, pairs_passed_q[i] < pair_wait_t'(PairWaitBound))
   end
 
-  // An entry of a bank with no pair pending is picked, and its pair offered,
-  // at most PairIssueMax cycles after the intake took the event that asked
-  // for it. The entry shows the request PairAskDelay cycles after the take.
+  // An entry of a bank with no pair pending and no repair ahead of it is
+  // picked, and its pair offered, at most PairIssueMax cycles after the
+  // intake took the event that asked for it. A repair that comes ahead
+  // while it waits ends the count. The entry shows the request PairAskDelay cycles after the take.
   // The count is the testbench's own.
 `ifndef SYNTHESIS
 `ifndef HF_NO_SVA
@@ -379,8 +431,10 @@ module hf_diag_dispatch
 
   for (genvar i = 0; i < DiagEntries; i++) begin : g_issue
     logic bank_clear;
+    logic repair_first;
 
-    assign bank_clear = !pair_busy_q[entry_bank_i[i]]
+    assign repair_first = busy_q[entry_bank_i[i]] || repair_older[i];
+    assign bank_clear = !pair_busy_q[entry_bank_i[i]] && !repair_first
                      && !(|(diag_want_i & in_bank[entry_bank_i[i]] & ~(entry_vec_t'(1) << i)));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,7 +444,7 @@ module hf_diag_dispatch
       end else if (diag_want_i[i] && !want_q[i]) begin
         issue_armed_q[i] <= bank_clear;
         issue_age_q[i]   <= issue_age_t'(PairAskDelay + 1);
-      end else if (!diag_want_i[i]) begin
+      end else if (!diag_want_i[i] || repair_first) begin
         issue_armed_q[i] <= 1'b0;
       end else if (issue_age_q[i] != '1) begin
         issue_age_q[i] <= issue_age_q[i] + issue_age_t'(1);
@@ -418,6 +472,8 @@ module hf_diag_dispatch
   `HF_COVER(PairsInTwoBanks_C, $countones(pair_busy_q) > 1)
   `HF_COVER(PairPassedOver_C, |(diag_want_i & passed_over_q & ~diag_pick) && |diag_pick)
   `HF_COVER(RepairWaitsForPair_C, |(pending_i & eligible & pair_older_q & ~hold_i))
+  `HF_COVER(PairWaitsForRepair_C, |(diag_want_i & repair_older_q & ~pair_free))
+  `HF_COVER(PairWaitsForRepairPending_C, |(diag_want_i & repair_older_q & pair_free))
   `HF_COVER(SingleHeldByPolicy_C, |(pending_i & ~multi_i & ~forced_i) && !single_allowed)
 
 endmodule : hf_diag_dispatch
