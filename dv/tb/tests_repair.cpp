@@ -2610,7 +2610,11 @@ uint32_t prepare_pass_two_fault(Bench& bench, uint32_t word, uint64_t& data) {
 // W's pair report. W was found first, so it must be served within the base
 // bound and ahead of X, and X within the queued bound with W's pair and
 // repair ahead of it.
-void test_repair_behind_pass(Bench& bench) {
+//
+// With idle_first, X already has an idle entry, older than W's, from a pair
+// that proved nothing on two soft flips of an earlier content. The element
+// wakes that entry, which must then count as a finding taken after W's.
+void repair_behind_pass(Bench& bench, bool idle_first) {
   quiet_start(bench);
   const int bank    = 2;
   const int rounds  = 6;
@@ -2618,6 +2622,38 @@ void test_repair_behind_pass(Bench& bench) {
   CamEntry  pointer = read_cam_entry(bench, bank, 0);
   expect(pointer.rc2f > pointer.rc1f, "CAM of bank " + std::to_string(bank) + " not full");
   Timing timing = calibrate(bench, word_index(bank, 3000));
+
+  // flagged words: two soft flips read uncorrectable, a pair that proves
+  // nothing, and a full write that leaves the entry idle
+  if (idle_first) {
+    std::vector<uint32_t> flagged;
+    for (int round = 0; round < rounds; ++round) {
+      uint32_t word = word_index(bank, 4 + 4 * round);
+      write_word(bench, word, bench.random());
+      flagged.push_back(word);
+    }
+    bench.drain();
+    bench.ticks(8);
+    pop_log(bench);
+    for (uint32_t word : flagged) {
+      int row = RefModel::row_of(word);
+      int bit = int(bench.random_below(71));
+      bench.cells.flip(bank, row, bit);
+      bench.model.note_flip(bank, row, bit);
+      bench.cells.flip(bank, row, bit + 1);
+      bench.model.note_flip(bank, row, bit + 1);
+      bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 8));
+      bench.drain();
+      bench.ticks(150);
+    }
+    auto records = pop_log(bench);
+    for (uint32_t word : flagged) {
+      int report = record_position(records, HF_BISR_LOG_MARCH, word);
+      expect(report >= 0 && records[size_t(report)].count == 0,
+             word_name(word) + ": no pair report without a proven bit");
+      expect(mapped_entry_of(bench, word) < 0, word_name(word) + " mapped after a pair without a proven bit");
+    }
+  }
 
   std::vector<uint32_t> passes;
   std::vector<uint64_t> pass_data(rounds);
@@ -2727,8 +2763,9 @@ void test_repair_behind_pass(Bench& bench) {
   }
   bench.set_march(false, kMarchInterval);
   bench.ticks(100);
-  metric("repair_behind_pass_cycles", double(worst));
-  metric("repair_behind_pass_rounds_built", double(built));
+  std::string prefix = idle_first ? "repair_behind_pass_idle" : "repair_behind_pass";
+  metric(prefix + "_cycles", double(worst));
+  metric(prefix + "_rounds_built", double(built));
   expect(built >= rounds / 2, "the pair waited behind the element and its report came between in " +
                                   std::to_string(built) + " of " + std::to_string(rounds) + " rounds");
   expect_register(bench, reg::kRepairCount, repairs + uint32_t(2 * rounds), "REPAIR_COUNT");
@@ -2738,6 +2775,10 @@ void test_repair_behind_pass(Bench& bench) {
   bench.read_back(singles);
   bench.check_counts("after repairs behind pass elements");
 }
+
+void test_repair_behind_pass(Bench& bench) { repair_behind_pass(bench, false); }
+
+void test_repair_behind_pass_idle(Bench& bench) { repair_behind_pass(bench, true); }
 
 // A multi-fault allocation of another word Z of the bank is written while
 // the pair of a two-fault word W runs, with the CAM full. W was found first,
@@ -2818,6 +2859,120 @@ void test_repair_behind_alloc(Bench& bench) {
   bench.check_counts("after repairs behind allocations");
 }
 
+// A two-fault word W of a bank with a full CAM is read uncorrectable, and
+// another two-fault word Y of the bank is read uncorrectable around the
+// close of W's pair, so that diagnosis takes Y's finding while W's repair
+// is pending. W was found first, so its repair goes ahead of Y's pair: W
+// is served within the base bound, Y's pair starts only after W's spare
+// write, and Y is served within the queued bound with W's repair, and W's
+// pair when it was still running at Y's read, ahead of it.
+void test_pair_behind_repair(Bench& bench) {
+  quiet_start(bench);
+  const int bank    = 5;
+  const int rounds  = 6;
+  auto      singles = allocate(bench, bank, 64, false, 2000);
+  CamEntry  pointer = read_cam_entry(bench, bank, 0);
+  expect(pointer.rc2f > pointer.rc1f, "CAM of bank " + std::to_string(bank) + " not full");
+  Timing   timing  = calibrate(bench, word_index(bank, 3000));
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+  int64_t               worst = 0;
+  int64_t               worst_queued = 0;
+  int                   built = 0;
+  std::vector<uint32_t> checked;
+  for (int round = 0; round < rounds; ++round) {
+    std::string where = "round " + std::to_string(round);
+    uint64_t    first_data  = 0;
+    uint64_t    second_data = 0;
+    uint32_t    first  = prepare_two_fault(bench, word_index(bank, 1500 + 9 * round), first_data);
+    uint32_t    second = prepare_two_fault(bench, word_index(bank, 1700 + 9 * round), second_data);
+    pop_log(bench);
+
+    // W's finding read and the ten reads of its pair, then Y's read a few
+    // cycles before or after the pair's last read
+    ArrayLog log(bench);
+    TxnPtr   first_probe = bench.make_read(bench.address_of(first), 0, 3, BurstIncr, 5);
+    bench.submit(first_probe);
+    wait_for(bench, [&]() {
+      int reads = 0;
+      for (const auto& access : log.of_row(bank, RefModel::row_of(first))) reads += access.write ? 0 : 1;
+      return reads >= 11;
+    }, 600, where + ": pair on " + word_name(first));
+    bench.ticks(2 * round);
+    TxnPtr second_probe = bench.make_read(bench.address_of(second), 0, 3, BurstIncr, 6);
+    bench.submit(second_probe);
+
+    const Access* first_served  = nullptr;
+    const Access* second_served = nullptr;
+    wait_for(bench, [&]() {
+      first_served  = log.spare_write(bank, {first_data});
+      second_served = log.spare_write(bank, {second_data});
+      return first_served != nullptr && second_served != nullptr;
+    }, 3000, where + ": spare writes of both words");
+    bench.drain();
+    auto records = pop_log(bench);
+
+    expect(first_probe->beats_done > 0 && second_probe->beats_done > 0, where + ": finding read not answered");
+    int64_t    first_found  = first_probe->first_valid_cycle - 4 + timing.read_skew;
+    int64_t    second_found = second_probe->first_valid_cycle - 4 + timing.read_skew;
+    PairWindow first_pair   = pair_window(log, first, first_found);
+    PairWindow second_pair  = pair_window(log, second, second_found);
+    expect(first_pair.last_read >= 0 && second_pair.last_read >= 0, where + ": a diagnostic pair is missing");
+
+    // W's finding, W's pair report, Y's finding and W's outcome in intake order
+    int first_finding  = record_position(records, HF_BISR_LOG_HOST_UE, first);
+    int first_report   = record_position(records, HF_BISR_LOG_MARCH, first);
+    int second_finding = record_position(records, HF_BISR_LOG_HOST_UE, second);
+    int first_outcome  = record_position(records, HF_BISR_LOG_REPAIRED, first);
+    expect(first_finding >= 0 && first_report >= 0 && second_finding >= 0 && first_outcome >= 0,
+           where + ": expected the finding, pair report and outcome records of " + word_name(first) +
+               " and the finding record of " + word_name(second));
+    bool behind = first_finding < second_finding;
+    bool route  = first_report < second_finding && second_finding < first_outcome;
+    built += route ? 1 : 0;
+
+    int64_t latency        = first_served->cycle - first_found;
+    int64_t second_latency = second_served->cycle - second_found;
+    int     pairs_ahead    = behind && first_pair.close() >= second_found ? 1 : 0;
+    int     repairs_ahead  = behind && first_served->cycle > second_found ? 1 : 0;
+    int64_t bound          = kRepairBound + kQueuedPairCost * pairs_ahead + kQueuedRepairCost * repairs_ahead;
+    worst                  = std::max(worst, latency);
+    worst_queued           = std::max(worst_queued, second_latency);
+    std::printf("%s: %s read at %lld, pair from %lld to %lld, served at %lld; %s read at %lld, pair from %lld, "
+                "served at %lld, %d pairs and %d repairs ahead, bound %lld%s\n",
+                where.c_str(), word_name(first).c_str(), static_cast<long long>(first_found),
+                static_cast<long long>(first_pair.first), static_cast<long long>(first_pair.close()),
+                static_cast<long long>(first_served->cycle), word_name(second).c_str(),
+                static_cast<long long>(second_found), static_cast<long long>(second_pair.first),
+                static_cast<long long>(second_served->cycle), pairs_ahead, repairs_ahead,
+                static_cast<long long>(bound), route ? ", taken while the repair was pending" : "");
+    expect(behind, where + ": " + word_name(second) + " taken before " + word_name(first));
+    expect(latency <= kRepairBound, where + ": " + word_name(first) + " served " + std::to_string(latency) +
+                                        " cycles after its finding read");
+    expect(second_pair.first > first_served->cycle,
+           where + ": the pair of " + word_name(second) + " started at " + std::to_string(second_pair.first) +
+               ", before the spare write of " + word_name(first) + " at " +
+               std::to_string(first_served->cycle));
+    expect(second_latency <= bound, where + ": " + word_name(second) + " served " +
+                                        std::to_string(second_latency) + " cycles after its finding read, "
+                                        "queued bound " + std::to_string(bound));
+    checked.push_back(first);
+    checked.push_back(second);
+  }
+  bench.ticks(100);
+  metric("pair_behind_repair_cycles", double(worst));
+  metric("pair_behind_repair_queued_cycles", double(worst_queued));
+  metric("pair_behind_repair_rounds_built", double(built));
+  expect(built >= rounds / 2, "the second finding was taken while the first repair was pending in " +
+                                  std::to_string(built) + " of " + std::to_string(rounds) + " rounds");
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(2 * rounds), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  for (uint32_t word : checked) expect(mapped_entry_of(bench, word) >= 0, word_name(word) + " not mapped");
+  bench.read_back(checked);
+  bench.read_back(singles);
+  bench.check_counts("after pairs behind repairs");
+}
+
 // ============================================================================
 // Test table
 // ============================================================================
@@ -2838,7 +2993,9 @@ const NamedCase kCases[] = {
     {"chain_freed_spare_faulty",  200000, test_chain_freed_spare_faulty},
     {"chain_copy_uncorrectable",  200000, test_chain_copy_uncorrectable},
     {"repair_behind_pass",      100000, test_repair_behind_pass},
+    {"repair_behind_pass_idle", 100000, test_repair_behind_pass_idle},
     {"repair_behind_alloc",     100000, test_repair_behind_alloc},
+    {"pair_behind_repair",      100000, test_pair_behind_repair},
 };
 
 }  // namespace
