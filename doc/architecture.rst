@@ -1267,6 +1267,16 @@ those. A register beside the entries counts the unrepaired entries, so this
 choice needs no adder tree. An event that finds none of these is deferred,
 and the update stage raises ``deferred`` for it.
 
+The age of an entry runs from its allocation, from its latest request for a
+diagnostic pair, or from the finding that took it out of the idle state,
+whichever came last. Each of these makes the entry the youngest, so an idle
+entry woken by a March report with a new failing bit, or by a software
+allocation, ranks as a new entry would. For the replacement this keeps the
+word with the most recent finding longest among the pending single-fault
+entries, and an idle entry never gains or loses places among the idle
+entries, which are the ones replaced first. ``RenewYoungest_A`` checks that
+a renewed entry is younger than every other entry.
+
 A multi-fault repair that the remap reports unrepaired turns its entry into an
 unrepaired entry, idle, and raises ``unrepaired`` once. The entry keeps a
 flag that it was counted, so a software allocation of the word that fails
@@ -1328,9 +1338,41 @@ at the last edge, and such an entry is kept out for that one cycle.
 ``RepairAfterOlderPair_A`` checks every dispatch against the unregistered
 compare. The multi-fault entry whose pair report has just been merged is
 older than every repair that waited behind it, so it is chosen first. An
-idle entry that a later finding makes pending keeps its age and is not held
-back by younger entries in diagnosis, which is why the interface
-specification counts such a finding as ahead of them.
+idle entry that a later finding makes pending is renewed (section 9.2), so
+it waits behind every older entry of its bank in diagnosis, as a new entry
+would. Only an entry whose pair or repair is already under way keeps its
+age through a later finding.
+
+The converse rule holds for pairs. A bank's pair is not picked while the
+bank has a repair dispatched, from the pick until the update stage takes
+its completion, nor while an older entry of the bank runs a pair or has a
+repair pending that the policy allows. Without it the pair of a later
+finding and the first sequence of an earlier word's repair chain would both
+rank as repair-path starts at the bank port, and the pair could go first
+and delay the chain by a whole pair (design review, V-7). A repair that is
+dispatched is always older than every entry of its bank that wants a pair,
+because the rule above let it go, and later requests renew their entries,
+so the busy flag of the bank stands for it without an age compare. The age
+check for pending repairs and running pairs is registered like the one for
+repairs and takes the next cycle's view, so that it is never stale. A
+renewed entry counts every such entry of its bank, since all of them become
+older. An entry that turns pending at the edge with its age kept (a held
+repair released, a pending single-fault entry that becomes multi-fault, or
+an entry waiting for its pair whose March reports prove two bits) is counted
+for the younger entries of its bank through a compare of the update slot
+alone, which uses registers only, and the policy is taken at its next
+value. Pending single-fault entries that the policy keeps back never hold a
+pair, because they would never be dispatched. ``PairAfterOlderRepair_A``
+checks every pair pick against the bank's busy flag and the unregistered
+compare. The two rules together serve the pairs and repairs of a bank in
+the order of the ages of their entries, and the oldest of them is never
+held by either rule, so neither can wait for the other without end.
+
+The pair of a later finding starts, at the earliest, 5 cycles after the
+intake takes the completion of the repair ahead of it: the update stage
+clears the bank's busy flag, then come the choice, the pick and the request
+register. The completion is offered in the cycle after the spare write of
+the migration and waits for the intake like every other source.
 
 Diagnostic pairs are requested per bank, one at a time, on ``pair_valid_o``
 and ``pair_row_o`` with ``pair_ready_i`` from the bank's element engine. A
@@ -1349,10 +1391,12 @@ out those that passed it over, and fails when the count reaches
 ``DispatchNotRewritten_A`` check that no pick meets a write of its entry.
 
 The table below gives the cycles from the intake grant of an event to the
-request it leads to. The first row holds for a bank with no pair pending.
-The second holds when no older entry of the bank wants or runs a pair and no
-repair of the bank is ahead (an older pending entry, or a repair dispatched
-or offered).
+request it leads to. The first row holds for a bank with no pair pending, no
+repair dispatched and no older entry whose repair may be dispatched, and
+``PairIssueBound_A`` stops counting if such a repair appears while the entry
+waits. The second holds when no older entry of the bank wants or runs a
+pair and no repair of the bank is ahead (an older pending entry, or a repair
+dispatched or offered).
 
 +--------------------------------------+--------+---------+----------------------+
 | From, to                             | Cycles | At most | Assertion            |

@@ -252,20 +252,24 @@ the architecture document.
 |        |         | spare or not.                   |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | V-2    | high    | Under the base conditions of    | Within a bank, findings are     | ``repair_behind_pass``,          |
-|        |         | the repair bound, a word W of   | served in the order diagnosis   | ``repair_behind_alloc``,         |
-|        |         | bank 2 is read uncorrectable at | takes them, and a word's bound  | ``repair_queued_bank``.          |
-|        |         | cycle 0 and a scrub patrol read | counts the pairs and repairs    |                                  |
+|        |         | the repair bound, a word W of   | served in the order diagnosis   | ``repair_behind_pass_idle``,     |
+|        |         | bank 2 is read uncorrectable at | takes them, and a word's bound  | ``repair_behind_alloc``,         |
+|        |         | cycle 0 and a scrub patrol read | counts the pairs and repairs    | ``repair_queued_bank``.          |
 |        |         | finds Y of the bank at cycle 1, | taken ahead of it (interface    |                                  |
 |        |         | both with two stuck cells and   | 8.1, 8.2). Y is ahead of W, so  |                                  |
 |        |         | the CAM full. Y's event is      | W's case is a queued one. A     |                                  |
 |        |         | granted first, so Y's pair and  | repair is not dispatched while  |                                  |
 |        |         | repair run before W's and W is  | an older entry of its bank      |                                  |
 |        |         | served at 264. A pass element   | wants or runs a pair (9.3,      |                                  |
-|        |         | that W's pair waits behind, or  | ``RepairAfterOlderPair_A``).    |                                  |
-|        |         | a multi-fault ``REMAP_ALLOC``   |                                 |                                  |
-|        |         | written during W's pair,        |                                 |                                  |
-|        |         | likewise has its repair         |                                 |                                  |
-|        |         | dispatched ahead of W's.        |                                 |                                  |
+|        |         | that W's pair waits behind, or  | ``RepairAfterOlderPair_A``). An |                                  |
+|        |         | a multi-fault ``REMAP_ALLOC``   | idle entry woken by a finding   |                                  |
+|        |         | written during W's pair,        | is renewed as the youngest      |                                  |
+|        |         | likewise has its repair         | (9.2, ``RenewYoungest_A``).     |                                  |
+|        |         | dispatched ahead of W's, and so |                                 |                                  |
+|        |         | does a word whose diagnosis     |                                 |                                  |
+|        |         | entry was idle and older than   |                                 |                                  |
+|        |         | W's when the element proves two |                                 |                                  |
+|        |         | bits in it.                     |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | V-4    | medium  | Rows A, B and C of one bank     | The bank hands the row over     | ``events_three_rows_rewrite``,   |
 |        |         | each hold two stuck cells under | with the physical row and       | and the scrub testbench's        |
@@ -295,6 +299,19 @@ the architecture document.
 |        |         | stays and the next read with    |                                 |                                  |
 |        |         | the flag's syndrome gets no     |                                 |                                  |
 |        |         | pair.                           |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| V-7    | high    | The converse of V-2. W's merged | A bank's pair is not picked     | ``pair_behind_repair``, which    |
+|        |         | report is taken and W's repair  | while the bank has a repair     | also fails without the rule.     |
+|        |         | is pending, with the CAM full,  | dispatched, or an older entry   |                                  |
+|        |         | when a later uncorrectable read | of the bank runs a pair or has  |                                  |
+|        |         | of Y in the same bank asks for  | a repair pending that the       |                                  |
+|        |         | a pair. Y's pair and the first  | policy allows (9.3, interface   |                                  |
+|        |         | sequence of W's repair chain    | 8.1, 8.2). The check is         |                                  |
+|        |         | both rank as repair-path starts | registered, from the next       |                                  |
+|        |         | at the bank port, so Y's pair   | cycle's view, and               |                                  |
+|        |         | can go first and delay W's      | ``PairAfterOlderRepair_A``      |                                  |
+|        |         | chain by a whole pair, about 45 | checks every pick.              |                                  |
+|        |         | cycles.                         |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 
 -----------------------------------

@@ -682,11 +682,13 @@ the fault table and returns its data with OKAY.
 
 Within a bank, diagnostic pairs and repairs are served in the order in which
 diagnosis takes the findings that ask for them (section 8.2), and the
-error-log records of the findings leave in that order. The one exception is
-a later finding of a word that diagnosis already holds in an older entry,
-which keeps the age of that entry. A finding is ahead of a word when
-diagnosis took it before the word's own finding event, or when it is such a
-later finding of an older entry. The 256 cycles hold for a word whose
+error-log records of the findings leave in that order. A pair never starts
+ahead of the repair of a word found earlier, and a repair never starts
+ahead of the pair of a word found earlier. The one exception is a later
+finding of a word whose pair or repair is already waiting or under way,
+which keeps that word's place. A finding is ahead of a word when diagnosis
+took it before the word's own finding event, or when it is such a later
+finding of a word found earlier. The 256 cycles hold for a word whose
 finding event diagnosis takes while no diagnostic pair or repair of its bank
 is pending or ahead of it. A word with p pairs and r repairs of its bank
 ahead of it, and still pending at its finding read, is served within 256 +
@@ -777,14 +779,21 @@ which words asked for them, so a word that asks for a pair waits for at most
 31 pairs of other words of its bank. Not counted are pairs chosen in a cycle
 in which a March report of the word itself was being merged into its entry,
 because the word is passed over for that one choice. The age of an entry,
-which also orders the replacement below, runs from its allocation or from
-its latest request for a pair. Repairs of one bank are dispatched
-multi-fault words first and then by age, and banks dispatch independently.
-A repair is not dispatched while an older word of its bank waits for its
-pair or runs it. A later finding that needs no pair, such as the report of a
-transparent element that the pair waited behind or a software allocation,
-therefore never goes ahead of an earlier word still in diagnosis, and the
-order of section 8.1 holds.
+which also orders the replacement below, runs from its allocation, from its
+latest request for a pair, or from the finding that made an entry with no
+action pending wait for a repair, whichever came last. Repairs of one bank
+are dispatched multi-fault words first and then by age, and banks dispatch
+independently. A repair is not dispatched while an older word of its bank
+waits for its pair or runs it. A later finding that needs no pair, such as
+the report of a transparent element that the pair waited behind or a
+software allocation, therefore never goes ahead of an earlier word still in
+diagnosis. Likewise a pair is not started while its bank runs a repair
+(from its dispatch until diagnosis takes its completion), nor while an
+older word of its bank runs a pair or waits for a repair that the policy
+allows. The pair of a word found while an earlier word's repair waits or
+runs therefore starts only after that repair has written its spare, and
+the order of section 8.1 holds. Single-fault words that the policy keeps
+back hold no pair.
 
 A word whose pair proved no hard bit is flagged with the syndrome of the
 uncorrectable read that asked for the pair. Its later uncorrectable reads

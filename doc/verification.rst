@@ -539,6 +539,21 @@ interface specification.
 |                              | The word is served within 256 cycles and    |             |
 |                              | ahead of the allocation                     |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``repair_behind_pass_idle``  | as ``repair_behind_pass``, with the         | 8.1, 8.2    |
+|                              | element's word already held by diagnosis in |             |
+|                              | an idle entry older than the word's, from   |             |
+|                              | an earlier pair that proved nothing on two  |             |
+|                              | soft flips. The element wakes that entry,   |             |
+|                              | which must still be served after the word   |             |
++------------------------------+---------------------------------------------+-------------+
+| ``pair_behind_repair``       | a two-fault word W read uncorrectable with  | 8.1, 8.2    |
+|                              | the CAM full, and another two-fault word Y  |             |
+|                              | of its bank read around the close of W's    |             |
+|                              | pair, so that Y's finding is taken while    |             |
+|                              | W's repair waits. W is served within 256    |             |
+|                              | cycles, Y's pair starts after W's spare     |             |
+|                              | write, and Y meets the queued bound         |             |
++------------------------------+---------------------------------------------+-------------+
 
 Every write to the word under test carries data that agrees with its stuck
 cells, so that its host reads are clean and its bank's event queue stays
