@@ -158,7 +158,7 @@ module hf_diag
   entry_vec_t                   diag_run;
   entry_vec_t                   renew;
   logic                         settle;
-  logic                         settle_single;
+  logic                         settle_multi;
   entry_vec_t                   update_slot;
   bank_t      [DiagEntries-1:0] entry_bank;
   row_t       [DiagEntries-1:0] entry_row;
@@ -198,7 +198,7 @@ module hf_diag
       .diag_run_o       (diag_run),
       .renew_o          (renew),
       .settle_o         (settle),
-      .settle_single_o  (settle_single),
+      .settle_multi_o   (settle_multi),
       .update_slot_o    (update_slot),
       .entry_bank_o     (entry_bank),
       .entry_row_o      (entry_row),
@@ -249,7 +249,7 @@ module hf_diag
       .diag_run_i       (diag_run),
       .renew_i          (renew),
       .settle_i         (settle),
-      .settle_single_i  (settle_single),
+      .settle_multi_i   (settle_multi),
       .update_slot_i    (update_slot),
       .entry_bank_i     (entry_bank),
       .entry_row_i      (entry_row),

@@ -29,7 +29,7 @@ module hf_diag_cam
     output entry_vec_t                   diag_run_o,
     output entry_vec_t                   renew_o,
     output logic                         settle_o,
-    output logic                         settle_single_o,
+    output logic                         settle_multi_o,
     output entry_vec_t                   update_slot_o,
     output bank_t      [DiagEntries-1:0] entry_bank_o,
     output row_t       [DiagEntries-1:0] entry_row_o,
@@ -683,7 +683,7 @@ module hf_diag_cam
   // An entry that keeps its age and turns pending at this edge, which a
   // registered age check of dispatch has not seen yet
   assign settle_o = update_write && !renew && next_ctl.valid && (next_ctl.state == StPending);
-  assign settle_single_o = (next_ctl.cls != DiagHardMulti) && !next_ctl.forced;
+  assign settle_multi_o = (next_ctl.cls == DiagHardMulti);
   assign update_slot_o = update_slot_q;
 
   for (genvar i = 0; i < DiagEntries; i++) begin : g_age_row

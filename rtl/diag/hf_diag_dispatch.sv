@@ -29,7 +29,7 @@ module hf_diag_dispatch
     input entry_vec_t                   diag_run_i,
     input entry_vec_t                   renew_i,
     input logic                         settle_i,
-    input logic                         settle_single_i,
+    input logic                         settle_multi_i,
     input entry_vec_t                   update_slot_i,
     input bank_t      [DiagEntries-1:0] entry_bank_i,
     input row_t       [DiagEntries-1:0] entry_row_i,
@@ -87,17 +87,14 @@ module hf_diag_dispatch
   entry_vec_t choice_q;
   entry_vec_t pick;
   logic       single_allowed;
-  logic       single_allowed_d;
 
   // Policy and the boot hold act on single-fault words only. They are
   // registered here, so a change applies from the decision after next.
-  assign single_allowed_d = (policy_i == PolicySpareWhileLast) && boot_done_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       single_allowed <= 1'b0;
     end else begin
-      single_allowed <= single_allowed_d;
+      single_allowed <= (policy_i == PolicySpareWhileLast) && boot_done_i;
     end
   end
 
@@ -235,15 +232,15 @@ module hf_diag_dispatch
   row_t       [NumBanks-1:0] diag_pick_row;
 
   // A pair also waits while its bank runs a repair, and while an older
-  // entry of its bank runs a pair or has a repair that may be dispatched
-  // pending. Every repair dispatched is older than the entries that want a
-  // pair, so the bank's busy flag stands for it. The age check is
-  // registered as for repairs, and is built from the next cycle's view: a
-  // renewed entry counts every such entry of its bank, an entry that turns
-  // pending with its age kept counts for the younger entries of its bank,
-  // and eligibility follows the next policy.
+  // entry of its bank runs a pair or has a multi-fault repair pending.
+  // Single-fault repairs are left out because they give way to every
+  // multi-fault repair and may wait for room or policy for long. Every
+  // repair dispatched is older than the entries that want a pair, so the
+  // bank's busy flag stands for it. The age check is registered as for
+  // repairs and built from the next cycle's view: a renewed entry counts
+  // every such entry of its bank, and an entry that turns pending with its
+  // age kept counts for the younger entries of its bank.
   entry_vec_t                repair_ahead;
-  entry_vec_t                repair_ahead_d;
   entry_vec_t                repair_older;
   entry_vec_t                repair_older_d;
   entry_vec_t                repair_older_q;
@@ -252,14 +249,14 @@ module hf_diag_dispatch
 
   // The slot compare uses registers only, and the late settle decision of
   // the update stage gates its result
-  assign repair_ahead_d = diag_run_i | (pending_i & (forced_i | multi_i | {DiagEntries{single_allowed_d}}));
-  assign settle_ahead = settle_i && (!settle_single_i || single_allowed_d);
+  assign repair_ahead = diag_run_i | (pending_i & multi_i);
+  assign settle_ahead = settle_i && settle_multi_i;
 
   for (genvar i = 0; i < DiagEntries; i++) begin : g_repair_older
     assign slot_older[i] = |(update_slot_i & older_than_i[i] & in_bank[entry_bank_i[i]]);
     assign repair_older_d[i] = renew_i[i]
-                             ? |(repair_ahead_d & in_bank[entry_bank_i[i]] & ~renew_i)
-                             : (|(repair_ahead_d & older_than_i[i] & in_bank[entry_bank_i[i]]))
+                             ? |(repair_ahead & in_bank[entry_bank_i[i]] & ~renew_i)
+                             : (|(repair_ahead & older_than_i[i] & in_bank[entry_bank_i[i]]))
                                || (settle_ahead && slot_older[i]);
   end
 
@@ -343,8 +340,6 @@ module hf_diag_dispatch
 
   logic [NumBanks-1:0] pick_twice;
   logic [NumBanks-1:0] diag_pick_twice;
-
-  assign repair_ahead = diag_run_i | (pending_i & eligible);
 
   for (genvar i = 0; i < DiagEntries; i++) begin : g_repair_older_now
     assign repair_older[i] = |(repair_ahead & older_than_i[i] & in_bank[entry_bank_i[i]]);
