@@ -1344,29 +1344,29 @@ would. Only an entry whose pair or repair is already under way keeps its
 age through a later finding.
 
 The converse rule holds for pairs. A bank's pair is not picked while the
-bank has a repair dispatched, from the pick until the update stage takes
-its completion, nor while an older entry of the bank runs a pair or has a
-repair pending that the policy allows. Without it the pair of a later
-finding and the first sequence of an earlier word's repair chain would both
-rank as repair-path starts at the bank port, and the pair could go first
-and delay the chain by a whole pair (design review, V-7). A repair that is
-dispatched is always older than every entry of its bank that wants a pair,
-because the rule above let it go, and later requests renew their entries,
-so the busy flag of the bank stands for it without an age compare. The age
-check for pending repairs and running pairs is registered like the one for
+bank has a repair dispatched, from the pick until the update stage takes its
+completion, nor while an older entry of the bank runs a pair or has a
+multi-fault repair pending. Without it the pair of a later finding and the
+first sequence of an earlier word's repair chain would both rank as
+repair-path starts at the bank port, and the pair could go first and delay
+the chain by a whole pair (design review, V-7). A repair that is dispatched
+is always older than every entry of its bank that wants a pair, because the
+rule above let it go, and later requests renew their entries, so the busy
+flag of the bank stands for it without an age compare. The age check for
+pending multi-fault repairs and running pairs is registered like the one for
 repairs and takes the next cycle's view, so that it is never stale. A
 renewed entry counts every such entry of its bank, since all of them become
-older. An entry that turns pending at the edge with its age kept (a held
-repair released, a pending single-fault entry that becomes multi-fault, or
-an entry waiting for its pair whose March reports prove two bits) is counted
-for the younger entries of its bank through a compare of the update slot
-alone, which uses registers only, and the policy is taken at its next
-value. Pending single-fault entries that the policy keeps back never hold a
-pair, because they would never be dispatched. ``PairAfterOlderRepair_A``
+older. An entry that turns pending as multi-fault at the edge with its age
+kept (a held repair released, a pending single-fault entry that becomes
+multi-fault, or an entry waiting for its pair whose March reports prove two
+bits) is counted for the younger entries of its bank through a compare of
+the update slot alone, which uses registers only. A pending single-fault
+repair holds no pair, because every multi-fault repair goes before it and it
+can wait for room or for the policy for long. ``PairAfterOlderRepair_A``
 checks every pair pick against the bank's busy flag and the unregistered
-compare. The two rules together serve the pairs and repairs of a bank in
-the order of the ages of their entries, and the oldest of them is never
-held by either rule, so neither can wait for the other without end.
+compare. The two rules together serve the pairs and multi-fault repairs of a
+bank in the order of the ages of their entries, and the oldest of them is
+never held by either rule, so neither can wait for the other without end.
 
 The pair of a later finding starts, at the earliest, 5 cycles after the
 intake takes the completion of the repair ahead of it: the update stage
@@ -1392,7 +1392,7 @@ out those that passed it over, and fails when the count reaches
 
 The table below gives the cycles from the intake grant of an event to the
 request it leads to. The first row holds for a bank with no pair pending, no
-repair dispatched and no older entry whose repair may be dispatched, and
+repair dispatched and no older entry with a multi-fault repair pending, and
 ``PairIssueBound_A`` stops counting if such a repair appears while the entry
 waits. The second holds when no older entry of the bank wants or runs a
 pair and no repair of the bank is ahead (an older pending entry, or a repair

@@ -304,13 +304,13 @@ the architecture document.
 |        |         | report is taken and W's repair  | while the bank has a repair     | also fails without the rule.     |
 |        |         | is pending, with the CAM full,  | dispatched, or an older entry   |                                  |
 |        |         | when a later uncorrectable read | of the bank runs a pair or has  |                                  |
-|        |         | of Y in the same bank asks for  | a repair pending that the       |                                  |
-|        |         | a pair. Y's pair and the first  | policy allows (9.3, interface   |                                  |
-|        |         | sequence of W's repair chain    | 8.1, 8.2). The check is         |                                  |
-|        |         | both rank as repair-path starts | registered, from the next       |                                  |
-|        |         | at the bank port, so Y's pair   | cycle's view, and               |                                  |
-|        |         | can go first and delay W's      | ``PairAfterOlderRepair_A``      |                                  |
-|        |         | chain by a whole pair, about 45 | checks every pick.              |                                  |
+|        |         | of Y in the same bank asks for  | a multi-fault repair pending    |                                  |
+|        |         | a pair. Y's pair and the first  | (9.3, interface 8.1, 8.2). The  |                                  |
+|        |         | sequence of W's repair chain    | check is registered, from the   |                                  |
+|        |         | both rank as repair-path starts | next cycle's view, and          |                                  |
+|        |         | at the bank port, so Y's pair   | ``PairAfterOlderRepair_A``      |                                  |
+|        |         | can go first and delay W's      | checks every pick.              |                                  |
+|        |         | chain by a whole pair, about 45 |                                 |                                  |
 |        |         | cycles.                         |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 

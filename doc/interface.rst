@@ -683,8 +683,8 @@ the fault table and returns its data with OKAY.
 Within a bank, diagnostic pairs and repairs are served in the order in which
 diagnosis takes the findings that ask for them (section 8.2), and the
 error-log records of the findings leave in that order. A pair never starts
-ahead of the repair of a word found earlier, and a repair never starts
-ahead of the pair of a word found earlier. The one exception is a later
+ahead of the multi-fault repair of a word found earlier, and a repair
+never starts ahead of the pair of a word found earlier. The one exception is a later
 finding of a word whose pair or repair is already waiting or under way,
 which keeps that word's place. A finding is ahead of a word when diagnosis
 took it before the word's own finding event, or when it is such a later
@@ -789,11 +789,10 @@ the report of a transparent element that the pair waited behind or a
 software allocation, therefore never goes ahead of an earlier word still in
 diagnosis. Likewise a pair is not started while its bank runs a repair
 (from its dispatch until diagnosis takes its completion), nor while an
-older word of its bank runs a pair or waits for a repair that the policy
-allows. The pair of a word found while an earlier word's repair waits or
+older word of its bank runs a pair or waits for a multi-fault repair. The pair of a word found while an earlier word's repair waits or
 runs therefore starts only after that repair has written its spare, and
-the order of section 8.1 holds. Single-fault words that the policy keeps
-back hold no pair.
+the order of section 8.1 holds. A single-fault word waiting for its repair
+holds no pair, because multi-fault repairs go before it.
 
 A word whose pair proved no hard bit is flagged with the syndrome of the
 uncorrectable read that asked for the pair. Its later uncorrectable reads
