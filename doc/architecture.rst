@@ -1757,13 +1757,17 @@ and ``repair_queued_bank``, ``repair_behind_pass`` and
 =============================
 
 Within a bank, findings are served in the order diagnosis takes them
-(section 9.3). A pair ahead of W in its bank costs W at most T4 + T5 = 45
-cycles, and a repair ahead at most T8 + T9 + T10 = 78 cycles. A word with p
-pairs and r repairs of its bank ahead of it is therefore served within
-256 + 46 p + 85 r cycles, the figures of the interface specification with a
-cycle of margin on each pair and 7 on each repair. No word waits without
-bound, since every item ahead ends and the number ahead is at most the 32
-entries of the diagnosis CAM.
+(section 9.3). A pair is not picked while an older pair runs or an older
+repair is pending or dispatched, and a repair is not dispatched while an
+older entry wants or runs a pair. Each item ahead of W therefore delays W by
+its whole run and by the cycles until diagnosis sees it end. A pair ahead
+costs at most T3 + T4 + T5 + T6 and the 5 cycles to the next pick, 66
+cycles. A repair ahead costs at most T7, T8 to T10 with both victims
+unprepared, the intake wait of its completion (42) and the 5 cycles to the
+next pick, 160 cycles. A word with p pairs and r repairs of its bank ahead
+of it is therefore served within 256 + 66 p + 160 r cycles. No word waits
+without bound, since every item ahead ends and the number ahead is at most
+the 32 entries of the diagnosis CAM.
 
 The exceptions are stated in the interface specification, section 8.2. A
 word flagged by a pair that proved no bit, and read uncorrectable again with

@@ -1115,7 +1115,7 @@ access in the cycle its request is presented, which is stage L. The array
 read of a host beat is therefore the cycle after its logged read, and the
 latency runs from there to the logged spare write of the migration, at the
 end of which the entry turns valid. The test prints the latency beside the
-derived bound (``repair_bound::kDerived``, 209 cycles) and fails above 256.
+derived bound (``repair_bound::kDerived``, 219 cycles) and fails above 256.
 The table below gives the parts of the case and how each is observed.
 
 +--------------------------------------+----------------------------------------------------+
@@ -1169,7 +1169,7 @@ cancelled entries are checked at the end. The metrics are
 
 ``repair_queued_bank`` reads four two-fault words of bank 3 uncorrectable in
 consecutive beats with the CAM full. A word with p pairs and r repairs of
-its bank ahead of it must be served within 256 + 46 p + 85 r cycles
+its bank ahead of it must be served within 256 + 66 p + 160 r cycles
 (``repair_bound`` in ``dv/tb/bench.h``). The order in which diagnosis took
 the findings is read from the error log, whose records leave in that order.
 The words taken earlier and served after the finding read count as one pair

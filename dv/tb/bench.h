@@ -74,9 +74,9 @@ constexpr uint32_t kIrqEnableReset  = HF_BISR_IRQ_ENABLE_RESET;
 // the cost of each pair and each repair of the bank pending ahead of a word
 namespace repair_bound {
 constexpr int64_t kBase       = 256;
-constexpr int64_t kDerived    = 209;
-constexpr int64_t kPairCost   = 46;
-constexpr int64_t kRepairCost = 85;
+constexpr int64_t kDerived    = 219;
+constexpr int64_t kPairCost   = 66;
+constexpr int64_t kRepairCost = 160;
 }  // namespace repair_bound
 
 // ============================================================================
