@@ -17,7 +17,7 @@ FORMAL_TIMEOUT ?= 600
 # Each job is a .sby file and one of its tasks. Proof tasks must end PASS by
 # induction or PDR, and cover tasks must reach every cover statement.
 FORMAL_JOBS := remap_ctl:cover remap_cam:prove remap_cam:cover remap_ctl:prove \
-               bank_race:safety bank_race:progress bank_race:cover bank_arb:cover
+               bank_race:safety bank_race:progress bank_race:cover bank_arb:hold bank_arb:cover
 
 formal_sby  = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))
@@ -49,10 +49,51 @@ endef
 $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
 
 # ============================================================================
+# Planted faults
+# ============================================================================
+
+# Each fault is one edit of a copy of the arbiter. The hold proof must not
+# pass on it, and the bounded search of the bounds alone must fail. This runs
+# by hand, outside CI.
+PLANTED_FAULTS := late_claim chain_past_held
+
+planted_late_claim      := s/{NumMntSrc{!seq_late}}/{NumMntSrc{1\x27b1}}/
+planted_chain_past_held := s/(opens\[i\] || chain_req\[i\]) \&\& (rd_waiter_q/opens[i] \&\& (rd_waiter_q/
+planted_no_held_entry   := s/assign wr_room = !wif_full_i \&\& .*;/assign wr_room = !wif_full_i;/
+
+define planted_rule
+.PHONY: formal-planted-$(1)
+formal-planted-$(1): formal-tools
+	@rm -rf $(FORMAL_DIR)/planted/$(1)
+	@mkdir -p $(FORMAL_DIR)/planted/$(1)/rtl/bank $(FORMAL_DIR)/planted/$(1)/rtl/pkg \
+	  $(FORMAL_DIR)/planted/$(1)/rtl/include $(FORMAL_DIR)/planted/$(1)/dv/formal
+	@cp rtl/include/hf_assert.svh $(FORMAL_DIR)/planted/$(1)/rtl/include/
+	@cp rtl/pkg/hf_pkg.sv $(FORMAL_DIR)/planted/$(1)/rtl/pkg/
+	@cp rtl/bank/hf_bank_wif.sv $(FORMAL_DIR)/planted/$(1)/rtl/bank/
+	@cp $(FORMAL_SRC)/bank_arb.sby $(FORMAL_SRC)/hf_bank_arb_fv.sv $(FORMAL_DIR)/planted/$(1)/dv/formal/
+	@sed -e "$$(planted_$(1))" rtl/bank/hf_bank_arb.sv > $(FORMAL_DIR)/planted/$(1)/rtl/bank/hf_bank_arb.sv
+	@! cmp -s rtl/bank/hf_bank_arb.sv $(FORMAL_DIR)/planted/$(1)/rtl/bank/hf_bank_arb.sv || \
+	  { echo "FAIL planted $(1): the edit did not apply"; exit 1; }
+	@cd $(FORMAL_DIR)/planted/$(1) && \
+	  timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f dv/formal/bank_arb.sby -d hold hold > hold.log 2>&1; \
+	  status=$$$$(cut -d ' ' -f 1 hold/status 2>/dev/null); \
+	  if [ "$$$$status" = PASS ]; then echo "FAIL planted $(1): the hold proof passes"; exit 1; fi; \
+	  timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f dv/formal/bank_arb.sby -d search search > search.log 2>&1; \
+	  status=$$$$(cut -d ' ' -f 1 search/status 2>/dev/null); \
+	  if [ "$$$$status" != FAIL ]; then echo "FAIL planted $(1): the search finds no violation"; exit 1; fi; \
+	  echo "PASS planted $(1): hold proof fails, search fails:"; \
+	  grep -h 'failed assertion' hold.log search.log | sed 's/.*summary: *//'
+endef
+
+$(foreach fault,$(PLANTED_FAULTS),$(eval $(call planted_rule,$(fault))))
+
+# ============================================================================
 # Targets
 # ============================================================================
 
-.PHONY: formal formal-tools
+.PHONY: formal formal-tools formal-planted
+
+formal-planted: $(addprefix formal-planted-,$(PLANTED_FAULTS))
 
 formal: formal-tools
 	@$(MAKE) --no-print-directory -k $(FORMAL_RESULTS); status=$$?; \

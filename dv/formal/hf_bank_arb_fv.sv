@@ -6,7 +6,12 @@ module hf_bank_arb_fv
   import hf_pkg::*;
 #(
     // Rows of every beat and request are drawn from this many values
-    parameter int unsigned RowsUsed = 8
+    parameter int unsigned RowsUsed = 8,
+    // Properties asserted, and their supporting invariants
+    parameter bit Lemmas = 1'b1,
+    parameter bit Hold = 1'b1,
+    parameter bit Repair = 1'b1,
+    parameter bit Chain = 1'b1
 ) (
     input logic clk_i,
     input logic rst_req_ni,
@@ -262,6 +267,105 @@ module hf_bank_arb_fv
   end
 
   // ==========================================================================
+  // Supporting invariants
+  // ==========================================================================
+
+  // Table flags follow the entry states, and the reads of partial writes in
+  // flight and the reading entries match one to one
+  localparam int unsigned CountW = $clog2(WifDepth + 1);
+
+  logic              table_wrong;
+  logic              rmw_wrong;
+  logic              lock_has_entry;
+  logic [CountW-1:0] busy_count;
+  logic [       1:0] row_entry;
+
+  always_comb begin
+    table_wrong    = (u_wif.full_q != (u_wif.busy == '1));
+    lock_has_entry = 1'b0;
+    busy_count     = '0;
+    row_entry      = '0;
+    for (int e = 0; e < WifDepth; e++) begin
+      busy_count += CountW'(u_wif.busy[e]);
+      if (u_wif.busy[e] != (u_wif.state_q[e] != 2'd0)) begin
+        table_wrong = 1'b1;
+      end
+      if (u_wif.busy[e] && lock_valid && (u_wif.row_q[e] == lock_row)) begin
+        lock_has_entry = 1'b1;
+      end
+      if (u_wif.busy[e] && (u_wif.row_q[e] == host_rd_row_q)) begin
+        row_entry[0] = 1'b1;
+      end
+      if (u_wif.busy[e] && (u_wif.row_q[e] == host_wr_row_q)) begin
+        row_entry[1] = 1'b1;
+      end
+    end
+    if (u_wif.last_free_q != (busy_count == CountW'(WifDepth - 1))) begin
+      table_wrong = 1'b1;
+    end
+
+    rmw_wrong = 1'b0;
+    for (int e = 0; e < WifDepth; e++) begin
+      if ((u_wif.state_q[e] == 2'd1) &&
+          !((rmw_valid_q[0] && (rmw_index_q[0] == IndexW'(e))) ||
+            (rmw_valid_q[1] && (rmw_index_q[1] == IndexW'(e))) ||
+            (rmw_valid_q[2] && (rmw_index_q[2] == IndexW'(e))))) begin
+        rmw_wrong = 1'b1;
+      end
+    end
+    for (int k = 0; k < MergeDelay; k++) begin
+      if (rmw_valid_q[k] && (u_wif.state_q[rmw_index_q[k]] != 2'd1)) begin
+        rmw_wrong = 1'b1;
+      end
+      for (int j = k + 1; j < MergeDelay; j++) begin
+        if (rmw_valid_q[k] && rmw_valid_q[j] && (rmw_index_q[k] == rmw_index_q[j])) begin
+          rmw_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A held beat waits on the lock of its row while the sequence is open, no
+  // longer than the sequence is old, and then on the held read and one
+  // write-back at most. No partial write is accepted while a write is held,
+  // so a full table was already full when the write was first held.
+  logic [3:0] rd_held;
+  logic [3:0] wr_held;
+  logic [3:0] seq_age;
+  logic       read_wrong;
+  logic       write_wrong;
+  logic       write_full;
+
+  assign rd_held    = 4'(u_arb.rd_held_q);
+  assign wr_held    = 4'(u_arb.wr_held_q);
+  assign seq_age    = 4'(u_arb.seq_age_q);
+  assign write_full = host_wr_partial_q && u_wif.full_q;
+
+  always_comb begin
+    read_wrong = ((rd_held != '0) != u_arb.rd_waiter_q) ||
+                 (u_arb.rd_waiter_q && (!host_rd_pending_q || row_entry[0])) ||
+                 (u_arb.rd_waiter_q && seq_open &&
+                  !(lock_valid && (lock_row == host_rd_row_q) && (rd_held <= seq_age))) ||
+                 (u_arb.rd_waiter_q && !seq_open && (rd_held > 4'(HoldLimit - 1)));
+    write_wrong = ((wr_held != '0) != u_arb.wr_waiter_q) ||
+                  (u_arb.wr_waiter_q && (!host_wr_pending_q || row_entry[1])) ||
+                  (u_arb.wr_waiter_q && seq_open &&
+                   !(lock_valid && (lock_row == host_wr_row_q) && (wr_held <= seq_age))) ||
+                  (u_arb.wr_waiter_q && seq_open && write_full && (wr_held >= seq_age)) ||
+                  (u_arb.wr_waiter_q && !seq_open &&
+                   (5'(wr_held) + 5'(u_arb.rd_waiter_q) + 5'(write_full) > 5'(HoldLimit)));
+    for (int k = 0; k < MergeDelay; k++) begin
+      if (u_arb.wr_waiter_q && rmw_valid_q[k] && (32'(wr_held) > k)) begin
+        write_wrong = 1'b1;
+      end
+    end
+  end
+
+  logic seq_wrong;
+
+  assign seq_wrong = (lock_valid && !seq_open) || (seq_open && (seq_age == '0));
+
+  // ==========================================================================
   // Bounds
   // ==========================================================================
 
@@ -276,16 +380,39 @@ module hf_bank_arb_fv
     end
   end
 
-  HeldRead_F :
-  assert property (@(posedge clk_i) 32'(u_arb.rd_held_q) <= HoldLimit);
-  HeldWrite_F :
-  assert property (@(posedge clk_i) 32'(u_arb.wr_held_q) <= HoldLimit);
-  RepairWait_F :
-  assert property (@(posedge clk_i) repair_wait_max <= u_arb.RepairWaitLimit);
-  ChainGap_F :
-  assert property (@(posedge clk_i) 32'(u_arb.chain_gap_q) <= u_arb.ChainGapLimit);
-  ChainWait_F :
-  assert property (@(posedge clk_i) 32'(u_arb.chain_wait_q) <= u_arb.ChainWaitLimit);
+  if (Lemmas) begin : g_lemmas
+    TableFlags_F :
+    assert property (@(posedge clk_i) !table_wrong);
+    RmwOwnsEntry_F :
+    assert property (@(posedge clk_i) !rmw_wrong);
+    LockNoEntry_F :
+    assert property (@(posedge clk_i) !lock_has_entry);
+    LockInSequence_F :
+    assert property (@(posedge clk_i) !seq_wrong);
+    ReadWait_F :
+    assert property (@(posedge clk_i) !read_wrong);
+    WriteWait_F :
+    assert property (@(posedge clk_i) !write_wrong);
+  end
+
+  if (Hold) begin : g_hold
+    HeldRead_F :
+    assert property (@(posedge clk_i) 32'(u_arb.rd_held_q) <= HoldLimit);
+    HeldWrite_F :
+    assert property (@(posedge clk_i) 32'(u_arb.wr_held_q) <= HoldLimit);
+  end
+
+  if (Repair) begin : g_repair
+    RepairWait_F :
+    assert property (@(posedge clk_i) repair_wait_max <= u_arb.RepairWaitLimit);
+  end
+
+  if (Chain) begin : g_chain
+    ChainGap_F :
+    assert property (@(posedge clk_i) 32'(u_arb.chain_gap_q) <= u_arb.ChainGapLimit);
+    ChainWait_F :
+    assert property (@(posedge clk_i) 32'(u_arb.chain_wait_q) <= u_arb.ChainWaitLimit);
+  end
 
   // Each bound is reached, so none of them is loose
   always_comb begin
