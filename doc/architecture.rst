@@ -405,9 +405,11 @@ of its own, so the count starts again at its grant.
 
 SymbiYosys proves the hold of a held read for the whole bank pipeline. For
 the arbiter and write table with unconstrained maintenance sources that keep
-the port contract, formal covers reach the held write, the repair-start wait
-and both chain waits exactly at their bounds, and a bounded search finds no
-case beyond them (verification plan, section 11.4).
+the port contract, it proves the hold of both held beats and the chain gap
+of 2. It also finds a repair start that waits 17 cycles and a chain
+continuation that waits 7, beyond the bounds above, when the lock was taken
+with the table full and a held partial write needs a write-back before it
+passes (verification plan, section 11.4).
 
 4.6 Scrub watch
 ===============

@@ -1495,7 +1495,8 @@ testbench run them with assertions on.
 
 Each proof is a harness in ``dv/formal`` and one ``.sby`` file with its
 proof tasks and a cover task. The table below gives the jobs of the target,
-with the run times measured on one core each.
+with the run times measured on one core each, those of ``bank_arb`` with
+the machine loaded about three times over.
 
 +------------------------+--------------------------+-----------------------+---------+
 | Job                    | Engine                   | Result                | Time    |
@@ -1521,7 +1522,13 @@ with the run times measured on one core each.
 | ``bank_race:cover``    | smtbmc, Yices            | every cover reached   | 7 s     |
 |                        |                          | within 20 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
-| ``bank_arb:cover``     | smtbmc, Yices            | every cover reached   | 22 s    |
+| ``bank_arb:hold``      | smtbmc, Yices            | complete, k-induction | 13 s    |
+|                        |                          | at depth 3            |         |
++------------------------+--------------------------+-----------------------+---------+
+| ``bank_arb:gap``       | smtbmc, Yices            | complete, k-induction | 14 s    |
+|                        |                          | at depth 3            |         |
++------------------------+--------------------------+-----------------------+---------+
+| ``bank_arb:cover``     | smtbmc, Yices            | every cover reached   | 37 s    |
 |                        |                          | within 18 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
 
@@ -1772,17 +1779,116 @@ write-back waits, and the owner offers a request in its close cycle. The
 owner no longer claims at slot 11, so the held read passes in the close
 cycle and the held write in the next.
 
-Only ``HeldRead`` is proved for every reachable state, by the progress task
-of ``bank_race``. The prove task of ``bank_arb`` (PDR, one property a run)
-left ``HeldWrite`` and ``RepairWait`` undecided after 25 minutes each and
-``ChainGap`` and ``ChainWait`` after 6 minutes each, so it is not part of
-``make formal``. A bounded search of all five properties with smtbmc and
-Yices finds no violation in steps 0 to 13 from reset. That depth covers a
-chain gap of 3 and a chain wait of 7, which could first appear at steps 5
-and 9, one step after the covers, but not a write held 13 cycles or a
-repair start that waits 17, which could first appear at steps 14 and 19. Those two bounds rest on the derivation of
-the architecture, sections 4.3 and 4.5, the covers above and the
-concurrent assertions of every simulation.
+The hold task of ``bank_arb`` proves ``HeldRead`` and ``HeldWrite`` for
+every reachable state of this harness, by k-induction at depth 3 with
+smtbmc and Yices, in about 13 s. The supporting invariants below carry the
+induction and are proved with the bounds. They read the harness's own
+record of the offered beats, so they are not concurrent assertions of the
+RTL.
+
++--------------------+------------------------------------------------------------+
+| Invariant          | Rule                                                       |
++====================+============================================================+
+| ``TableFlags``     | the busy, full and last-free flags of the table follow its |
+|                    | entry states                                               |
++--------------------+------------------------------------------------------------+
+| ``RmwOwnsEntry``   | the reads of partial writes in flight and the reading      |
+|                    | entries match one to one                                   |
++--------------------+------------------------------------------------------------+
+| ``LockNoEntry``    | a locked row has no entry                                  |
++--------------------+------------------------------------------------------------+
+| ``LockInSequence`` | a lock is held only inside an open sequence, whose age is  |
+|                    | at least 1                                                 |
++--------------------+------------------------------------------------------------+
+| ``ReadWait``       | a held read is still offered and has no entry on its row.  |
+|                    | While a sequence is open it waits on the lock of its own   |
+|                    | row, no more cycles than the sequence is old, and with no  |
+|                    | sequence open it has waited 11 cycles at most.             |
++--------------------+------------------------------------------------------------+
+| ``WriteWait``      | the same for a held write, with three more rules. A held   |
+|                    | partial write that finds the table full has waited fewer   |
+|                    | cycles than the sequence is old. With no sequence open,    |
+|                    | its held cycles plus one for a held read and one for a     |
+|                    | full table are 12 at most. A partial-write read in flight  |
+|                    | k cycles after its L slot (k from 1 to 3) means the write  |
+|                    | has been held k - 1 cycles at most.                        |
++--------------------+------------------------------------------------------------+
+
+``WriteWait`` rests on one fact of the port. While a write is held it is the
+only write beat offered, so no partial write is accepted and the table
+cannot fill. A full table was therefore already full when the write was
+first held, which is never the cycle of the lock's take, and after the
+close only the held read and one write-back pass ahead of the write. For
+the same reason the rule of section 4.5 of the architecture that keeps the
+last entry free for a held partial write is not needed for the bound. With
+that rule removed from a copy of the arbiter the hold task still passes.
+
+The search task runs ``HeldRead`` and ``HeldWrite`` alone, without the
+invariants, as a bounded search of 22 steps from reset (about 2 minutes).
+It is not part of ``make formal`` and serves the planted faults of
+section 11.5.
+
+``RepairWait`` is false. PDR (abc) on ``RepairWait`` with the invariants
+above found a repair start that waits 17 cycles, at step 28 from reset,
+in 77 s. The architecture's derivation (section 4.5) leaves out the
+write-back that a held partial write needs when the lock was taken with
+the table full. The table below gives the trace, counted in cycles of the
+repair start's wait.
+
++------------+--------------------------------------------------------------+
+| Cycle      | Event                                                        |
++============+==============================================================+
+| before     | four partial host writes to other rows fill the table        |
++------------+--------------------------------------------------------------+
+| -1         | a repair-path sequence of ``MntMarch`` takes the lock on row |
+|            | 6 with the table full                                        |
++------------+--------------------------------------------------------------+
+| 0          | ``MntScrub`` offers a repair start                           |
++------------+--------------------------------------------------------------+
+| 0 to 9     | ``MntMarch`` steps in slots 1 to 10, the last with ``last``  |
++------------+--------------------------------------------------------------+
+| 5, 6       | a host read and a partial host write to row 6 are offered    |
+|            | and held                                                     |
++------------+--------------------------------------------------------------+
+| 10         | the held read passes                                         |
++------------+--------------------------------------------------------------+
+| 11         | a write-back passes, because the table is full               |
++------------+--------------------------------------------------------------+
+| 12         | the held write passes and takes the freed entry              |
++------------+--------------------------------------------------------------+
+| 13 to 16   | four write-backs pass, the last one that of the held write   |
++------------+--------------------------------------------------------------+
+| 17         | the repair start passes                                      |
++------------+--------------------------------------------------------------+
+
+``RepairStartBound_A`` (16) therefore fails in a simulation that builds
+this case. With the limit raised to 17 in a copy of the arbiter, PDR found
+a wait of 18 at step 26 in 319 s. There a repair start whose row has an
+entry does not claim the slot, so partial host writes to other rows are
+accepted after the close and refill the table, and their write-backs rank
+above the repair start. The bound of the repair-start wait is therefore
+open, and no proof of ``RepairWait`` is part of ``make formal``.
+
+The gap task proves ``ChainGap`` for every reachable state, by k-induction
+at depth 3 with smtbmc and Yices, in about 14 s. It adds the invariant
+``ChainState`` to those above: a chain continuation that has waited is
+held by the source of the sequence that ended last, with no sequence
+open, its blocked flag is set only by an entry on its own row, and its gap
+plus the held read and held write still waiting is 2 at most.
+
+``ChainWait`` is false. A cover of a chain continuation that waits 7
+cycles is reached at step 14 from reset. The source opens and closes a
+sequence at step 1, and four partial writes fill the table in steps 2 to 5.
+At step 6 its chain continuation takes the lock on row 1 while a host read
+to the row is offered, and at step 7 it closes and offers the next chain
+continuation on row 1, while a partial host write to row 1 is offered and
+refused by the lock. The held read passes at step 7, a write-back at step
+8 because the table is full, and the held write at step 9, which takes an
+entry on row 1. Three more write-backs and that of row 1 take steps 10 to
+13, and the chain continuation passes at step 14. The table of section 4.3
+of the architecture leaves out the write-back that frees an entry for the
+held partial write, so ``ChainWaitBound_A`` (6) fails in a simulation that
+builds this case.
 
 Before the last change to the arbiter, the same PDR run found a write held
 13 cycles at step 26. With the table full, a chain continuation that opened
@@ -1850,6 +1956,18 @@ were searched at four. The table below lists them.
 | a held beat no longer ranks above other         | ``HeldRead``, ``ReadWait``      | 15   |
 | requests                                        |                                 |      |
 +-------------------------------------------------+---------------------------------+------+
+| the owner of a lock also claims the slot in its | ``ReadWait``, then              | 16   |
+| close cycle at slot 11                          | ``HeldWrite`` in the search     |      |
++-------------------------------------------------+---------------------------------+------+
+| a chain continuation passes while a beat is     | ``WriteWait``, then             | 21   |
+| held                                            | ``HeldWrite`` in the search     |      |
++-------------------------------------------------+---------------------------------+------+
+
+The last two faults are planted in the arbiter by ``make formal-planted``,
+which runs by hand, outside CI. It edits a copy of the arbiter, checks that
+the hold task of ``bank_arb`` no longer passes (its induction fails on the
+invariant named) and that the search task, which asserts the bounds alone,
+fails on the bound at the step given. It takes about 3 minutes.
 
 -------------
 12 CI targets

@@ -4,12 +4,15 @@
 
 [tasks]
 hold
+gap
 search
 cover
 
 [options]
 hold: mode prove
 hold: depth 3
+gap: mode prove
+gap: depth 3
 search: mode bmc
 search: depth 22
 cover: mode cover
@@ -19,8 +22,9 @@ cover: depth 24
 smtbmc yices
 
 [script]
-hold: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv -G Repair=0 -G Chain=0 hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
-search: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv -G Lemmas=0 -G Repair=0 -G Chain=0 hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
+hold: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv -G Repair=0 -G Gap=0 -G ChainTotal=0 hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
+gap: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv -G Repair=0 -G ChainTotal=0 hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
+search: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv -G Lemmas=0 -G Repair=0 -G Gap=0 -G ChainTotal=0 hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
 cover: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
 prep -top hf_bank_arb_fv
 

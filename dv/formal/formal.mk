@@ -17,7 +17,7 @@ FORMAL_TIMEOUT ?= 600
 # Each job is a .sby file and one of its tasks. Proof tasks must end PASS by
 # induction or PDR, and cover tasks must reach every cover statement.
 FORMAL_JOBS := remap_ctl:cover remap_cam:prove remap_cam:cover remap_ctl:prove \
-               bank_race:safety bank_race:progress bank_race:cover bank_arb:hold bank_arb:cover
+               bank_race:safety bank_race:progress bank_race:cover bank_arb:hold bank_arb:gap bank_arb:cover
 
 formal_sby  = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))

@@ -11,7 +11,8 @@ module hf_bank_arb_fv
     parameter bit Lemmas = 1'b1,
     parameter bit Hold = 1'b1,
     parameter bit Repair = 1'b1,
-    parameter bit Chain = 1'b1
+    parameter bit Gap = 1'b1,
+    parameter bit ChainTotal = 1'b1
 ) (
     input logic clk_i,
     input logic rst_req_ni,
@@ -361,6 +362,39 @@ module hf_bank_arb_fv
     end
   end
 
+  // A waiting chain continuation is held by the source of the sequence that
+  // ended last, with no sequence open. Its blocked flag is set only by an
+  // entry on its row, and its gap and the held beats ahead of it add up to 2
+  // at most.
+  logic        chain_wrong;
+  arb_fields_t chain_fields;
+  logic [3:0]  chain_gap;
+  logic [3:0]  chain_wait;
+  logic        chain_entry;
+
+  assign chain_fields = mnt_fields_q[u_arb.chain_src_q];
+  assign chain_gap    = 4'(u_arb.chain_gap_q);
+  assign chain_wait   = 4'(u_arb.chain_wait_q);
+
+  always_comb begin
+    chain_entry = 1'b0;
+    for (int e = 0; e < WifDepth; e++) begin
+      if (u_wif.busy[e] && (u_wif.row_q[e] == chain_fields.row[RowW-1:0])) begin
+        chain_entry = 1'b1;
+      end
+    end
+  end
+
+  assign chain_wrong  = ((u_arb.mnt_blocked_q & ~mnt_pending_q) != '0) ||
+                        ((chain_wait != '0) && u_arb.mnt_blocked_q[u_arb.chain_src_q] &&
+                         (chain_fields.phys || !chain_entry)) ||
+                        (chain_gap > chain_wait) ||
+                        ((chain_wait != '0) &&
+                         (seq_open || !u_arb.chain_live_q || !mnt_pending_q[u_arb.chain_src_q] ||
+                          !chain_fields.first || !chain_fields.chain)) ||
+                        (4'(chain_gap) + 4'(u_arb.rd_waiter_q) + 4'(u_arb.wr_waiter_q) >
+                         4'(u_arb.ChainGapLimit));
+
   logic seq_wrong;
 
   assign seq_wrong = (lock_valid && !seq_open) || (seq_open && (seq_age == '0));
@@ -407,9 +441,17 @@ module hf_bank_arb_fv
     assert property (@(posedge clk_i) repair_wait_max <= u_arb.RepairWaitLimit);
   end
 
-  if (Chain) begin : g_chain
+  if (Lemmas && Gap) begin : g_gap_lemmas
+    ChainState_F :
+    assert property (@(posedge clk_i) !chain_wrong);
+  end
+
+  if (Gap) begin : g_gap
     ChainGap_F :
     assert property (@(posedge clk_i) 32'(u_arb.chain_gap_q) <= u_arb.ChainGapLimit);
+  end
+
+  if (ChainTotal) begin : g_chain_total
     ChainWait_F :
     assert property (@(posedge clk_i) 32'(u_arb.chain_wait_q) <= u_arb.ChainWaitLimit);
   end

@@ -146,11 +146,15 @@ tools/README.rst.
   doc/architecture.rst, section 12, comes to 318 cycles, because the
   diagnosis intake, the pass elements ahead of a diagnostic pair and the
   delays of the sequence starts are all counted at their worst at once.
-- The 12-cycle hold of a held host read is proven at small sizes. The hold
-  of a held write, the 16-cycle repair-start wait and the chain waits of
-  the bank arbitration are asserted in every simulation, reached exactly by
-  formal covers and searched to a bounded depth, but not proven for every
-  reachable state (doc/verification.rst, section 11.4).
+- The 12-cycle hold of held host reads and writes and the 2-cycle chain gap
+  of the bank arbitration are proven at small sizes. The 16-cycle
+  repair-start wait and the 6-cycle chain wait are not met: formal finds a
+  repair start that waits 17 cycles (and 18 with the limit at 17) and a
+  chain continuation that waits 7, when a lock is taken with the in-flight
+  write table full and a held partial write needs a write-back first
+  (doc/verification.rst, section 11.4). RepairStartBound_A and
+  ChainWaitBound_A fail in a simulation that builds those cases, and no
+  test builds them yet.
 - The hf_march_elem, hf_remap and hf_diag units do not set the chain flag
   yet, so diagnostic pairs and remap chains still run as separate
   sequences, each waiting as a repair start.
