@@ -1823,10 +1823,10 @@ the same reason the rule of section 4.5 of the architecture that keeps the
 last entry free for a held partial write is not needed for the bound. With
 that rule removed from a copy of the arbiter the hold task still passes.
 
-The search task runs ``HeldRead`` and ``HeldWrite`` alone, without the
-invariants, as a bounded search of 22 steps from reset (about 2 minutes).
-It is not part of ``make formal`` and serves the planted faults of
-section 11.5.
+The ``search`` task runs ``HeldRead`` and ``HeldWrite`` alone, without the
+invariants, as a bounded search of 22 steps from reset (about 2 minutes),
+and the ``gap_search`` task runs ``ChainGap`` alone for 12 steps. Neither is
+part of ``make formal``. They serve the planted faults of section 11.5.
 
 ``RepairWait`` is false. PDR (abc) on ``RepairWait`` with the invariants
 above found a repair start that waits 17 cycles, at step 28 from reset,
@@ -1962,12 +1962,17 @@ were searched at four. The table below lists them.
 | a chain continuation passes while a beat is     | ``WriteWait``, then             | 21   |
 | held                                            | ``HeldWrite`` in the search     |      |
 +-------------------------------------------------+---------------------------------+------+
+| a chain continuation after the close does not   | ``ChainGap``, ``ChainState``,   | 6    |
+| claim the slot                                  | then ``ChainGap`` in the search |      |
++-------------------------------------------------+---------------------------------+------+
 
-The last two faults are planted in the arbiter by ``make formal-planted``,
-which runs by hand, outside CI. It edits a copy of the arbiter, checks that
-the hold task of ``bank_arb`` no longer passes (its induction fails on the
-invariant named) and that the search task, which asserts the bounds alone,
-fails on the bound at the step given. It takes about 3 minutes.
+The last three faults are planted in the arbiter by ``make
+formal-planted``, which runs by hand, outside CI. It edits a copy of the
+arbiter and checks that the hold or gap task of ``bank_arb`` no longer
+passes (its induction fails on the properties named) and that a bounded
+search of the bounds alone fails at the step given. The search tasks run
+22 steps for the hold and 12 for the gap. The three take about 2 minutes
+with ``-j3``.
 
 -------------
 12 CI targets

@@ -6,6 +6,7 @@
 hold
 gap
 search
+gap_search
 cover
 
 [options]
@@ -15,6 +16,8 @@ gap: mode prove
 gap: depth 3
 search: mode bmc
 search: depth 22
+gap_search: mode bmc
+gap_search: depth 12
 cover: mode cover
 cover: depth 24
 
@@ -25,6 +28,7 @@ smtbmc yices
 hold: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv -G Repair=0 -G Gap=0 -G ChainTotal=0 hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
 gap: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv -G Repair=0 -G ChainTotal=0 hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
 search: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv -G Lemmas=0 -G Repair=0 -G Gap=0 -G ChainTotal=0 hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
+gap_search: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv -G Lemmas=0 -G Hold=0 -G Repair=0 -G ChainTotal=0 hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
 cover: read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_bank_arb_fv hf_pkg.sv hf_bank_arb.sv hf_bank_wif.sv hf_bank_arb_fv.sv
 prep -top hf_bank_arb_fv
 

@@ -52,13 +52,21 @@ $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
 # Planted faults
 # ============================================================================
 
-# Each fault is one edit of a copy of the arbiter. The hold proof must not
-# pass on it, and the bounded search of the bounds alone must fail. This runs
-# by hand, outside CI.
-PLANTED_FAULTS := late_claim chain_past_held
+# Each fault is one edit of a copy of the arbiter, with the proof task that
+# must not pass on it and the bounded search of the bounds alone that must
+# fail. This runs by hand, outside CI.
+PLANTED_FAULTS := late_claim chain_past_held chain_unclaimed
 
 planted_late_claim      := s/{NumMntSrc{!seq_late}}/{NumMntSrc{1\x27b1}}/
 planted_chain_past_held := s/(opens\[i\] || chain_req\[i\]) \&\& (rd_waiter_q/opens[i] \&\& (rd_waiter_q/
+planted_chain_unclaimed := s/assign claim_chain = claim \& chain_req;/assign claim_chain = claim \& chain_req \& owner;/
+
+proof_late_claim       := hold
+proof_chain_past_held  := hold
+proof_chain_unclaimed  := gap
+search_late_claim      := search
+search_chain_past_held := search
+search_chain_unclaimed := gap_search
 planted_no_held_entry   := s/assign wr_room = !wif_full_i \&\& .*;/assign wr_room = !wif_full_i;/
 
 define planted_rule
@@ -75,14 +83,14 @@ formal-planted-$(1): formal-tools
 	@! cmp -s rtl/bank/hf_bank_arb.sv $(FORMAL_DIR)/planted/$(1)/rtl/bank/hf_bank_arb.sv || \
 	  { echo "FAIL planted $(1): the edit did not apply"; exit 1; }
 	@cd $(FORMAL_DIR)/planted/$(1) && \
-	  timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f dv/formal/bank_arb.sby -d hold hold > hold.log 2>&1; \
-	  status=$$$$(cut -d ' ' -f 1 hold/status 2>/dev/null); \
-	  if [ "$$$$status" = PASS ]; then echo "FAIL planted $(1): the hold proof passes"; exit 1; fi; \
-	  timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f dv/formal/bank_arb.sby -d search search > search.log 2>&1; \
+	  timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f dv/formal/bank_arb.sby -d proof $(proof_$(1)) > proof.log 2>&1; \
+	  status=$$$$(cut -d ' ' -f 1 proof/status 2>/dev/null); \
+	  if [ "$$$$status" = PASS ]; then echo "FAIL planted $(1): the $(proof_$(1)) proof passes"; exit 1; fi; \
+	  timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f dv/formal/bank_arb.sby -d search $(search_$(1)) > search.log 2>&1; \
 	  status=$$$$(cut -d ' ' -f 1 search/status 2>/dev/null); \
 	  if [ "$$$$status" != FAIL ]; then echo "FAIL planted $(1): the search finds no violation"; exit 1; fi; \
-	  echo "PASS planted $(1): hold proof fails, search fails:"; \
-	  grep -h 'failed assertion' hold.log search.log | sed 's/.*summary: *//'
+	  echo "PASS planted $(1): $(proof_$(1)) proof fails, search fails:"; \
+	  grep -h 'failed assertion' proof.log search.log | sed 's/.*summary: *//'
 endef
 
 $(foreach fault,$(PLANTED_FAULTS),$(eval $(call planted_rule,$(fault))))
