@@ -1876,24 +1876,25 @@ held by the source of the sequence that ended last, with no sequence
 open, its blocked flag is set only by an entry on its own row, and its gap
 plus the held read and held write still waiting is 2 at most.
 
-``ChainWait`` is false. A cover of a chain continuation that waits 7
-cycles is reached at step 14 from reset. The source opens and closes a
-sequence at step 1, and four partial writes fill the table in steps 2 to 5.
-At step 6 its chain continuation takes the lock on row 1 while a host read
-to the row is offered, and at step 7 it closes and offers the next chain
-continuation on row 1, while a partial host write to row 1 is offered and
-refused by the lock. The held read passes at step 7, a write-back at step
-8 because the table is full, and the held write at step 9, which takes an
-entry on row 1. Three more write-backs and that of row 1 take steps 10 to
-13, and the chain continuation passes at step 14. The table of section 4.3
-of the architecture leaves out the write-back that frees an entry for the
-held partial write, so ``ChainWaitBound_A`` (6) fails in a simulation that
-builds this case.
+``ChainWait`` is false. A cover of a chain continuation that waits 7 cycles,
+run by hand with rows drawn from 5 values, the other three sources idle and
+no write-back dropped to shorten the search, is reached at step 14 from
+reset. ``MntInit`` opens and closes a sequence at step 1, and four partial
+writes fill the table in steps 2 to 5. At step 6 its chain continuation
+takes the lock on row 1 while a host read to the row is offered, and at step
+7 it closes and offers the next chain continuation on row 1, while a partial
+host write to row 1 is offered and refused by the lock. The held read passes
+at step 7, a write-back at step 8 because the table is full, and the held
+write at step 9, which takes an entry on row 1. Three more write-backs and
+that of row 1 take steps 10 to 13, and the chain continuation passes at step
+14. The table of section 4.3 of the architecture leaves out the write-back
+that frees an entry for the held partial write, so ``ChainWaitBound_A`` (6)
+fails in a simulation that builds this case.
 
-Before the last change to the arbiter, the same PDR run found a write held
-13 cycles at step 26. With the table full, a chain continuation that opened
-no sequence passed while the held write waited for a write-back, and it
-could pass again, because such an access did not end the right to
+Before the last change to the arbiter, a PDR run of ``HeldWrite`` found a
+write held 13 cycles at step 26. With the table full, a chain continuation
+that opened no sequence passed while the held write waited for a write-back,
+and it could pass again, because such an access did not end the right to
 continue. A chain continuation now waits while a beat is held, and only one
 follows each sequence.
 
