@@ -1749,8 +1749,15 @@ pass lane behind pair reports and earlier pass reports, and that wait is
 bounded but not derived term by term, so this case is checked by the
 repair-latency tests only.
 
-Of the arbiter's terms, the proofs at small sizes cover those listed in the
-verification plan, section 11. The assertions of the table check every
+Of the arbiter's terms, the proofs at small sizes cover the hold bounds and
+the chain gap (verification plan, section 11). They also show that the wait
+of 16 cycles of a repair start and of 6 cycles of a chain link are exceeded
+when a lock is taken while the in-flight write table is full. A held partial
+write then needs a write-back before it passes, and a repair start was seen
+to wait 17 and 18 cycles and a chain link 7. The true bounds of these two
+waits are not derived yet, so ``RepairStartBound_A`` and
+``ChainWaitBound_A`` can fail in that case. With 22 cycles for each start
+and 7 for each link the sum of the table is 230, still under the bound. The assertions of the table check every
 simulation. ``repair_worst_case`` builds the case of the table in one bank,
 and ``repair_queued_bank``, ``repair_behind_pass`` and
 ``repair_behind_alloc`` build the queued cases below.
