@@ -2913,6 +2913,60 @@ int popcount72(const Code72& value) {
   return __builtin_popcountll(value.data) + __builtin_popcount(uint32_t(value.check));
 }
 
+// Draws neighbour couplings on a row until one fails only element 0 and
+// another only element 1, checks that both together still split that way,
+// and places them. The failing bits of each element are returned, and
+// nothing is placed when the draws find no such split.
+struct SplitCouplings {
+  bool   placed = false;
+  Code72 first;
+  Code72 second;
+};
+
+SplitCouplings place_split_couplings(Bench& bench, int bank, int row) {
+  SplitCouplings result;
+  FaultMap trial;
+  bool     found[2] = {false, false};
+  int      victim[2] = {-1, -1};
+  for (int attempt = 0; attempt < 4000 && !(found[0] && found[1]); ++attempt) {
+    CellFault fault;
+    fault.kind            = bench.random_below(2) ? FaultKind::CouplingIdem : FaultKind::CouplingState;
+    fault.bit             = int(bench.random_below(71));
+    fault.aggressor       = fault.bit + 1;
+    fault.value           = bench.random_below(2) != 0;
+    fault.aggressor_rise  = bench.random_below(2) != 0;
+    fault.aggressor_value = bench.random_below(2) != 0;
+    FaultMap single;
+    single.add(bank, row, fault);
+    Code72 cells  = single.settle(bank, row, bench.cells.peek(bank, row));
+    Code72 first  = element_failures(single, bank, row, cells, false);
+    Code72 second = element_failures(single, bank, row, cells, true);
+    for (int element = 0; element < 2; ++element) {
+      const Code72& own   = element == 0 ? first : second;
+      const Code72& other = element == 0 ? second : first;
+      if (found[element] || popcount72(own) != 1 || popcount72(other) != 0) continue;
+      int other_victim = victim[1 - element];
+      if (other_victim >= fault.bit - 1 && other_victim <= fault.bit + 2) continue;
+      found[element]  = true;
+      victim[element] = fault.bit;
+      trial.add(bank, row, fault);
+    }
+  }
+  if (!(found[0] && found[1])) return result;
+
+  // both faults together must still split between the elements
+  Code72 cells  = trial.settle(bank, row, bench.cells.peek(bank, row));
+  result.first  = element_failures(trial, bank, row, cells, false);
+  result.second = element_failures(trial, bank, row, cells, true);
+  if (popcount72(result.first) != 1 || popcount72(result.second) != 1 || result.first == result.second) {
+    return result;
+  }
+  for (const auto& fault : *trial.find(bank, row)) bench.cells.inject(bank, row, fault);
+  bench.model.note_cells_changed(bank, row);
+  result.placed = true;
+  return result;
+}
+
 // Two faults of one word, each seen by one element only. Under UE_ONLY the
 // single-bit report of the first element starts nothing, and the merge of
 // both reports makes the word multi-fault: diagnosis lists the pair and the
@@ -2928,44 +2982,7 @@ void test_repair_merged_reports(Bench& bench) {
     int      row  = RefModel::row_of(word);
     write_word(bench, word, bench.random());
     bench.drain();
-
-    // draw couplings until one fails only element 0 and another only element 1
-    FaultMap trial;
-    bool     found[2] = {false, false};
-    int      victim[2] = {-1, -1};
-    for (int attempt = 0; attempt < 4000 && !(found[0] && found[1]); ++attempt) {
-      CellFault fault;
-      fault.kind            = bench.random_below(2) ? FaultKind::CouplingIdem : FaultKind::CouplingState;
-      fault.bit             = int(bench.random_below(71));
-      fault.aggressor       = fault.bit + 1;
-      fault.value           = bench.random_below(2) != 0;
-      fault.aggressor_rise  = bench.random_below(2) != 0;
-      fault.aggressor_value = bench.random_below(2) != 0;
-      FaultMap single;
-      single.add(bank, row, fault);
-      Code72 cells  = single.settle(bank, row, bench.cells.peek(bank, row));
-      Code72 first  = element_failures(single, bank, row, cells, false);
-      Code72 second = element_failures(single, bank, row, cells, true);
-      for (int element = 0; element < 2; ++element) {
-        const Code72& own   = element == 0 ? first : second;
-        const Code72& other = element == 0 ? second : first;
-        if (found[element] || popcount72(own) != 1 || popcount72(other) != 0) continue;
-        int other_victim = victim[1 - element];
-        if (other_victim >= fault.bit - 1 && other_victim <= fault.bit + 2) continue;
-        found[element]  = true;
-        victim[element] = fault.bit;
-        trial.add(bank, row, fault);
-      }
-    }
-    if (!(found[0] && found[1])) continue;
-
-    // both faults together must still split between the elements
-    Code72 cells  = trial.settle(bank, row, bench.cells.peek(bank, row));
-    Code72 first  = element_failures(trial, bank, row, cells, false);
-    Code72 second = element_failures(trial, bank, row, cells, true);
-    if (popcount72(first) != 1 || popcount72(second) != 1 || first == second) continue;
-    for (const auto& fault : *trial.find(bank, row)) bench.cells.inject(bank, row, fault);
-    bench.model.note_cells_changed(bank, row);
+    if (!place_split_couplings(bench, bank, row).placed) continue;
     ++placed;
 
     SramLog log(bench, bank);
@@ -2986,6 +3003,196 @@ void test_repair_merged_reports(Bench& bench) {
   expect_register(bench, reg::kRepairCount, uint32_t(placed), "REPAIR_COUNT after merged reports");
 }
 
+
+// ============================================================================
+// Repair loop: fault-table sets that meet
+// ============================================================================
+
+// The two lowest set bits of a codeword mask
+std::pair<int, int> lowest_two(const Code72& mask) {
+  std::vector<int> bits;
+  for (int bit = 0; bit < hsiao::kCodeBits && bits.size() < 2; ++bit) {
+    if (mask.bit(bit)) bits.push_back(bit);
+  }
+  expect(bits.size() == 2, "mask with fewer than two bits");
+  return {bits[0], bits[1]};
+}
+
+// One word of a bank whose pair of hard bits is listed: reads back its last
+// data with OKAY, corrected at the pair, and keeps a full write.
+void expect_listed(Bench& bench, uint32_t word, int bit_p, int bit_q, const std::string& name) {
+  int    bank     = RefModel::bank_of(word);
+  int    row      = RefModel::row_of(word);
+  Code72 expected = hsiao::encode(bench.model.word(word).data);
+  for (int bit : {bit_p, bit_q}) {
+    CellFault fault;
+    fault.kind  = FaultKind::StuckAt;
+    fault.bit   = bit;
+    fault.value = !expected.bit(bit);
+    bench.cells.inject(bank, row, fault);
+  }
+  bench.model.note_cells_changed(bank, row);
+  Code72 pair;
+  pair.set_bit(bit_p, true);
+  pair.set_bit(bit_q, true);
+  expect(bench.cells.peek(bank, row) == xor_code(expected, pair),
+         name + ": cells do not hold the word with exactly its two hard bits wrong");
+
+  for (int round = 0; round < 2; ++round) {
+    uint32_t corrected = bench.apb_read(reg::kHostCeCount);
+    uint64_t data = bench.model.word(word).data;
+    auto     read = bench.make_read(bench.address_of(word));
+    bench.submit(read);
+    bench.drain();
+    expect(read->beat_resp.size() == 1 && read->beat_resp[0] == RespOkay && read->beat_data[0] == data,
+           name + ": read not corrected at the listed bits " + std::to_string(bit_p) + " and " +
+               std::to_string(bit_q));
+    if (round == 0) {
+      expect_register(bench, reg::kHostCeCount, corrected + 1, "HOST_CE_COUNT after a read of " + name);
+    }
+    write_word(bench, word, bench.random());
+    bench.drain();
+  }
+}
+
+// An element engine's fault-table write and a diagnosis set for the same
+// bank in one cycle. Word A carries two couplings that each element sees
+// alone, so diagnosis lists A four cycles after it takes the report of A's
+// element 1. Word B of the same bank has two stuck cells, and it is read
+// while A's element 1 runs, so that its diagnostic pair follows that
+// element and its element 0 lists B in its close cycle. That close comes a
+// few cycles after A's set, so a burst of uncorrectable reads in the other
+// banks holds A's report at the intake, behind the uncorrectable events, and
+// the burst is moved one cycle a trial, one bank a trial, until the two
+// meet. Every spare fails its test, so both words stay unrepaired in their
+// home rows and must stay listed. More trials would hold 16 unrepaired
+// words, past which diagnosis starts to replace their entries.
+constexpr int64_t kCollisionInterval = 64;
+constexpr int64_t kCollisionReadB    = -8;  // from the start of A's element 1
+constexpr int64_t kCollisionBurst    = 3;   // first burst offset, the same way
+constexpr int     kCollisionBeats    = 6;
+constexpr int     kCollisionTrials   = kBanks;
+
+void test_fault_set_collision(Bench& bench) {
+  bench.power_up();
+  for (int bank = 0; bank < kBanks; ++bank) {
+    for (int row = kHomeRows; row < kPhysRows; ++row) {
+      stick(bench, bank, row, (bank + row) % hsiao::kCodeBits, (row & 1) != 0);
+    }
+  }
+  bench.wait_init_done(8000);
+  bench.set_march(false);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
+  bench.apb_write(reg::kRepairCtrl, HF_BISR_POLICY_UE_ONLY);
+  bench.apb_write(reg::kIrqEnable, HF_BISR_IRQ_MARCH_FAIL);
+  bench.ticks(4000);
+  for (int bank = 0; bank < kBanks; ++bank) {
+    for (const auto& entry : read_cam_table(bench, bank)) {
+      expect(entry.state == HF_BISR_REMAP_STATE_RETIRED,
+             "spare " + std::to_string(entry.index) + " of bank " + std::to_string(bank) + " not retired");
+    }
+  }
+  bench.set_march(true, kCollisionInterval);
+
+  int                   trials     = 0;
+  int                   collisions = 0;
+  int                   unrepaired = 0;
+  std::vector<uint32_t> written;
+  for (int trial = 0; trial < kCollisionTrials && collisions == 0; ++trial) {
+    int      bank   = trial;
+    ++trials;
+    uint32_t word_a = word_ahead_of_march(bench, bank, 4);
+    uint32_t word_b = (word_a + 8 * 2048) % kWords;
+    int      row_a  = RefModel::row_of(word_a);
+    int      row_b  = RefModel::row_of(word_b);
+
+    // words of the burst, one in each following bank, flagged uncorrectable
+    // by a first read and its pair, so that the burst asks for no pair
+    int      row_burst   = (row_a + 1000) % kHomeRows;
+    if (row_burst % 64 == 63) ++row_burst;
+    uint32_t burst_start = word_index(bank, row_burst) + 1;
+    std::vector<uint32_t> burst;
+    for (int beat = 0; beat < kCollisionBeats; ++beat) burst.push_back(burst_start + uint32_t(beat));
+    for (uint32_t word : burst) write_word(bench, word, bench.random());
+    write_word(bench, word_a, bench.random());
+    write_word(bench, word_b, bench.random());
+    bench.drain();
+    written.insert(written.end(), burst.begin(), burst.end());
+    written.push_back(word_a);
+    written.push_back(word_b);
+    for (uint32_t word : burst) {
+      for (int bit : {3, 40}) {
+        bench.cells.flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
+        bench.model.note_flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
+      }
+    }
+    bench.submit(bench.make_read(bench.address_of(burst_start), uint32_t(kCollisionBeats - 1)));
+    bench.drain();
+
+    SramLog log(bench, bank);
+    SplitCouplings split = place_split_couplings(bench, bank, row_a);
+    expect(split.placed, "no couplings split between the elements on word A of trial " + std::to_string(trial));
+    auto pair_a = lowest_two(xor_code(split.first, split.second));
+    auto pair_b = two_bits(bench);
+    for (int bit : {pair_b.first, pair_b.second}) {
+      stick(bench, bank, row_b, bit, !bench.cells.peek(bank, row_b).bit(bit));
+    }
+
+    // element 0 of A reports one bit, which raises MARCH_FAIL
+    bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_MARCH_FAIL);
+    wait_for(bench, [&]() { return !log.reads_of_row(row_a).empty(); }, 4 * kWords, "element 0 on word A");
+    int64_t start_e0 = log.reads_of_row(row_a)[0].cycle;
+    wait_for(bench, [&]() { return bench.top->irq_o != 0; }, 200, "MARCH_FAIL for element 0 of word A");
+    bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_MARCH_FAIL);
+    expect(log.reads_of_row(row_a).size() == 5, "element 1 of word A started early");
+
+    // B and the burst, from the start of A's element 1 one interval later
+    int64_t start_a = start_e0 + kCollisionInterval;
+    int64_t burst_offset = kCollisionBurst + trial;
+    std::vector<std::pair<int64_t, TxnPtr>> reads = {
+        {start_a + kCollisionReadB, bench.make_read(bench.address_of(word_b))},
+        {start_a + burst_offset,
+         bench.make_read(bench.address_of(burst_start), uint32_t(kCollisionBeats - 1), 3, BurstIncr, 1)}};
+    std::sort(reads.begin(), reads.end(),
+              [](const auto& left, const auto& right) { return left.first < right.first; });
+    for (auto& [cycle, txn] : reads) {
+      expect(bench.cycle < cycle, "trial " + std::to_string(trial) + " started too late");
+      while (bench.cycle < cycle) bench.tick();
+      bench.submit(txn);
+    }
+
+    // A's report raises MARCH_FAIL again, and B's pair reads the row ten times
+    int64_t raised = -1;
+    wait_for(bench, [&]() { return raised >= 0 && log.reads_of_row(row_b).size() >= 11; }, 2000,
+             "report of word A and the pair on word B", [&]() {
+               if (raised < 0 && bench.top->irq_o) raised = bench.cycle;
+             });
+    bench.drain();
+    auto reads_a = log.reads_of_row(row_a);
+    auto reads_b = log.reads_of_row(row_b);
+    expect(reads_a.size() == 10 && reads_a[5].cycle == start_a,
+           "element 1 of word A did not start one interval after element 0");
+    expect(reads_b[1].cycle > reads_a[9].cycle, "the pair on word B started before element 1 of word A closed");
+
+    // Element 0 of B closes two cycles after its fifth read (slot 11). The
+    // MARCH_FAIL bit of A's report reaches irq_o in the cycle of A's set,
+    // which was checked once against the cover property of the collision.
+    int64_t close_b = reads_b[5].cycle + 2;
+    int64_t set_a   = raised;
+    metric("collision_trial_" + std::to_string(trial) + "_set_to_close", double(close_b - set_a));
+    if (close_b == set_a) ++collisions;
+
+    bench.ticks(600);
+    unrepaired += 2;
+    expect_register(bench, reg::kUnrepairCount, uint32_t(unrepaired), "UNREPAIRED_COUNT");
+    expect_listed(bench, word_a, pair_a.first, pair_a.second, "word A of trial " + std::to_string(trial));
+    expect_listed(bench, word_b, pair_b.first, pair_b.second, "word B of trial " + std::to_string(trial));
+  }
+  metric("collision_trials", double(trials));
+  expect(collisions > 0, "no element close met a diagnosis set in " + std::to_string(trials) + " trials");
+  bench.read_back(written);
+}
 
 // Free spares away from the pointers are retested at most once per 1,024
 // cycles in each bank, so the tests never crowd out the host.
@@ -3103,6 +3310,7 @@ const std::vector<TestCase>& test_list() {
       {"table_save_overlap",         100000, test_table_save_overlap},
       {"remap_alloc_ignored",        100000, test_remap_alloc_ignored},
       {"repair_merged_reports",      100000, test_repair_merged_reports},
+      {"fault_set_collision",        400000, test_fault_set_collision},
       {"spare_retest_pacing",        100000, test_spare_retest_pacing},
       {"repair_detect_only",         100000, test_repair_detect_only},
   };

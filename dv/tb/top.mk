@@ -25,7 +25,8 @@ TOP_TESTS      := reset_init:1 reset_init:2 reset_mid_init:1 init_hold:1 reset_m
                   model_single_meets_second:1 model_spare_failed_after_test:1 \
                   repair_random:1 repair_random:2 \
                   cancel_not_cancellable:1 reset_mid_repair:1 table_save_overlap:1 \
-                  remap_alloc_ignored:1 repair_merged_reports:1 spare_retest_pacing:1 \
+                  remap_alloc_ignored:1 repair_merged_reports:1 fault_set_collision:1 \
+                  spare_retest_pacing:1 \
                   repair_detect_only:1
 
 # Tests that fail on the design, each with its reason
