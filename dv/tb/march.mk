@@ -9,7 +9,7 @@ TOP_TESTS      += march_cov_stuck:1 march_cov_stuck:2 march_cov_transition:1 \
                   march_cov_coupling:3 boot_march_repair_order:1 boot_march_stuck_column:1 \
                   boot_march_cam_overflow:1 march_transition_restore:1 \
                   march_correctable_restore:1 march_coupling_idempotent:1 march_host_hold:1 \
-                  march_throughput:1 march_pass_wrap:1 boot_march_cam_records:1
+                  march_throughput:1 boot_march_cam_records:1
 
 TOP_KNOWN_FAIL +=
 
@@ -17,9 +17,12 @@ TOP_KNOWN_FAIL +=
 # Whole transparent pass
 # ============================================================================
 
-# One pass over every word and free spare per fault family, outside CI.
-# Run with make -j3 march-pass to have the three families side by side.
-MARCH_PASS_TESTS   := march_pass_stuck march_pass_transition march_pass_coupling
+# One pass over every word and free spare per fault family, and one
+# fault-free pass that wraps into the next, outside CI. No test of make test
+# reaches the end of a pass, so hf_tmarch.PassWrap_C is excluded from the
+# coverage gate and left to march_pass_wrap here. Run with make -j4
+# march-pass to have the four side by side.
+MARCH_PASS_TESTS   := march_pass_stuck march_pass_transition march_pass_coupling march_pass_wrap
 MARCH_PASS_SEED    ?= 1
 MARCH_PASS_TIMEOUT ?= 3600
 MARCH_PASS_DIR      = $(BUILD)/march-pass
