@@ -62,7 +62,7 @@ from the top-level tests on seed 1 unless stated.
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word | `make test` (`march_host_hold`, `repair_word_traffic`, `march_word_traffic`) |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +5 ps estimated after buffering and clock tree, -160 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 264,932 cells, 56 macros | `make synth` |
-| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 97.8%, branches 97.1%, 81 of 83 properties (one more excluded), 106 of 106 points; `boot_march_cam_records`, added after that run and run alone, hits one more property | `make coverage` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 97.8%, branches 97.1%, 81 of 83 properties (one more excluded), 106 of 106 points; `boot_march_cam_records` and `fault_set_collision`, added after that run and each run alone under coverage, hit `hf_diag_cam.RecordReplaced_C` and `hf_bank.SetCollision_C`, and `hf_tmarch.PassWrap_C` has since been excluded and left to `make march-pass`; the whole target has not been run again | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 8 of 8 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 42 killed, 2 waived | `make mutants` |
 
@@ -123,8 +123,9 @@ make lint test elab mutants coverage formal
 
 `.ci/run` installs what it needs and runs these targets, in 29 minutes on
 8 cores (`make test` 8 minutes, `make coverage` 13). Other targets are
-`make synth` (full-size synthesis and timing), `make march-pass` (one whole
-transparent pass), `make campaign` (the fault campaign), `make repair-seeds`
+`make synth` (full-size synthesis and timing), `make march-pass` (whole
+transparent passes, one per fault family and one that wraps into the next
+pass), `make campaign` (the fault campaign), `make repair-seeds`
 (the random repair test on 16 seeds), `make model`
 (protocol models), `make pnr` (layout), and `make clean`, all outside CI.
 The tools behind each target and their versions are listed in
@@ -196,14 +197,8 @@ tools/README.rst.
   path, which leaves no margin for layout.
 - The full design has not been placed and routed, and no equivalence check
   or gate-level test of its netlist has been run.
-- `march_pass_wrap` runs one whole transparent pass of 1.05 million
-  cycles and is the longest test. On a heavily loaded machine it passed in
-  1,052 s in the simulator and in about 1,000 s under coverage, close to the
-  1,200-s time-out of each run, and one earlier simulator run under heavier
-  load hit that time-out. The CI times above were measured before it was
-  added.
-- The cover property `hf_bank.SetCollision_C` is never hit, so
-  `make coverage` fails its cover-property gate. It needs an element's
-  fault-table write and a diagnosis fault-table set in one bank in the same
-  cycle, and no test builds that case yet (doc/verification.rst,
-  section 9.2).
+- The cover property `hf_tmarch.PassWrap_C` is reached only at the end of
+  a whole transparent pass of 1.05 million cycles, which takes too long for
+  the 1,200-s time-out of a CI test. Its test, `march_pass_wrap`, runs in
+  `make march-pass` outside CI, and the property is excluded from the gate
+  of `make coverage` (doc/verification.rst, sections 7.2 and 9.1).
