@@ -37,7 +37,7 @@ def read_exclusions(path):
             parts = line.split(None, 2)
             if len(parts) < 3:
                 sys.exit(f"{path}:{number}: exclusion without a reason")
-            if parts[0] not in ("function", "cover"):
+            if parts[0] not in ("function", "cover", "missed"):
                 sys.exit(f"{path}:{number}: unknown exclusion kind {parts[0]}")
             rows.append({"kind": parts[0], "target": parts[1], "reason": parts[2],
                          "where": f"{path}:{number}", "used": False})
@@ -133,7 +133,7 @@ def main():
             if lines:
                 skipped.setdefault(path, set()).update(lines)
                 row["used"] = True
-        elif row["target"] in declared or row["target"] in places:
+        elif row["kind"] == "cover" and (row["target"] in declared or row["target"] in places):
             for path, number in places.get(row["target"], {declared.get(row["target"])}):
                 skipped.setdefault(path, set()).add(number)
             row["used"] = True
@@ -179,12 +179,25 @@ def main():
     if not all_lines or line_share < options.minimum or branch_share < options.minimum:
         failed.append(f"lines or branches below {options.minimum:g}%")
 
-    # Cover properties
+    # Cover properties. A known miss is a reachable point that no CI test hits
+    # yet: it is printed with its reason and does not fail the gate, like a
+    # known test failure, and a hit asks for it to be taken off the list.
     excluded = {row["target"]: row for row in exclusions if row["kind"] == "cover"}
+    missed = {row["target"]: row for row in exclusions if row["kind"] == "missed"}
+    for row in exclusions:
+        if row["kind"] == "missed" and row["target"] in set(declared) | set(counts):
+            row["used"] = True
     names = sorted(set(declared) | set(counts))
     hit = 0
+    known = 0
     for name in names:
-        if name in excluded:
+        if name in missed and counts.get(name, 0) == 0 and name in counts:
+            print(f"cover property known missed: {name}: {missed[name]['reason']}")
+            known += 1
+        elif name in missed and counts.get(name, 0) > 0:
+            print(f"cover property hit, take it off the known misses: {name}")
+            hit += 1
+        elif name in excluded:
             print(f"cover property excluded: {name}: {excluded[name]['reason']}")
             if counts.get(name, 0) > 0:
                 failed.append(f"excluded cover property {name} is hit")
@@ -195,7 +208,7 @@ def main():
         else:
             hit += 1
     print(f"cover properties {len(names)}, hit {hit}, excluded "
-          f"{sum(1 for name in names if name in excluded)}")
+          f"{sum(1 for name in names if name in excluded)}, known missed {known}")
 
     for row in exclusions:
         if not row["used"]:
