@@ -1224,7 +1224,7 @@ module tb_hf_scrub;
     set_patrol_en = 1'b0;
 
     set_demand_en = 1'b0;
-    pulse_mixed('{uncorr_of(u1), '{word: c1, uncorr: 1'b0}});
+    pulse_mixed('{uncorr_of(u1), '{word: c1, uncorr: 1'b0, default: '0}});
     wait_idle(400);
     require(served.size() == 1 && served[0] == u1,
             $sformatf("served %p with demand off, expected the uncorrectable word alone", served));
@@ -1427,7 +1427,7 @@ module tb_hf_scrub;
       set_init_done = rng.chance(50);
       run(length);
       set_reset = 1'b0;
-      directed_pulses = '{make_word(rng.below(NumBanks), rng.below(HomeRows))};
+      directed_pulses = '{'{word: make_word(rng.below(NumBanks), rng.below(HomeRows)), uncorr: 1'b0, default: '0}};
       if (!set_init_done) begin
         run(rng.below(20));
         set_init_done = 1'b1;
