@@ -20,7 +20,8 @@ online. The block targets ASAP7 at 425 MHz on one clock.
                     │ hf_ecc         encode, syndrome, correct           │
                     │ hf_sram_wrap   4,160 x 72, one port                │
                     └──▲─────────▲───────────▲────────────┬──────────────┘
-                       │elements │repairs    │scrub slots │events, demand
+                       │elements │pairs and  │scrub slots │events, demand
+                       │         │repairs    │            │
                   hf_tmarch ◄── hf_diag ◄── hf_scrub ◄────┘
         (pass, boot March,   (32-entry CAM,  (patrol, demand
          initialization)      policy, log)    queue, one slot)
@@ -37,13 +38,13 @@ tests.
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline: priority table, one sequence per bank, chain continuations, word lock, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
+| Bank pipeline: priority table, one sequence per bank, chain continuations, the slot kept for a waiting chain or repair start, word lock, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
-| Remap CAM: RC2F and RC1F allocation, spare test, migration, cancellation with home-row test, re-home, tested-ahead entries, per-pass free-spare test | built, tested |
-| Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release | built, tested |
+| Remap CAM: RC2F and RC1F allocation, spare test, migration, re-home, tested-ahead entries, per-pass free-spare test, two victims prepared ahead of need, cancellation as one back-to-back chain (copy-back with a home-row check, test of the freed spare, migration), a repair that takes the place of a waiting background test | built, tested |
+| Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release; diagnostic pairs in each bank's engine as one chain with one merged report, ahead of pass elements that have not started | built, tested |
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
 | Patrol and demand scrub: patrol walk at a set interval, 4-entry demand queue of corrected host reads and handed-over uncorrectable words, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested |
-| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, diagnostic elements before repair, dispatch and replacement, per-bank diagnostic pairs, intake wait bound of 42 cycles, scrub findings, deferral of findings without room, error-log records | built, tested |
+| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, per-bank diagnostic pairs before repair, pair reports first at the intake, intake wait bound of 42 cycles, findings of a bank served in the order taken, dispatch and replacement, flag with its syndrome and hold-off, scrub findings, deferral of findings without room, error-log records | built, tested |
 | APB4 registers: controls, status, eleven event counters, remap read-out, allocation requests for restore, `init_hold_i` strap, 32-record error log, nine interrupt sources with enables | built, tested |
 
 ## Measured results
@@ -142,74 +143,74 @@ tools/README.rst.
 
 ## Known issues
 
-- The 256-cycle repair bound is met in every test (212 cycles at worst) but
-  not proven. The sum of the worst case of every step in
-  doc/architecture.rst, section 12, comes to 318 cycles, because the
-  diagnosis intake, the pass elements ahead of a diagnostic pair and the
-  delays of the sequence starts are all counted at their worst at once.
-- The 12-cycle hold of held host reads and writes and the 2-cycle chain gap
-  of the bank arbitration are proven at small sizes. The 16-cycle
-  repair-start wait and the 6-cycle chain wait are not met: formal finds a
-  repair start that waits 17 cycles (and 18 with the limit at 17) and a
-  chain continuation that waits 7, when a lock is taken with the in-flight
-  write table full and a held partial write needs a write-back first
-  (doc/verification.rst, section 11.4). RepairStartBound_A and
-  ChainWaitBound_A fail in a simulation that builds those cases, and no
-  test builds them yet.
-- The hf_march_elem, hf_remap and hf_diag units do not set the chain flag
-  yet, so diagnostic pairs and remap chains still run as separate
-  sequences, each waiting as a repair start.
-- A multi-fault finding that finds all 32 diagnosis entries busy is
-  deferred, counted in DEFERRED_COUNT and logged, and found again on the
-  next pass. It is not reported as unrepaired even when no spare of its
-  bank could take it (design review, R-6).
-- An unrepaired word can be counted twice in UNREPAIRED_COUNT when its
-  diagnosis entry was replaced, which happens only while 16 or more
-  unrepaired words are held (interface specification, section 8.2).
-- Diagnosis does not see full host writes. A word whose diagnostic pair
-  proved no bit stays flagged with the syndrome of the read that asked for
-  the pair, and any uncorrectable read with exactly that syndrome asks for
-  no pair until its hold-off of 65,537 to 131,072 cycles has ended, outside
-  the 256-cycle bound. This covers a word rewritten that gains two hard
-  faults with that syndrome, and a word never rewritten whose two flipped
-  cells become hard (interface specification, section 8.2). Any other
-  syndrome, or a read whose event merged with a readable read of the word,
-  asks at once.
+- The formal proofs show that a repair start can wait 17 and 18 cycles and
+  a chain link 7, past the 16 and 6 of `RepairStartBound_A` and
+  `ChainWaitBound_A`, when a lock is taken while the in-flight write table
+  is full (doc/verification.rst, section 11). The true bounds of these two
+  waits are not derived, so those assertions can fail in that case. With
+  22 cycles for each start and 7 for each link, the repair budget of
+  doc/architecture.rst, section 12.1, is 230 cycles, under the 256 of the
+  requirement. The held read, the held write and the chain gap are proven
+  for every reachable state at small sizes.
+- A word found by a March element with two failing bits waits for its
+  report in the March's pass lane behind pair reports and earlier pass
+  reports. That wait is bounded but not derived term by term, so this case
+  of the repair bound is checked by the tests only.
+- Back-to-back repair commands can cut the preparation of a remap victim,
+  whose home-row test then runs on the repair path. `ChainLength_A` leaves
+  out such a chain. Its derived worst case is within the budget (219
+  cycles), but it is not asserted (design review, V-6).
+- `DispatchBound_A` can fire when an older multi-fault entry whose repair
+  came back aborted becomes pending within 9 cycles of a word's merged
+  report, because that entry keeps its age and goes first.
+- The random repair test prints, on every seed, a few multi-fault words
+  served later than the queued bound (3,856 cycles at worst, on seed 1).
+  These are words read uncorrectable through a full
+  4-row fault table or with single-fault repairs ahead, which the bound
+  leaves out, and they have not been traced one by one.
 - The delay of a row handed over to the demand scrub is stated in terms of
-  the wait of a scrub read at its bank (interface specification, section
-  8.2), which no section yet bounds with a figure, so the bound of a
-  handed-over row has no cycle figure. The tests measure 126 to 130 cycles
-  from its read to its spare write.
+  the wait of a scrub read at its bank, which no section yet bounds with a
+  figure. The tests measure 126 to 130 cycles from its read to its spare
+  write.
 - An uncorrectable row that finds its bank's event queue and then the
   demand queue full of uncorrectable words is lost and counted in
   EVENT_DROP_COUNT, and is found again by its next read, scrub slot or pass
   element (interface specification, section 8.2).
+- A flagged word read uncorrectable with the flag's syndrome gets no pair
+  until its hold-off of 65,537 to 131,072 cycles has ended, the one
+  exception to the repair bound (interface specification, section 8.2).
+- A multi-fault finding that finds all 32 diagnosis entries busy is
+  deferred, counted in DEFERRED_COUNT and logged, and found again on the
+  next pass. It is not reported as unrepaired even when no spare of its
+  bank could take it (design review, R-6). An unrepaired word can be
+  counted twice in UNREPAIRED_COUNT when its diagnosis entry was replaced.
 - The spare test does not sensitize idempotent coupling faults in free
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- The second prepared victim of a remap chain is not prepared when a command
-  replaced or cut its preparation test. The first failure on the chain then
-  adds that victim's home-row test and costs 37 cycles instead of the 24 of
-  the repair budget, outside the chain length assertion (architecture
-  specification, section 6.5). Commands that follow each other can leave
-  the first victim unprepared the same way, and its home-row test then
-  opens the chain (13 cycles more, seen in `chain_background_waiting`).
-- The bank pipeline model finds two open faults in the repair-bound
-  arbitration. A held partial write on a diagnostic pair's word stretches
-  the gap before element 1 from 2 to 6 cycles, and a pair and a repair
-  chain started in one bank delay each other's start past 20 cycles. The
-  second is replayed by `make model` as an expected failure (protocol
-  models, cases 10 and 14).
 - Before buffering, the worst register-to-register path misses 2,353 ps by
-  160 ps. It runs from the scrub's request register through the remap
-  lookups and the arbitration of every bank to the boot March's request
-  register. The synthesis estimate after buffering meets by 5 ps on the same
-  path, which leaves no margin for layout.
-- The full design has not been placed and routed, and no equivalence check
-  or gate-level test of its netlist has been run.
-- The cover property `hf_tmarch.PassWrap_C` is reached only at the end of
-  a whole transparent pass of 1.05 million cycles, which takes too long for
-  the 1,200-s time-out of a CI test. Its test, `march_pass_wrap`, runs in
-  `make march-pass` outside CI, and the property is excluded from the gate
-  of `make coverage` (doc/verification.rst, sections 7.2 and 9.1).
+  248 ps in `make synth`, from the scrub-interval control of hf_regs to the
+  demand queue of hf_scrub. Paths between units also cross in one cycle
+  through combinational readies (a bank's maintenance and host readies, the
+  intake readies of hf_diag, the report readies of hf_tmarch). Registered
+  readies are not built yet.
+- The unit layouts of `make pnr` were run on the RTL before the repair-path
+  redesign. There, hf_axi_port, hf_scrub and hf_regs met timing at both
+  corners with no DRC violation, and hf_bank, hf_diag and hf_tmarch missed
+  setup at both corners after two attempts, each on input-to-output ready
+  paths (worst -516 ps, -359 ps and -264 ps at the slow corner). The
+  equivalence check of every routed unit and the gate-level test and reset
+  check of the synthesized netlist passed on that RTL. None of these has
+  been run on this RTL.
+- Five reachable cover properties of the RTL are hit by no CI test and are
+  listed as known misses of the coverage gate (dv/coverage/exclusions.txt).
+- `march_pass_wrap`, the test of a whole transparent pass that wraps into
+  the next, takes about 1,600 s in the simulator on a loaded machine, so it
+  runs in `make march-pass` and not in CI, and the pass-wrap cover property
+  is left to it.
+- The ownership model of `make model` ran 335 s on a loaded machine, past
+  its five-minute limit, and the pipeline model has no diagnosis, so it
+  keeps the pair-against-chain case as a failing replay (protocol models,
+  case 14).
+- The whole-pass, fault-campaign and unit-layout figures above come from
+  the build before the repair-path redesign.
