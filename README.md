@@ -202,8 +202,12 @@ tools/README.rst.
   equivalence check of every routed unit and the gate-level test and reset
   check of the synthesized netlist passed on that RTL. None of these has
   been run on this RTL.
-- Five reachable cover properties of the RTL are hit by no CI test and are
-  listed as known misses of the coverage gate (dv/coverage/exclusions.txt).
+- Four reachable cover properties of the RTL are hit by no CI test and are
+  listed as known misses of the coverage gate (dv/coverage/exclusions.txt):
+  a pair choice that passes over an entry under update, a pair report and a
+  pass report waiting in one engine, an engine report refused by the
+  forwarding, and a remap chain waiting for its port behind a cut
+  background test.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
   the next, takes about 1,600 s in the simulator on a loaded machine, so it
   runs in `make march-pass` and not in CI, and the pass-wrap cover property
