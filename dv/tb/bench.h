@@ -191,6 +191,24 @@ inline void metric(const std::string& name, double value) {
   std::printf("METRIC %s %.4g\n", name.c_str(), value);
 }
 
+// Ticks until the condition holds, with a step run every cycle, and gives
+// the cycles it took
+inline int64_t wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit,
+                        const std::string& what, const std::function<void()>& step = nullptr) {
+  int64_t start = bench.cycle;
+  while (!done()) {
+    expect(bench.cycle - start <= limit, what + " not seen within " + std::to_string(limit) + " cycles");
+    if (step) step();
+    bench.tick();
+  }
+  return bench.cycle - start;
+}
+
+inline void expect_count(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
+  uint32_t seen = bench.apb_read(address);
+  expect(seen == value, name + " reads " + std::to_string(seen) + ", expected " + std::to_string(value));
+}
+
 inline uint32_t word_index(int bank, int row) {
   return uint32_t(row) * kBanks + uint32_t(bank);
 }

@@ -124,18 +124,6 @@ void read_whole_memory(Bench& bench) {
   bench.drain();
 }
 
-// Ticks until the condition holds, with a step run every cycle.
-int64_t wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit,
-                 const std::string& what, const std::function<void()>& step = nullptr) {
-  int64_t start = bench.cycle;
-  while (!done()) {
-    if (bench.cycle - start > limit) fail(what + " not seen within " + std::to_string(limit) + " cycles");
-    if (step) step();
-    bench.tick();
-  }
-  return bench.cycle - start;
-}
-
 // ============================================================================
 // Remap table through the registers
 // ============================================================================

@@ -95,21 +95,6 @@ class ArrayLog {
   std::function<void(int, int, bool, const Code72&)> previous_;
 };
 
-void wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit, const std::string& what,
-              const std::function<void()>& step = nullptr) {
-  int64_t start = bench.cycle;
-  while (!done()) {
-    expect(bench.cycle - start <= limit, what + " not seen within " + std::to_string(limit) + " cycles");
-    if (step) step();
-    bench.tick();
-  }
-}
-
-void expect_count(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
-  uint32_t seen = bench.apb_read(address);
-  expect(seen == value, name + " reads " + std::to_string(seen) + ", expected " + std::to_string(value));
-}
-
 // Reset with the March off and the scrub set before the sweep ends.
 void quiet_start(Bench& bench, bool demand) {
   bench.power_up();

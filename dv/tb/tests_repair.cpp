@@ -91,15 +91,6 @@ void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF)
   bench.submit(bench.make_write(bench.address_of(word), {data}, {strb}));
 }
 
-int64_t wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit, const std::string& what) {
-  int64_t start = bench.cycle;
-  while (!done()) {
-    if (bench.cycle - start > limit) fail(what + " not seen within " + std::to_string(limit) + " cycles");
-    bench.tick();
-  }
-  return bench.cycle - start;
-}
-
 void tick_until(Bench& bench, int64_t cycle) {
   while (bench.cycle < cycle) bench.tick();
 }

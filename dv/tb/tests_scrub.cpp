@@ -123,21 +123,6 @@ std::pair<int, int> two_bits(Bench& bench) {
   return {std::min(first, second), std::max(first, second)};
 }
 
-void wait_for(Bench& bench, const std::function<bool()>& done, int64_t limit, const std::string& what,
-              const std::function<void()>& step = nullptr) {
-  int64_t start = bench.cycle;
-  while (!done()) {
-    expect(bench.cycle - start <= limit, what + " not seen within " + std::to_string(limit) + " cycles");
-    if (step) step();
-    bench.tick();
-  }
-}
-
-void expect_count(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
-  uint32_t seen = bench.apb_read(address);
-  expect(seen == value, name + " reads " + std::to_string(seen) + ", expected " + std::to_string(value));
-}
-
 // ============================================================================
 // Array accesses
 // ============================================================================
