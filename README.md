@@ -55,19 +55,25 @@ from the top-level tests on seed 1 unless stated.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
-| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.83 beats per cycle with single-beat bursts (0.91 read and 0.92 write), 1.91 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
-| One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses) | `make march-pass` |
-| One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses) | `make march-pass` |
-| One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%) | `make march-pass` |
-| Two-fault word served from a spare | within 256 cycles, no write lost | 23 found by the March, 50 found by a read, 51 under saturating partial writes, 96 with the CAM full, 137 under back-to-back beats to the word, 61 during a flood of uncorrectable reads on two other banks, 212 worst seen (a read found among corrected-read floods) | `make test` (`repair_latency*`, `repair_word_traffic`, `ue_in_ce_flood`, `intake_flood`) |
-| Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word | `make test` (`march_host_hold`, `repair_word_traffic`, `march_word_traffic`) |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +5 ps estimated after buffering and clock tree, -160 ps before buffering | `make synth` |
-| Cells and macros | 56 macros | 264,932 cells, 56 macros | `make synth` |
-| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 97.8%, branches 97.1%, 81 of 83 properties (one more excluded), 106 of 106 points; `boot_march_cam_records` and `fault_set_collision`, added after that run and each run alone under coverage, hit `hf_diag_cam.RecordReplaced_C` and `hf_bank.SetCollision_C`, and `hf_tmarch.PassWrap_C` has since been excluded and left to `make march-pass`; the whole target has not been run again | `make coverage` |
-| Formal proofs at small sizes | every proof and cover task passes | 8 of 8 | `make formal` |
-| Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.84 beats per cycle with single-beat bursts (0.92 read and 0.92 write), 1.92 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
+| One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the previous build | `make march-pass` |
+| One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the previous build | `make march-pass` |
+| One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%), on the previous build | `make march-pass` |
+| Two-fault word served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 219 with none prepared (doc/architecture.rst, section 12.1, with the caveat on two arbiter waits in the known issues) | derivation |
+| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 88 under back-to-back beats to the word, 73 in the built worst case, 87 with a freed spare failing on the chain, 115 during a flood of corrected reads; four words of one bank at once 66, 133, 200 and 267 against their queued bounds of 256, 482, 708 and 934 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_queued_bank`) |
+| Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +53 ps estimated after buffering and clock tree, -248 ps before buffering | `make synth` |
+| Cells and macros | 56 macros | 329,232 cells, 56 macros | `make synth` |
+| Unit layouts at both corners, previous build | every net routed, no DRC violation, no negative slack | hf_axi_port, hf_scrub and hf_regs pass; hf_bank, hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -516, -359 and -264 ps) | `make pnr` |
+| Routed unit netlists against RTL, previous build | equal | 6 of 6 equal | `make equiv` |
+| Synthesized netlist, previous build | one top-level test, known control outputs after reset from X | both pass | `make gate` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.1%, branches 97.2%; 114 of 120 properties hit, 2 excluded and 4 known misses; 105 of 105 points | `make coverage` |
+| Formal proofs at small sizes | every proof and cover task passes | 10 of 10 | `make formal` |
+| Mutants of the unit shares in CI | killed, at most two waived | MUTANTS_PLACEHOLDER | `make mutants` |
 
-The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 over
+The whole-pass figures come from the build before the repair-path
+redesign, and have not been measured on this one. They come from one pass
+at MARCH_CTRL.INTERVAL 16 over
 every row in service and every free spare of all eight banks, with the
 scrub off so that the figure is that of the March alone. Every fault in a
 home row or a mapped spare was found. The misses are free spares at the
@@ -81,21 +87,22 @@ gate counts toward the unit whose registers or macros it feeds.
 
 | Unit | Cells |
 |---|---|
-| hf_axi_port | 14,124 |
-| hf_bank, each of 8 | 25,135 to 25,613 |
-| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, glue | 11,496, 9,964, 2,324, 446, 717, 666 |
-| hf_tmarch | 7,556 |
-| hf_scrub | 6,747 |
-| hf_diag | 24,882 |
-| hf_regs (with the 32-record error log) | 7,088 |
-| top-level glue and port logic | 1,899 |
+| hf_axi_port | 15,669 |
+| hf_bank, each of 8 | 30,054 to 30,270 |
+| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, glue | 11,525, 13,258, 3,397, 889, 674, 527 |
+| hf_tmarch | 9,295 |
+| hf_scrub | 9,316 |
+| hf_diag | 44,894 |
+| hf_regs (with the 32-record error log) | 7,000 |
+| top-level glue and port logic | 2,113 |
 
 The fault campaign of `make campaign` is printed and not gated. It places
 Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
 10^-7 of "Reliability of ECC-Based Memory Architectures with Online
 Self-Repair Capabilities", section "Reliability Evaluation", with one time unit
 taken as 16 cycles, over one March pass with random traffic, the March and
-the patrol at interval 16. The table below gives its run on seed 1.
+the patrol at interval 16. The table below gives its run on seed 1 of the
+build before the repair-path redesign, and it has not been run on this one.
 
 | | UE_ONLY, λh 1e-10 | SPARE_WHILE_LAST, λh 1e-10 | UE_ONLY, λh 1e-11 | SPARE_WHILE_LAST, λh 1e-11 |
 |---|---|---|---|---|
@@ -170,7 +177,7 @@ tools/README.rst.
   leaves out, and they have not been traced one by one.
 - The delay of a row handed over to the demand scrub is stated in terms of
   the wait of a scrub read at its bank, which no section yet bounds with a
-  figure. The tests measure 126 to 130 cycles from its read to its spare
+  figure. The tests measure 142 to 144 cycles from its read to its spare
   write.
 - An uncorrectable row that finds its bank's event queue and then the
   demand queue full of uncorrectable words is lost and counted in
