@@ -69,7 +69,7 @@ from the top-level tests on seed 1 unless stated.
 | Synthesized netlist, previous build | one top-level test, known control outputs after reset from X | both pass | `make gate` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.1%, branches 97.2%; 114 of 120 properties hit, 2 excluded and 4 known misses; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 10 of 10 | `make formal` |
-| Mutants of the unit shares in CI | killed, at most two waived | MUTANTS_PLACEHOLDER | `make mutants` |
+| Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 1 proven equivalent, 2 waived, none surviving | `make mutants` |
 
 The whole-pass figures come from the build before the repair-path
 redesign, and have not been measured on this one. They come from one pass
@@ -129,13 +129,17 @@ The tests run with:
 make lint test elab mutants coverage formal
 ```
 
-`.ci/run` installs what it needs and runs these targets, in 29 minutes on
-8 cores (`make test` 8 minutes, `make coverage` 13). Other targets are
+`.ci/run` installs what it needs and runs these targets. Its last run took
+42 minutes on 8 cores while other runs shared the machine (`make test` 9
+minutes, `make coverage` 13, `make mutants` 13), against an aim of 30.
+Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
 transparent passes, one per fault family and one that wraps into the next
 pass), `make campaign` (the fault campaign), `make repair-seeds`
 (the random repair test on 16 seeds), `make model`
-(protocol models), `make pnr` (layout), and `make clean`, all outside CI.
+(protocol models), `make pnr` (layout of each unit), `make equiv`
+(routed units against the RTL), `make gate` (the synthesized netlist in the
+simulator), and `make clean`, all outside CI.
 The tools behind each target and their versions are listed in
 tools/README.rst.
 
