@@ -7,6 +7,7 @@ rtl/diag/hf_diag_pkg.sv
 rtl/regs/hf_reg_pkg.sv
 rtl/axi/hf_axi_pkg.sv
 rtl/common/hf_fifo.sv
+rtl/common/hf_skid.sv
 rtl/ecc/hf_ecc_enc.sv
 rtl/ecc/hf_ecc_syndrome.sv
 rtl/ecc/hf_ecc_correct.sv
