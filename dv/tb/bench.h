@@ -10,6 +10,7 @@
 #include <functional>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -305,6 +306,78 @@ inline BeatRates measure_beat_rates(Bench& bench, const TrafficMix& reads, const
   bench.drain();
   return rates;
 }
+
+// ============================================================================
+// Array log
+// ============================================================================
+
+struct Access {
+  int64_t cycle = 0;
+  int     bank  = 0;
+  int     row   = 0;
+  bool    write = false;
+  Code72  value;
+};
+
+// A raw pattern of the spare test, check bits included.
+inline bool is_pattern(const Code72& value) {
+  const uint64_t patterns[] = {0, ~0ULL, 0x5555555555555555ULL, 0xAAAAAAAAAAAAAAAAULL};
+  for (uint64_t pattern : patterns) {
+    if (value.data == pattern && value.check == uint8_t(pattern)) return true;
+  }
+  return false;
+}
+
+// Every array access of the design with its cycle.
+class ArrayLog {
+ public:
+  explicit ArrayLog(Bench& bench) : bench_(bench), previous_(bench.cells.observer) {
+    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
+      if (previous_) previous_(bank, row, write, value);
+      accesses.push_back({bench_.cycle, bank, row, write, value});
+    };
+  }
+  ~ArrayLog() { bench_.cells.observer = previous_; }
+  ArrayLog(const ArrayLog&)            = delete;
+  ArrayLog& operator=(const ArrayLog&) = delete;
+
+  std::vector<Access> of_row(int bank, int row, size_t from = 0, int kind = -1) const {
+    std::vector<Access> result;
+    for (size_t index = from; index < accesses.size(); ++index) {
+      const Access& access = accesses[index];
+      if (access.bank != bank || access.row != row) continue;
+      if (kind >= 0 && access.write != (kind == 1)) continue;
+      result.push_back(access);
+    }
+    return result;
+  }
+  std::vector<Access> of_word(uint32_t word, size_t from = 0, int kind = -1) const {
+    return of_row(RefModel::bank_of(word), RefModel::row_of(word), from, kind);
+  }
+  std::vector<Access> reads(uint32_t word, size_t from = 0) const { return of_word(word, from, 0); }
+  std::vector<Access> writes(uint32_t word, size_t from = 0) const { return of_word(word, from, 1); }
+
+  // First spare write of the bank from position on whose data is one of the
+  // values. Raw test patterns are passed over, because the pattern of all
+  // zeros is also the code word of data 0.
+  const Access* spare_write(int bank, const std::set<uint64_t>& values, size_t from = 0) const {
+    for (size_t index = from; index < accesses.size(); ++index) {
+      const Access& access = accesses[index];
+      if (access.bank != bank || !access.write || access.row < kHomeRows || is_pattern(access.value)) continue;
+      Decoded read = hsiao::decode(access.value);
+      if (read.klass != EccClass::Uncorrectable && values.count(read.data)) return &access;
+    }
+    return nullptr;
+  }
+
+  size_t mark() const { return accesses.size(); }
+
+  std::vector<Access> accesses;
+
+ private:
+  Bench&                                             bench_;
+  std::function<void(int, int, bool, const Code72&)> previous_;
+};
 
 // ============================================================================
 // Error log records

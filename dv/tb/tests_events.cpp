@@ -43,58 +43,6 @@ std::string word_name(uint32_t word) {
   return "bank " + std::to_string(RefModel::bank_of(word)) + " row " + std::to_string(RefModel::row_of(word));
 }
 
-struct Access {
-  int64_t cycle = 0;
-  int     bank  = 0;
-  int     row   = 0;
-  bool    write = false;
-  Code72  value;
-};
-
-// Every array access of the design with its cycle.
-class ArrayLog {
- public:
-  explicit ArrayLog(Bench& bench) : bench_(bench), previous_(bench.cells.observer) {
-    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
-      if (previous_) previous_(bank, row, write, value);
-      accesses.push_back({bench_.cycle, bank, row, write, value});
-    };
-  }
-  ~ArrayLog() { bench_.cells.observer = previous_; }
-
-  std::vector<Access> of_word(uint32_t word, size_t from = 0, int kind = -1) const {
-    std::vector<Access> result;
-    for (size_t index = from; index < accesses.size(); ++index) {
-      const Access& access = accesses[index];
-      if (access.bank != RefModel::bank_of(word) || access.row != RefModel::row_of(word)) continue;
-      if (kind >= 0 && access.write != (kind == 1)) continue;
-      result.push_back(access);
-    }
-    return result;
-  }
-  std::vector<Access> reads(uint32_t word, size_t from = 0) const { return of_word(word, from, 0); }
-  std::vector<Access> writes(uint32_t word, size_t from = 0) const { return of_word(word, from, 1); }
-
-  // first spare write of the bank from position on that holds the value
-  const Access* spare_write(int bank, uint64_t value, size_t from = 0) const {
-    for (size_t index = from; index < accesses.size(); ++index) {
-      const Access& access = accesses[index];
-      if (access.bank != bank || !access.write || access.row < kHomeRows) continue;
-      Decoded read = hsiao::decode(access.value);
-      if (read.klass != EccClass::Uncorrectable && read.data == value) return &access;
-    }
-    return nullptr;
-  }
-
-  size_t mark() const { return accesses.size(); }
-
-  std::vector<Access> accesses;
-
- private:
-  Bench& bench_;
-  std::function<void(int, int, bool, const Code72&)> previous_;
-};
-
 // Reset with the March off and the scrub set before the sweep ends.
 void quiet_start(Bench& bench, bool demand) {
   bench.power_up();
@@ -388,7 +336,7 @@ void three_rows(Bench& bench, bool demand_full, bool rewrite = false) {
       expect(records_of(records, HF_BISR_LOG_REPAIRED, wbank, wrow).size() == 1,
              word_name(word) + " has no REPAIRED record:" + listing(records));
       expect(mapped_multi(bench, word), word_name(word) + " not mapped as a multi-fault word");
-      const Access* served = log.spare_write(bank, data[index]);
+      const Access* served = log.spare_write(bank, {data[index]});
       expect(served != nullptr, word_name(word) + " never written to a spare");
       int64_t latency = served->cycle - found[index];
       if (by_scrub) handed_latency = latency;
@@ -608,9 +556,9 @@ void test_flag_new_syndrome(Bench& bench) {
   auto reads = log.reads(word, mark);
   expect(!reads.empty(), "no array read of the word");
   int64_t found = reads.front().cycle;
-  wait_for(bench, [&]() { return log.spare_write(RefModel::bank_of(word), data, mark) != nullptr; }, 2000,
+  wait_for(bench, [&]() { return log.spare_write(RefModel::bank_of(word), {data}, mark) != nullptr; }, 2000,
            "spare write of the flagged word");
-  int64_t latency = log.spare_write(RefModel::bank_of(word), data, mark)->cycle - found;
+  int64_t latency = log.spare_write(RefModel::bank_of(word), {data}, mark)->cycle - found;
   metric("flag_new_syndrome_repair_cycles", double(latency));
   expect(latency <= kRepairBound, "flagged word with a new syndrome served " + std::to_string(latency) +
                                       " cycles after its read");
@@ -690,9 +638,9 @@ void test_flag_same_syndrome(Bench& bench) {
            "the pair on the flagged word after the hold-off");
   auto reads = log.reads(word, mark);
   expect(!reads.empty(), "no array read after the hold-off");
-  wait_for(bench, [&]() { return log.spare_write(RefModel::bank_of(word), flagged.data, mark) != nullptr; }, 2000,
+  wait_for(bench, [&]() { return log.spare_write(RefModel::bank_of(word), {flagged.data}, mark) != nullptr; }, 2000,
            "spare write of the word with two pinned cells");
-  int64_t latency = log.spare_write(RefModel::bank_of(word), flagged.data, mark)->cycle - reads.front().cycle;
+  int64_t latency = log.spare_write(RefModel::bank_of(word), {flagged.data}, mark)->cycle - reads.front().cycle;
   expect(latency <= kRepairBound, "word with two pinned cells served " + std::to_string(latency) +
                                       " cycles after its first read past the hold-off");
   expect(mapped_multi(bench, word), "word with two pinned cells not mapped as a multi-fault word");
@@ -807,9 +755,9 @@ void test_flag_merged_readable(Bench& bench) {
     expect(third->beat_resp.at(0) == RespSlvErr, "read with two pinned cells answered OKAY");
     auto reads = log.reads(word, later);
     expect(!reads.empty(), "no array read of W after the second pin");
-    wait_for(bench, [&]() { return log.spare_write(bank, data, later) != nullptr; }, 2000,
+    wait_for(bench, [&]() { return log.spare_write(bank, {data}, later) != nullptr; }, 2000,
              "spare write of W after the second pin");
-    int64_t latency = log.spare_write(bank, data, later)->cycle - reads.front().cycle;
+    int64_t latency = log.spare_write(bank, {data}, later)->cycle - reads.front().cycle;
     metric("flag_merged_readable_repair_cycles", double(latency));
     expect(latency <= kRepairBound, "W served " + std::to_string(latency) + " cycles after its read");
     expect(mapped_multi(bench, word), "W not mapped as a multi-fault word");

@@ -64,14 +64,6 @@ uint64_t merge(uint64_t old_data, uint64_t new_data, uint8_t strb) {
   return (old_data & ~byte_mask(strb)) | (new_data & byte_mask(strb));
 }
 
-bool is_pattern(const Code72& value) {
-  const uint64_t patterns[] = {0, ~0ULL, 0x5555555555555555ULL, 0xAAAAAAAAAAAAAAAAULL};
-  for (uint64_t pattern : patterns) {
-    if (value.data == pattern && value.check == uint8_t(pattern)) return true;
-  }
-  return false;
-}
-
 std::pair<int, int> two_bits(Bench& bench) {
   int first  = int(bench.random_below(72));
   int second = (first + 1 + int(bench.random_below(71))) % 72;
@@ -116,51 +108,6 @@ int64_t optional_register(Bench& bench, uint32_t address) {
 // ============================================================================
 // Array access log
 // ============================================================================
-
-struct Access {
-  int64_t cycle = 0;
-  int     bank  = 0;
-  int     row   = 0;
-  bool    write = false;
-  Code72  value;
-};
-
-class ArrayLog {
- public:
-  explicit ArrayLog(Bench& bench) : bench_(bench), previous_(bench.cells.observer) {
-    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
-      if (previous_) previous_(bank, row, write, value);
-      accesses.push_back({bench_.cycle, bank, row, write, value});
-    };
-  }
-  ~ArrayLog() { bench_.cells.observer = previous_; }
-
-  std::vector<Access> of_row(int bank, int row) const {
-    std::vector<Access> result;
-    for (const auto& access : accesses) {
-      if (access.bank == bank && access.row == row) result.push_back(access);
-    }
-    return result;
-  }
-
-  // first spare write from position on whose data is one of the values
-  const Access* spare_write(int bank, const std::set<uint64_t>& values, size_t from = 0) const {
-    for (size_t index = from; index < accesses.size(); ++index) {
-      const auto& access = accesses[index];
-      if (access.bank != bank || !access.write || access.row < kHomeRows || is_pattern(access.value)) continue;
-      Decoded read = hsiao::decode(access.value);
-      if (read.klass != EccClass::Uncorrectable && values.count(read.data)) return &access;
-    }
-    return nullptr;
-  }
-
-  std::vector<Access> accesses;
-
- private:
-  Bench& bench_;
-
-  std::function<void(int, int, bool, const Code72&)> previous_;
-};
 
 // Runs a step in every cycle, including the cycles of APB transfers.
 class EveryCycle {
