@@ -4,6 +4,7 @@
 
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <stdexcept>
@@ -305,6 +306,56 @@ inline BeatRates measure_beat_rates(Bench& bench, const TrafficMix& reads, const
   rates.write = double(bench.axi.w_beats - write_beats) / double(window);
   bench.drain();
   return rates;
+}
+
+// ============================================================================
+// Stimulus and checks
+// ============================================================================
+
+inline std::string hex32(uint32_t value) { return "0x" + hex64(value).substr(8); }
+
+inline int popcount(const Code72& value) {
+  return __builtin_popcountll(value.data) + __builtin_popcount(uint32_t(value.check));
+}
+
+// Two distinct code bits, lower first
+inline std::pair<int, int> two_bits(Bench& bench) {
+  int first  = int(bench.random_below(72));
+  int second = (first + 1 + int(bench.random_below(71))) % 72;
+  return {std::min(first, second), std::max(first, second)};
+}
+
+inline void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
+  bench.submit(bench.make_write(bench.address_of(word), {data}, {strb}));
+}
+
+inline void stick(Bench& bench, int bank, int row, int bit, bool value) {
+  CellFault fault;
+  fault.kind  = FaultKind::StuckAt;
+  fault.bit   = bit;
+  fault.value = value;
+  bench.cells.inject(bank, row, fault);
+  if (row < kHomeRows) bench.model.note_cells_changed(bank, row);
+}
+
+inline void stick(Bench& bench, uint32_t word, int bit, bool value) {
+  stick(bench, RefModel::bank_of(word), RefModel::row_of(word), bit, value);
+}
+
+inline void stick_opposite(Bench& bench, uint32_t word, int bit) {
+  stick(bench, word, bit, !bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word)).bit(bit));
+}
+
+inline void flip(Bench& bench, uint32_t word, int bit) {
+  bench.cells.flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
+  bench.model.note_flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
+}
+
+inline void expect_register(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
+  auto result = bench.apb(false, address);
+  expect(!result.slverr, name + " read gave PSLVERR");
+  expect(result.waits == 0, name + " read had wait states");
+  expect(result.data == value, name + " read " + hex32(result.data) + ", expected " + hex32(value));
 }
 
 // ============================================================================

@@ -37,10 +37,6 @@ void init_quiet(Bench& bench) {
   bench.model.set_scrub(false);
 }
 
-void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
-  bench.submit(bench.make_write(bench.address_of(word), {data}, {strb}));
-}
-
 void read_word(Bench& bench, uint32_t word) {
   bench.submit(bench.make_read(bench.address_of(word)));
 }
@@ -49,25 +45,6 @@ void read_word(Bench& bench, uint32_t word) {
 constexpr int64_t kScrubSettle = 200;
 
 // Pin a cell to the opposite of its stored value, so that it reads wrong now.
-void stick_opposite(Bench& bench, uint32_t word, int bit) {
-  int    bank  = RefModel::bank_of(word);
-  int    row   = RefModel::row_of(word);
-  bool   value = !bench.cells.peek(bank, row).bit(bit);
-  CellFault fault;
-  fault.kind  = FaultKind::StuckAt;
-  fault.bit   = bit;
-  fault.value = value;
-  bench.cells.inject(bank, row, fault);
-  bench.model.note_cells_changed(bank, row);
-}
-
-void flip(Bench& bench, uint32_t word, int bit) {
-  int bank = RefModel::bank_of(word);
-  int row  = RefModel::row_of(word);
-  bench.cells.flip(bank, row, bit);
-  bench.model.note_flip(bank, row, bit);
-}
-
 std::vector<uint32_t> distinct_words(Bench& bench, size_t count) {
   std::set<uint32_t> chosen;
   while (chosen.size() < count) chosen.insert(uint32_t(bench.random_below(kWords)));
@@ -83,14 +60,6 @@ AxiPacing busy_pacing() {
   pacing.bready_pct   = 70;
   pacing.w_may_lead   = true;
   return pacing;
-}
-
-void expect_register(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
-  auto result = bench.apb(false, address);
-  expect(!result.slverr, name + " read gave PSLVERR");
-  expect(result.waits == 0, name + " read had wait states");
-  expect(result.data == value,
-         name + " read 0x" + hex64(result.data).substr(8) + " expected 0x" + hex64(value).substr(8));
 }
 
 // The initialization sweep writes every home row of every bank, so no ready
@@ -1449,22 +1418,7 @@ class SramLog {
   std::function<void(int, int, bool, const Code72&)> previous_;
 };
 
-void stick(Bench& bench, int bank, int row, int bit, bool value) {
-  CellFault fault;
-  fault.kind  = FaultKind::StuckAt;
-  fault.bit   = bit;
-  fault.value = value;
-  bench.cells.inject(bank, row, fault);
-  if (row < kHomeRows) bench.model.note_cells_changed(bank, row);
-}
-
 // Two distinct bit positions, p below q.
-std::pair<int, int> two_bits(Bench& bench) {
-  int first  = int(bench.random_below(72));
-  int second = (first + 1 + int(bench.random_below(71))) % 72;
-  return {std::min(first, second), std::max(first, second)};
-}
-
 // The raw patterns of the spare and row tests.
 bool is_test_pattern(const Code72& value) {
   const uint64_t patterns[] = {0, ~0ULL, 0x5555555555555555ULL, 0xAAAAAAAAAAAAAAAAULL};

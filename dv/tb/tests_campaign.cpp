@@ -89,10 +89,6 @@ void figure(const std::string& name, uint64_t value) {
   std::printf("METRIC %s %llu\n", name.c_str(), static_cast<unsigned long long>(value));
 }
 
-int popcount(const Code72& value) {
-  return __builtin_popcountll(value.data) + __builtin_popcount(uint32_t(value.check));
-}
-
 Code72 bit_mask(int bit) {
   Code72 mask;
   mask.set_bit(bit, true);

@@ -37,8 +37,6 @@ constexpr int64_t kEventAfterRead = 3 + 48 + 4;
 // Common steps
 // ============================================================================
 
-std::string hex32(uint32_t value) { return "0x" + hex64(value).substr(8); }
-
 std::string word_name(uint32_t word) {
   return "bank " + std::to_string(RefModel::bank_of(word)) + " row " + std::to_string(RefModel::row_of(word));
 }
@@ -56,31 +54,18 @@ void quiet_start(Bench& bench, bool demand) {
   bench.axi.record = true;
 }
 
-void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
-  bench.submit(bench.make_write(bench.address_of(word), {data}, {strb}));
-}
-
 Code72 cells_of(Bench& bench, uint32_t word) {
   return bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word));
 }
 
-void stick(Bench& bench, uint32_t word, int bit, bool value) {
-  CellFault fault;
-  fault.kind  = FaultKind::StuckAt;
-  fault.bit   = bit;
-  fault.value = value;
-  bench.cells.inject(RefModel::bank_of(word), RefModel::row_of(word), fault);
-  bench.model.note_cells_changed(RefModel::bank_of(word), RefModel::row_of(word));
+// Two stuck cells that oppose the stored data, so the word reads
+// uncorrectable, with a syndrome other than avoid when one is given.
+// A stuck cell in a word the repair loop may change
+void stick_touched(Bench& bench, uint32_t word, int bit, bool value) {
+  stick(bench, word, bit, value);
   bench.model.touch(word);
 }
 
-void flip(Bench& bench, uint32_t word, int bit) {
-  bench.cells.flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
-  bench.model.note_flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
-}
-
-// Two stuck cells that oppose the stored data, so the word reads
-// uncorrectable, with a syndrome other than avoid when one is given.
 std::pair<int, int> stick_two(Bench& bench, uint32_t word, int avoid_syndrome = -1) {
   Code72 cells = cells_of(bench, word);
   int    first = 0;
@@ -90,8 +75,8 @@ std::pair<int, int> stick_two(Bench& bench, uint32_t word, int avoid_syndrome = 
     second = (first + 1 + int(bench.random_below(71))) % 72;
     if (int(hsiao::column(first) ^ hsiao::column(second)) != avoid_syndrome) break;
   }
-  stick(bench, word, first, !cells.bit(first));
-  stick(bench, word, second, !cells.bit(second));
+  stick_touched(bench, word, first, !cells.bit(first));
+  stick_touched(bench, word, second, !cells.bit(second));
   return {std::min(first, second), std::max(first, second)};
 }
 
@@ -594,8 +579,8 @@ void test_flag_same_syndrome(Bench& bench) {
   uint32_t    fails   = bench.apb_read(reg::kMarchFailCount);
   pop_log(bench);
   Code72 pinned = cells_of(bench, word);
-  stick(bench, word, flagged.bit_a, pinned.bit(flagged.bit_a));
-  stick(bench, word, flagged.bit_b, pinned.bit(flagged.bit_b));
+  stick_touched(bench, word, flagged.bit_a, pinned.bit(flagged.bit_a));
+  stick_touched(bench, word, flagged.bit_b, pinned.bit(flagged.bit_b));
   expect(hsiao::syndrome(cells_of(bench, word)) == flagged.syndrome, "pinned cells changed the syndrome");
 
   // The flag is set after the pair's last access, and a read reaches
@@ -679,7 +664,7 @@ void test_flag_merged_readable(Bench& bench) {
 
     // a pinned at its flipped value, and new data that it opposes
     Code72 cells = cells_of(bench, word);
-    stick(bench, word, flagged.bit_a, cells.bit(flagged.bit_a));
+    stick_touched(bench, word, flagged.bit_a, cells.bit(flagged.bit_a));
     uint64_t data = 0;
     do {
       data = bench.random();
@@ -745,7 +730,7 @@ void test_flag_merged_readable(Bench& bench) {
 
     // b pinned against the data: the flag's syndrome again, and a pair
     Code72 now = cells_of(bench, word);
-    stick(bench, word, flagged.bit_b, !now.bit(flagged.bit_b));
+    stick_touched(bench, word, flagged.bit_b, !now.bit(flagged.bit_b));
     expect(hsiao::syndrome(cells_of(bench, word)) == flagged.syndrome, "second pin did not give the flag's syndrome");
     expect(diag.asks_pair(word, flagged.syndrome, bench.cycle), "model: the read after the pin asks for no pair");
     size_t later = log.mark();

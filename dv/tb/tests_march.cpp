@@ -22,8 +22,6 @@ namespace {
 // ============================================================================
 
 
-std::string hex32(uint32_t value) { return "0x" + hex64(value).substr(8); }
-
 // Codeword bit groups of the elements: E holds the even bits, O the odd ones
 const Code72 kEven = {0x5555555555555555ULL, 0x55};
 const Code72 kOdd  = {0xAAAAAAAAAAAAAAAAULL, 0xAA};
@@ -32,10 +30,6 @@ const Code72 kZero = {0, 0};
 
 Code72 operator^(const Code72& left, const Code72& right) {
   return {left.data ^ right.data, uint8_t(left.check ^ right.check)};
-}
-
-int popcount(const Code72& value) {
-  return __builtin_popcountll(value.data) + __builtin_popcount(uint32_t(value.check));
 }
 
 void set_policy(Bench& bench, uint32_t policy) { bench.apb_write(reg::kRepairCtrl, policy); }

@@ -50,8 +50,6 @@ constexpr int64_t kReportBound = 2 + kIntakeBound + 8;
 // Common steps
 // ============================================================================
 
-std::string hex32(uint32_t value) { return "0x" + hex64(value).substr(8); }
-
 uint64_t byte_mask(uint8_t strb) {
   uint64_t mask = 0;
   for (int lane = 0; lane < 8; ++lane) {
@@ -62,25 +60,6 @@ uint64_t byte_mask(uint8_t strb) {
 
 uint64_t merge(uint64_t old_data, uint64_t new_data, uint8_t strb) {
   return (old_data & ~byte_mask(strb)) | (new_data & byte_mask(strb));
-}
-
-std::pair<int, int> two_bits(Bench& bench) {
-  int first  = int(bench.random_below(72));
-  int second = (first + 1 + int(bench.random_below(71))) % 72;
-  return {std::min(first, second), std::max(first, second)};
-}
-
-void stick(Bench& bench, int bank, int row, int bit, bool value) {
-  CellFault fault;
-  fault.kind  = FaultKind::StuckAt;
-  fault.bit   = bit;
-  fault.value = value;
-  bench.cells.inject(bank, row, fault);
-  if (row < kHomeRows) bench.model.note_cells_changed(bank, row);
-}
-
-void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
-  bench.submit(bench.make_write(bench.address_of(word), {data}, {strb}));
 }
 
 void tick_until(Bench& bench, int64_t cycle) {
@@ -213,11 +192,6 @@ uint32_t diag_last_value(uint32_t word, int count, int klass) {
   return (uint32_t(RefModel::bank_of(word)) << HF_BISR_DIAG_LAST_BANK_SHIFT) |
          (uint32_t(RefModel::row_of(word)) << HF_BISR_DIAG_LAST_ROW_SHIFT) |
          (uint32_t(count) << HF_BISR_DIAG_LAST_COUNT_SHIFT) | (uint32_t(klass) << HF_BISR_DIAG_LAST_CLASS_SHIFT);
-}
-
-void expect_register(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
-  uint32_t read = bench.apb_read(address);
-  expect(read == value, name + " read " + hex32(read) + ", expected " + hex32(value));
 }
 
 // ============================================================================

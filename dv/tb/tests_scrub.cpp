@@ -22,15 +22,9 @@ namespace {
 // Common steps
 // ============================================================================
 
-std::string hex32(uint32_t value) { return "0x" + hex64(value).substr(8); }
-
 std::string where_of(uint32_t word) {
   return "bank " + std::to_string(RefModel::bank_of(word)) + " row " +
          std::to_string(RefModel::row_of(word));
-}
-
-int popcount(const Code72& value) {
-  return __builtin_popcountll(value.data) + __builtin_popcount(uint32_t(value.check));
 }
 
 Code72 operator^(const Code72& left, const Code72& right) {
@@ -52,6 +46,12 @@ uint64_t merge(uint64_t old_data, uint64_t new_data, uint8_t strb) {
 
 // Reset with the March and both scrub sources set before the sweep ends,
 // so that nothing runs that the test did not ask for.
+// A write that has reached the array
+void write_settled(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
+  write_word(bench, word, data, strb);
+  bench.drain();
+}
+
 void quiet_start(Bench& bench, bool patrol, bool demand, uint32_t interval = 1024) {
   bench.power_up();
   bench.ticks(2);
@@ -66,11 +66,6 @@ void quiet_start(Bench& bench, bool patrol, bool demand, uint32_t interval = 102
   bench.wait_init_done(8000);
   bench.set_march(false, 16);
   bench.axi.record = true;
-}
-
-void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF) {
-  bench.submit(bench.make_write(bench.address_of(word), {data}, {strb}));
-  bench.drain();
 }
 
 struct ReadResult {
@@ -95,32 +90,8 @@ ReadResult read_word(Bench& bench, uint32_t word) {
   return result;
 }
 
-void flip(Bench& bench, uint32_t word, int bit) {
-  bench.cells.flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
-  bench.model.note_flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
-}
-
-void stick(Bench& bench, uint32_t word, int bit, bool value) {
-  CellFault fault;
-  fault.kind  = FaultKind::StuckAt;
-  fault.bit   = bit;
-  fault.value = value;
-  bench.cells.inject(RefModel::bank_of(word), RefModel::row_of(word), fault);
-  bench.model.note_cells_changed(RefModel::bank_of(word), RefModel::row_of(word));
-}
-
-void stick_opposite(Bench& bench, uint32_t word, int bit) {
-  stick(bench, word, bit, !bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word)).bit(bit));
-}
-
 Code72 cells_of(Bench& bench, uint32_t word) {
   return bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word));
-}
-
-std::pair<int, int> two_bits(Bench& bench) {
-  int first  = int(bench.random_below(72));
-  int second = (first + 1 + int(bench.random_below(71))) % 72;
-  return {std::min(first, second), std::max(first, second)};
 }
 
 // ============================================================================
@@ -296,7 +267,7 @@ void test_flip_during_rmw(Bench& bench) {
   // slot timing from a lone corrected read
   uint32_t probe = word_index(2, 100);
   uint64_t probe_data = bench.random();
-  write_word(bench, probe, probe_data);
+  write_settled(bench, probe, probe_data);
   int probe_bit = int(bench.random_below(72));
   flip(bench, probe, probe_bit);
   size_t mark = log.mark();
@@ -328,7 +299,7 @@ void test_flip_during_rmw(Bench& bench) {
     for (int repeat = 0; repeat < 2; ++repeat, ++rounds) {
       uint32_t word = word_index(rounds % kBanks, 300 + 7 * rounds);
       uint64_t data = bench.random();
-      write_word(bench, word, data);
+      write_settled(bench, word, data);
       auto bits = two_bits(bench);
       int  a    = repeat ? bits.first : bits.second;
       int  b    = repeat ? bits.second : bits.first;
@@ -434,7 +405,7 @@ void test_flip_during_rmw(Bench& bench) {
                name + ": word with two flips reads " + hex64(after.data) + " resp " +
                    std::to_string(after.resp) + ", expected SLVERR");
       }
-      write_word(bench, word, bench.random());
+      write_settled(bench, word, bench.random());
 
       auto records = pop_log(bench);
       expect(records_of(records, HF_BISR_LOG_SCRUB_RECUR).empty(),
@@ -736,7 +707,7 @@ void test_demand_queue(Bench& bench) {
   // duplicate reads of one word
   uint32_t word = word_index(4, 1234);
   uint64_t data = bench.random();
-  write_word(bench, word, data);
+  write_settled(bench, word, data);
   flip(bench, word, int(bench.random_below(72)));
   size_t mark = log.mark();
   for (int count = 0; count < 3; ++count) {
@@ -786,7 +757,7 @@ void test_demand_queue(Bench& bench) {
   bench.set_scrub(true, true, 16);
   uint32_t far = word_ahead_of_patrol(bench, 16000);
   uint64_t far_data = bench.random();
-  write_word(bench, far, far_data);
+  write_settled(bench, far, far_data);
   flip(bench, far, int(bench.random_below(72)));
   mark = log.mark();
   ReadResult read = read_word(bench, far);
@@ -813,7 +784,7 @@ void test_writeback(Bench& bench) {
   ArrayLog log(bench);
   uint32_t word = word_index(6, 777);
   uint64_t data = bench.random();
-  write_word(bench, word, data);
+  write_settled(bench, word, data);
   int bit = int(bench.random_below(72));
   flip(bench, word, bit);
   uint8_t syndrome = hsiao::column(bit);
@@ -844,7 +815,7 @@ void test_writeback(Bench& bench) {
   bench.set_scrub(true, false, 16);
   uint32_t ahead = word_ahead_of_patrol(bench, 30);
   uint64_t ahead_data = bench.random();
-  write_word(bench, ahead, ahead_data);
+  write_settled(bench, ahead, ahead_data);
   int ahead_bit = int(bench.random_below(72));
   flip(bench, ahead, ahead_bit);
   size_t mark = log.mark();
@@ -870,7 +841,7 @@ void test_recur(Bench& bench) {
   ArrayLog log(bench);
   uint32_t word = word_index(3, 2222);
   uint64_t data = bench.random();
-  write_word(bench, word, data);
+  write_settled(bench, word, data);
   int bit = int(bench.random_below(72));
   stick_opposite(bench, word, bit);
   bench.model.touch(word);
@@ -940,7 +911,7 @@ void test_scrub_ue(Bench& bench) {
   bench.set_scrub(true, false, 16);
   uint32_t word = word_ahead_of_patrol(bench, 40);
   uint64_t data = bench.random();
-  write_word(bench, word, data);
+  write_settled(bench, word, data);
   auto bits = two_bits(bench);
   flip(bench, word, bits.first);
   flip(bench, word, bits.second);
@@ -981,7 +952,7 @@ void test_mapped_word(Bench& bench) {
   int entry = mapped_entry_of(bench, word);
   expect(entry >= 0, "allocated word has no entry");
   uint64_t data = bench.random();
-  write_word(bench, word, data);
+  write_settled(bench, word, data);
   int spare = kHomeRows + entry;
   expect(bench.cells.peek(5, spare) == hsiao::encode(data), "spare does not hold the written data");
   int bit = int(bench.random_below(72));
@@ -1048,7 +1019,7 @@ void test_locked_word(Bench& bench) {
     uint32_t word = word_ahead_of_march(bench, 1 + uint32_t(round % 3));
     if (data.count(word) || bench.model.pending(word)) continue;
     data[word] = bench.random();
-    write_word(bench, word, data[word]);
+    write_settled(bench, word, data[word]);
     flip(bench, word, int(bench.random_below(72)));
     words.push_back(word);
     int64_t end = bench.cycle + 400;
@@ -1085,13 +1056,13 @@ void test_ue_in_ce_flood(Bench& bench) {
   std::vector<uint32_t> single;
   for (int index = 0; index < 24; ++index) {
     uint32_t word = word_index(bank, 3000 + index);
-    write_word(bench, word, bench.random());
+    write_settled(bench, word, bench.random());
     stick_opposite(bench, word, int(bench.random_below(72)));
     single.push_back(word);
   }
   uint32_t word = word_index(bank, 3500);
   uint64_t data = bench.random();
-  write_word(bench, word, data);
+  write_settled(bench, word, data);
   auto bits = two_bits(bench);
   stick_opposite(bench, word, bits.first);
   stick_opposite(bench, word, bits.second);
@@ -1252,7 +1223,7 @@ std::vector<std::pair<int, int>> fill_and_find(Bench& bench, int bank, const std
   std::vector<std::pair<int, int>> pairs;
   for (uint32_t word : words) {
     data.push_back(bench.random());
-    write_word(bench, word, data.back());
+    write_settled(bench, word, data.back());
     auto bits = two_bits(bench);
     stick_opposite(bench, word, bits.first);
     stick_opposite(bench, word, bits.second);
@@ -1373,7 +1344,7 @@ void test_irq_sources(Bench& bench) {
 
   // HOST_UE and LOG_PENDING
   uint32_t flagged = word_index(2, 900);
-  write_word(bench, flagged, bench.random());
+  write_settled(bench, flagged, bench.random());
   auto bits = two_bits(bench);
   flip(bench, flagged, bits.first);
   flip(bench, flagged, bits.second);
@@ -1391,7 +1362,7 @@ void test_irq_sources(Bench& bench) {
 
   // MARCH_FAIL and REPAIRED, through a recurring scrub error
   uint32_t stuck_word = word_index(4, 1500);
-  write_word(bench, stuck_word, bench.random());
+  write_settled(bench, stuck_word, bench.random());
   stick_opposite(bench, stuck_word, int(bench.random_below(72)));
   bench.model.touch(stuck_word);
   read_word(bench, stuck_word);
@@ -1403,7 +1374,7 @@ void test_irq_sources(Bench& bench) {
   // SCRUB_UE, from the patrol
   bench.set_scrub(true, true, 16);
   uint32_t ahead = word_ahead_of_patrol(bench, 30);
-  write_word(bench, ahead, bench.random());
+  write_settled(bench, ahead, bench.random());
   bits = two_bits(bench);
   flip(bench, ahead, bits.first);
   flip(bench, ahead, bits.second);
@@ -1460,7 +1431,7 @@ void test_irq_deferred(Bench& bench) {
   std::vector<uint32_t> words;
   for (uint32_t index = 0; index < 40; ++index) {
     uint32_t word = first + index;
-    write_word(bench, word, bench.random());
+    write_settled(bench, word, bench.random());
     auto bits = two_bits(bench);
     stick_opposite(bench, word, bits.first);
     stick_opposite(bench, word, bits.second);
@@ -1528,7 +1499,7 @@ Record host_ce_record(uint32_t word, int bit) {
 
 // soft double error, read once
 uint32_t flag_word(Bench& bench, uint32_t word) {
-  write_word(bench, word, bench.random());
+  write_settled(bench, word, bench.random());
   auto bits = two_bits(bench);
   flip(bench, word, bits.first);
   flip(bench, word, bits.second);
@@ -1539,7 +1510,7 @@ uint32_t flag_word(Bench& bench, uint32_t word) {
 }
 
 uint32_t soft_single(Bench& bench, uint32_t word, int bit) {
-  write_word(bench, word, bench.random());
+  write_settled(bench, word, bench.random());
   flip(bench, word, bit);
   read_word(bench, word);
   bench.ticks(20);
@@ -1665,14 +1636,14 @@ void test_save_restore(Bench& bench) {
   std::vector<uint32_t> multi  = {word_index(0, 100), word_index(1, 200), word_index(2, 300)};
   std::vector<uint32_t> single = {word_index(3, 400), word_index(4, 500)};
   for (uint32_t word : multi) {
-    write_word(bench, word, bench.random());
+    write_settled(bench, word, bench.random());
     auto bits = two_bits(bench);
     stick_opposite(bench, word, bits.first);
     stick_opposite(bench, word, bits.second);
     read_word(bench, word);
   }
   for (uint32_t word : single) {
-    write_word(bench, word, bench.random());
+    write_settled(bench, word, bench.random());
     stick_opposite(bench, word, int(bench.random_below(72)));
   }
   allocate(bench, single, false);
@@ -1738,7 +1709,7 @@ void test_save_restore(Bench& bench) {
     expect(read.resp == RespOkay && read.data == 0, "restored " + where_of(word) + " read " + hex64(read.data) +
                                                         " resp " + std::to_string(read.resp) + " after the sweep");
     uint64_t data = bench.random();
-    write_word(bench, word, data);
+    write_settled(bench, word, data);
     read = read_word(bench, word);
     expect(read.resp == RespOkay && read.data == data, "restored " + where_of(word) + " read back " +
                                                            hex64(read.data));
@@ -1848,7 +1819,7 @@ void test_policy_switch(Bench& bench) {
   auto place = [&](bool two_faults, uint32_t distance) {
     bench.drain();
     uint32_t word = word_ahead_of_march(bench, distance);
-    write_word(bench, word, bench.random());
+    write_settled(bench, word, bench.random());
     stick_opposite(bench, word, int(bench.random_below(64)));
     if (two_faults) stick_opposite(bench, word, 64 + int(bench.random_below(8)));
     bench.model.touch(word);
@@ -1982,7 +1953,7 @@ void test_scrub_off(Bench& bench) {
   for (uint32_t index = 0; index < 4; ++index) {
     words.push_back(word_index(int(index), 1600));
     data.push_back(bench.random());
-    write_word(bench, words.back(), data.back());
+    write_settled(bench, words.back(), data.back());
     flip(bench, words.back(), int(bench.random_below(72)));
   }
   for (uint32_t word : words) bench.submit(bench.make_read(bench.address_of(word)));
@@ -1999,7 +1970,7 @@ void test_scrub_off(Bench& bench) {
   // nothing queued now, and nothing counted as dropped
   bench.model.set_scrub(false);
   uint32_t word = word_index(5, 1700);
-  write_word(bench, word, bench.random());
+  write_settled(bench, word, bench.random());
   flip(bench, word, int(bench.random_below(72)));
   Code72 start = cells_of(bench, word);
   size_t mark  = all.mark();
@@ -2193,7 +2164,7 @@ void test_demand_stuck_bit(Bench& bench) {
   uint32_t repairs = bench.apb_read(reg::kRepairCount);
 
   uint64_t stuck_data = bench.random();
-  write_word(bench, stuck, stuck_data);
+  write_settled(bench, stuck, stuck_data);
   stick_opposite(bench, stuck, int(bench.random_below(72)));
   bench.model.touch(stuck);
 
@@ -2201,7 +2172,7 @@ void test_demand_stuck_bit(Bench& bench) {
   uint32_t last_flipped = uint32_t(kWindow / kPatrol) - 40;
   for (uint32_t word = 40; word < last_flipped; word += 7) {
     flipped[word] = bench.random();
-    write_word(bench, word, flipped[word]);
+    write_settled(bench, word, flipped[word]);
   }
   for (const auto& item : flipped) flip(bench, item.first, int(bench.random_below(72)));
   pop_log(bench);
