@@ -119,7 +119,6 @@ var
   host_state  : host_state_t;
   host_word   : word_t;
   host_value  : value_t;
-  host_lane   : 0..1;
 
   -- scrub slot
   scrub_state : scrub_state_t;
@@ -128,7 +127,6 @@ var
   -- March element
   march_state : march_state_t;
   march_word  : word_t;
-  march_base  : code_t;
   march_ue    : boolean;
 
   -- repair sequencer
@@ -389,15 +387,19 @@ begin
   return k = MarchOpen | k = RepairOpen;
 end;
 
+function admits(s : source_t; k : kind_t; w : word_t) : boolean;
+begin
+  if !logical_kind(k) then return true; endif;
+  if lock_held & lock_word = w & lock_owner != s then return false; endif;
+  if rmw_busy & rmw_word = w & k != HostRmwWrite then return false; endif;
+  if opens_lock(k) & lock_held then return false; endif;
+  return true;
+end;
+
 function admissible(s : source_t) : boolean;
-var w : word_t;
 begin
   if !logical_kind(req[s].kind) then return true; endif;
-  w := req[s].word;
-  if lock_held & lock_word = w & lock_owner != s then return false; endif;
-  if rmw_busy & rmw_word = w & req[s].kind != HostRmwWrite then return false; endif;
-  if opens_lock(req[s].kind) & lock_held then return false; endif;
-  return true;
+  return admits(s, req[s].kind, req[s].word);
 end;
 
 procedure host_write_seen(w : word_t);
@@ -461,6 +463,10 @@ begin
       send(Scrub, ScrubWrite, scrub_word);
       req[Scrub].code := a.fixed;
     else
+      -- The watch only gates this slot's write-back, and the next slot arms
+      -- it again, so it is dropped here to keep idle states equal.
+      watch_armed := false;
+      undefine watch_word;
       if a.status = Uncorrectable then report_uncorrectable(scrub_word); endif;
       scrub_state := ScrubIdle;
       undefine scrub_word;
@@ -722,6 +728,7 @@ begin
     case RepairOpen:
       take_lock(s, q.word);
       remap_rank := rank(q.word);
+      remap_hit  := false;
       a.status := decode(r);
       a.fixed  := read_fixed(r);
     -- The write, the entry update, the fault-table clear and the release
@@ -783,9 +790,16 @@ begin
   if admissible(s) then serve(s); endif;
 end;
 
+-- The host, the scrub and the March offer the first request of a sequence
+-- only when the bank can take it. Such a request changes nothing while it
+-- waits, so offering it later reaches the same states, and its wait would
+-- only repeat every state of the sequence that blocks it. The owner of a
+-- lock is checked to move on instead (invariant "a lock owner can always
+-- move").
+
 ruleset w : word_t; v : value_t do
   rule "host writes a full word"
-    active[w] & host_state = HostIdle
+    active[w] & admits(Host, HostWrite, w) & host_state = HostIdle
   ==>
   begin
     host_state := HostBusy;
@@ -798,7 +812,7 @@ endruleset;
 
 ruleset w : word_t; d : 0..1 do
   rule "host starts a partial write"
-    active[w] & host_state = HostIdle
+    active[w] & admits(Host, HostRmwRead, w) & host_state = HostIdle
   ==>
   begin
     host_state := HostBusy;
@@ -811,7 +825,7 @@ endruleset;
 
 ruleset w : word_t do
   rule "host reads"
-    active[w] & host_state = HostIdle
+    active[w] & admits(Host, HostRead, w) & host_state = HostIdle
   ==>
   begin
     host_state := HostBusy;
@@ -833,7 +847,7 @@ end;
 
 ruleset w : word_t do
   rule "scrub starts a slot"
-    active[w] & scrub_state = ScrubIdle
+    active[w] & admits(Scrub, ScrubRead, w) & scrub_state = ScrubIdle
   ==>
   begin
     scrub_state := ScrubFirst;
@@ -843,7 +857,7 @@ ruleset w : word_t do
   end;
 
   rule "March opens an element"
-    active[w] & march_state = MarchIdle
+    active[w] & admits(March, MarchOpen, w) & march_state = MarchIdle
   ==>
   begin
     march_state := MarchFirst;
@@ -867,7 +881,6 @@ ruleset w : word_t do
         remap_state := CancelTest;
         remap_word  := cam[e].word;
         remap_entry := e;
-        remap_hit   := false;
         undefine req[Remap];
         req[Remap].kind := RowTest;
         req[Remap].row  := cam[e].word;
@@ -880,16 +893,19 @@ ruleset w : word_t do
       remap_word  := w;
       remap_entry := e;
       remap_class := c;
-      remap_hit   := false;
       send(Remap, RepairOpen, w);
       issue(Remap);
     endif;
   end;
 endruleset;
 
+-- A background test reads no word and writes only its free spare, so it
+-- commutes with every step but a repair start. It is therefore tried only
+-- while a repair need waits, which keeps every order that a start can see.
 ruleset e : entry_t do
   rule "remap tests a free spare"
     remap_state = RemapIdle & cam[e].state = Free & !cam[e].tested
+    & exists w : word_t do need[w] != NoNeed endexists
   ==>
   begin
     remap_state := RemapTest;
@@ -960,7 +976,6 @@ begin
   undefine scrub_word;
   march_state := MarchIdle;
   undefine march_word;
-  undefine march_base;
   undefine march_ue;
   undefine march_rank;
   undefine march_hit;
@@ -1006,7 +1021,8 @@ endruleset;
 
 -- Word 1 already lives in entry 1 as a single-fault word, entry 0 is retired
 -- and word 0 carries two stuck cells that nothing has found yet, so the CAM
--- is full when word 0 needs a spare.
+-- is full when word 0 needs a spare. The retired row 2 is never read again,
+-- so a further cell there would only repeat the start without it.
 ruleset r1 : row_t; k1 : cell_t; f1 : fault_t do
   startstate "full CAM"
   begin
@@ -1023,7 +1039,7 @@ ruleset r1 : row_t; k1 : cell_t; f1 : fault_t do
     undefine cam[1].tested;
     rc2f := 1;
     rc1f := 0;
-    place(r1, k1, f1);
+    if r1 != 2 then place(r1, k1, f1); endif;
   end;
 endruleset;
 
@@ -1071,3 +1087,42 @@ invariant "no circular wait"
       ((lock_held & req_valid[lock_owner] & admissible(lock_owner))
        | (rmw_busy & (host_state = HostMerge | (req_valid[Host] & admissible(Host)))))
   endforall;
+
+-- This stands in for the host's own waits, which the model leaves out.
+invariant "a lock owner can always move"
+  lock_held -> (req_valid[lock_owner] & admissible(lock_owner));
+
+-- ============================================================================
+-- Cover points
+-- ============================================================================
+
+-- Each must be reached, so that the reductions above leave the collisions in.
+cover "a request waits on another source's lock"
+  exists s : source_t do req_valid[s] & lock_held & lock_owner != s & !admissible(s) endexists;
+
+cover "a request waits on a partial write"
+  exists s : source_t do req_valid[s] & s != Host & rmw_busy & !admissible(s) endexists;
+
+cover "a scrub write-back waits with its watch armed"
+  scrub_state = ScrubBack & req_valid[Scrub] & watch_armed;
+
+cover "a scrub write-back finds its watch disarmed"
+  scrub_state = ScrubBack & !watch_armed;
+
+cover "an element holds a word with a soft flip"
+  lock_held & lock_owner = March & soft_left = 0;
+
+cover "a victim is copied home"
+  remap_state = CancelWrite;
+
+cover "a victim joins the multi-fault region"
+  exists e : entry_t do cam[e].state = Valid & cam[e].class = Multi & cam[e].word = 1 endexists;
+
+cover "a multi-fault word is served from a spare"
+  exists e : entry_t do cam[e].state = Valid & cam[e].class = Multi & cam[e].word = 0 endexists;
+
+cover "a spare is retired in a fresh bank"
+  !active[1] & cam[0].state = Retired;
+
+cover "a single-fault word is served from a spare in a fresh bank"
+  !active[1] & exists e : entry_t do cam[e].state = Valid & cam[e].class = Single endexists;
