@@ -14,12 +14,14 @@ const
   LOCK_AGE_LIMIT    : 16;         -- pass element cycles waiting on host beats
   CHAIN_GAP_LIMIT   : 2;          -- cycles a chain continuation waits
   RMW_GAP           : 4;          -- more when a held partial write to its word passed
-  START_LIMIT       : 20;         -- cycles a repair-path first request waits
+  START_LIMIT       : 16;         -- cycles a repair-path first request waits
   HELD_FIRST        : true;       -- held beats rank below the owner, reads first
   READ_AT_CLOSE     : true;       -- a host read may pass in the owner's close cycle
   CHAIN_BEHIND_HELD : true;       -- a chain continuation waits for held beats
   CHAIN_TAKES_LOCK  : true;       -- a chain continuation never waits on host beats
   CHAIN_KEEPS_BANK  : true;       -- no other sequence opens before a pending continuation
+  DIAG_ORDER        : true;       -- a bank's pairs and repairs start in the order they were found
+  LATE_MULTI        : false;      -- an older entry may turn multi-fault after a younger pair starts
   PASS_ELEMENTS     : 1;
   PAIRS             : 0;
   CHAINS            : 0;
@@ -54,6 +56,7 @@ type
   timer_t    : 0..5;
 
   kind_t : enum { PassElement, PairFirst, PairSecond, ScrubSlot, CopyBack, SpareTest, Migration };
+  item_t : enum { ItemNone, ItemSingle, ItemPending, ItemRunning, ItemDone };
   scrub_phase_t : enum { ScrubWait, ScrubBack, ScrubVerify, ScrubClose };
 
   grant_t : enum {
@@ -139,6 +142,11 @@ var
   move_write  : slot_t;
   move_last   : boolean;
 
+  -- diagnosis entries of the bank
+  pair_item   : item_t;                      -- the word that wants a pair
+  chain_item  : item_t;                      -- the word whose repair is the chain
+  chain_older : boolean;                     -- both taken, the chain's entry first
+
   -- work left in the run
   pass_left   : 0..1;
   pair_left   : 0..1;
@@ -189,6 +197,28 @@ begin
     watch_armed := false;
     undefine watch_word;
   endif;
+end;
+
+-- ============================================================================
+-- Diagnosis order
+-- ============================================================================
+
+-- A pair is not picked while the bank runs a repair or an older entry has a
+-- multi-fault repair pending.
+function pair_held() : boolean;
+begin
+  if !DIAG_ORDER then return false; endif;
+  if chain_item = ItemRunning then return true; endif;
+  if chain_item = ItemPending then return chain_older; endif;
+  return false;
+end;
+
+-- A repair is not dispatched while an older entry wants or runs a pair.
+function repair_held() : boolean;
+begin
+  if !DIAG_ORDER then return false; endif;
+  if pair_item = ItemPending | pair_item = ItemRunning then return !chain_older; endif;
+  return false;
 end;
 
 -- ============================================================================
@@ -468,6 +498,10 @@ begin
   if is_element(k) then
     if seq_found & pair[lookup(seq_word)] then listed[lookup(seq_word)] := true; endif;
   endif;
+  if k = PairSecond then
+    pair_item := ItemDone;
+    undefine chain_older;
+  endif;
   chain_src := seq_src;
   seq_open  := false;
   undefine seq_src;
@@ -570,6 +604,8 @@ begin
         spare_word := w;
         listed[w]  := false;
       endif;
+      chain_item := ItemDone;
+      undefine chain_older;
       ends := seq_by_last;
 
     case SpareTest:
@@ -824,6 +860,37 @@ ruleset w : word_t do
   end;
 endruleset;
 
+-- Diagnosis takes the two findings in either order, and the one taken
+-- first is the older entry.
+rule "diagnosis takes a word that wants a pair"
+  pair_left > 0
+==>
+begin
+  pair_left := 0;
+  pair_item := ItemPending;
+  if chain_item != ItemNone & chain_item != ItemDone then chain_older := true; endif;
+end;
+
+-- A single-fault entry holds no pair, so a younger pair may start ahead of
+-- it. It keeps its age when a later report proves a second bit.
+ruleset multi : boolean do
+  rule "diagnosis takes a word for a repair chain"
+    chain_left > 0 & (multi | LATE_MULTI)
+  ==>
+  begin
+    chain_left := 0;
+    if multi then chain_item := ItemPending; else chain_item := ItemSingle; endif;
+    if pair_item = ItemPending | pair_item = ItemRunning then chain_older := false; endif;
+  end;
+endruleset;
+
+rule "a single-fault entry turns multi-fault"
+  chain_item = ItemSingle
+==>
+begin
+  chain_item := ItemPending;
+end;
+
 -- Whether an element lists the row matters only for a row with two cells.
 ruleset w : word_t; f : boolean do
   rule "March offers a pass element"
@@ -836,11 +903,12 @@ ruleset w : word_t; f : boolean do
 
   -- A pair parks a pass element whose first access has not passed L.
   rule "diagnosis asks for a pair"
-    (!f | pair[lookup(w)]) & pair_left > 0 & !(seq_open & seq_src = MNT_MARCH)
+    (!f | pair[lookup(w)]) & pair_item = ItemPending & !pair_held()
+    & !(seq_open & seq_src = MNT_MARCH)
     & (!mnt[MNT_MARCH].valid | mnt[MNT_MARCH].kind = PassElement)
   ==>
   begin
-    pair_left := 0;
+    pair_item := ItemRunning;
     if mnt[MNT_MARCH].valid then pass_left := 1; endif;
     raise_request(MNT_MARCH, PairFirst, w, f);
   end;
@@ -868,10 +936,10 @@ endruleset;
 -- with a close at slot 11, the extremes of the port contract.
 ruleset cw : 0..1; cl : boolean; mw : 0..1; ml : boolean do
   rule "remap starts a repair chain"
-    chain_left > 0
+    chain_item = ItemPending & !repair_held()
   ==>
   begin
-    chain_left := 0;
+    chain_item := ItemRunning;
     copy_write := 4 + 6 * cw;
     copy_last  := cl;
     move_write := 4 + 6 * mw;
@@ -949,6 +1017,10 @@ begin
   undefine move_write;
   undefine move_last;
 
+  pair_item   := ItemNone;
+  chain_item  := ItemNone;
+  undefine chain_older;
+
   pass_left   := PASS_ELEMENTS;
   pair_left   := PAIRS;
   chain_left  := CHAINS;
@@ -1020,3 +1092,9 @@ cover "a pair lists its word at element 1"
 
 cover "the chain leaves word 0 in the spare"
   CHAINS = 0 | spare_word = 0;
+
+cover "a repair chain follows a pair"
+  PAIRS = 0 | CHAINS = 0 | (pair_item = ItemDone & chain_item = ItemRunning);
+
+cover "a pair follows a repair chain"
+  PAIRS = 0 | CHAINS = 0 | (chain_item = ItemDone & pair_item = ItemRunning);
