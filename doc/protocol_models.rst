@@ -59,13 +59,24 @@ spare test is a sequence of eight physical accesses at slots 0 to 7. The only
 stalls are the ones the rules state, and there are no bypasses, because every
 write reaches the array in L.
 
-The ownership model is unchanged by the redesign. It serves every request
-atomically and lets any source act between any two steps of another, so the
-back-to-back chain, the merged pair report and the home-row test ahead of
-need are orders that it already covers. A pair whose elements each find one
-cell ends where the model's single element ends, because host requests in
-the gap between the two elements are steps that the model already allows
-between any two requests.
+The pipeline model also holds the two diagnosis entries of the bank that its
+pair and its repair chain serve, in the order in which diagnosis took them
+(architecture, section 9.3). A pair is picked only while the bank runs no
+repair and no older entry has a multi-fault repair pending. A repair is
+dispatched only while no older entry wants a pair or runs one. A pair ends
+for diagnosis at element 1's close and a repair at the migration's spare
+write, which is earlier than diagnosis can see either, so the next item may
+start sooner in the model than in the design. An entry taken as a
+single-fault entry holds no pair, and it keeps its age when it later turns
+multi-fault (option ``LATE_MULTI``).
+
+The rules of the ownership model are unchanged by the redesign. It serves
+every request atomically and lets any source act between any two steps of
+another, so the back-to-back chain, the merged pair report and the home-row
+test ahead of need are orders that it already covers. A pair whose elements
+each find one cell ends where the model's single element ends, because host
+requests in the gap between the two elements are steps that the model already
+allows between any two requests.
 
 2 Sizes and abstractions
 ========================
@@ -103,7 +114,8 @@ table below lists them.
    * - Traffic
      - unbounded, one host request at a time
      - host reads without end, 1 or 2 host writes, and per run one of a pass
-       element, a pair, a repair chain, each with or without a scrub slot
+       element, a pair, a repair chain, each with or without a scrub slot,
+       or a pair and a repair chain of two diagnosis entries
 
 In the ownership model a word is a value with the set of bits inverted in its
 codeword. A read decodes zero errors as clean, one as corrected, the listed
@@ -122,6 +134,36 @@ word 0 is used and word 1 is idle and fault free.
 The element in the ownership model writes the inverted base and then the
 base, each followed by a read. With independent cells this finds every stuck
 and transition cell, as the two masked elements of the design do.
+
+The ownership model explores 720,652 states, where it explored 9,537,834
+before four reductions. Each removes only states that no property tells
+apart from states that remain, except the host waits of the first, whose
+check a new invariant takes over. Every state is stored exactly, because
+Rumur has no hash compaction.
+
+- The host, the scrub slot and the March element offer the first request of
+  a sequence only when the bank can take it. A first request that waits
+  changes nothing, so offering it later reaches the same states, while its
+  wait repeated every state of the sequence that blocked it with up to seven
+  host requests. This took out most of the states. Requests inside a
+  sequence (the scrub write-back and verify read, the remap's requests)
+  still wait, and the invariant that a lock owner can always move takes the
+  place of the waits that were left out.
+- A background test of a free spare reads no word and writes only its own
+  row, so it commutes with every step except a repair start, which reads
+  the tested flag and the pointers. It is therefore offered only while a
+  repair need waits, which keeps every order that a start can see.
+- The scrub watch is dropped at the end of a slot without a write-back. It
+  gates only that slot's write-back, and the next slot arms it again.
+- In the full-CAM start the further latent cell is not placed on the
+  retired row 2, which is never read again.
+
+The window in which a soft flip excuses a remap sequence from the rank check
+now opens when the sequence takes the lock and reads the rank, not when the
+sequence is decided, which makes the check stricter. Cover points show that
+requests still wait on locks and on partial writes, that a scrub write-back
+still meets a disarmed watch, and that the cancellation, the multi-fault
+region and the retirement of a spare are all reached.
 
 In the pipeline model a host read stream is cheap, because a read changes no
 state beyond its own beat, so reads never run out. That is what lets a pass
@@ -195,9 +237,10 @@ The table below lists what each model checks.
    * - Progress
      - yes
      - yes
-     - A waiting request is only ever blocked by an owner that can move, and
-       no state is without a move. In the pipeline model every reachable
-       state can return to an idle bank (a Rumur liveness property).
+     - A waiting request is only ever blocked by an owner that can move, a
+       lock owner always has a next request that can pass, and no state is
+       without a move. In the pipeline model every reachable state can
+       return to an idle bank (a Rumur liveness property).
    * - Sequence length
      - no
      - yes
@@ -219,16 +262,19 @@ The table below lists what each model checks.
    * - Repair start
      - no
      - yes
-     - The first request of a repair-path sequence passes L within 20 cycles
-       of being offered (terms T4 and T8 of the repair budget). This fails
-       with a pair and a repair chain in one bank (case 14).
+     - The first request of a repair-path sequence passes L within 16 cycles
+       of being offered, the arbiter's part of terms T4 and T8 of the repair
+       budget. The count never restarts, so this is stricter than
+       ``RepairStartBound_A``, which restarts it when a repair-path sequence
+       of another source passes first (case 15).
 
 Each pipeline run also has cover points, and a cover point that is never
 reached fails the run. They show that a held read waits for the close, that
 a held partial write and a held read wait together, that a held beat waits
 the whole 12 cycles, that a pass element's lock count runs out, that a scrub
-write-back is dropped and also waits, and that a chain continuation opens
-without a gap, after the whole 2-cycle gap and after the whole 6-cycle gap.
+write-back is dropped and also waits, that a chain continuation opens
+without a gap, after the whole 2-cycle gap and after the whole 6-cycle gap,
+and that a repair chain follows a pair and a pair follows a repair chain.
 
 4 What the models leave out
 ===========================
@@ -241,22 +287,25 @@ Both models are cut down from the design, so the following are not checked:
   and a soft flip in one row, and coupling faults.
 - A full fault table or a full in-flight write table.
 - Policy UE_ONLY, the diagnosis CAM, its replacement order and its event
-  FIFOs. Any repair need may be dispatched at any time, which covers every
-  order the policy can choose.
+  FIFOs. In the ownership model any repair need may be dispatched at any
+  time, which covers every order the policy can choose.
 - Detect-only mode, the boot March and reset.
-- The diagnosis side of the redesign: pair requests per bank and their
-  order, the merged pair report and its intake level, the report paths of
-  the March and the scrub, the event queue merge and its hand-off to the
-  scrub demand queue, and the syndrome kept with a flag.
+- In the ownership model, a host request that waits on a lock. The host
+  offers a request only when the bank can take it (section 2).
+- The diagnosis side of the redesign beyond the order of one pair and one
+  repair of a bank: the merged pair report and its intake level, the report
+  paths of the March and the scrub, the event queue merge and its hand-off
+  to the scrub demand queue, and the syndrome kept with a flag.
 - The remap side of the chain: the victim's home-row test ahead of need, the
   choice of the next prepared victim, a freed spare that fails its test on
   the chain and the copy-back read found uncorrectable. The pipeline model's
   spare test always passes, so the chain is always three sequences.
 - In the pipeline model, more than two host writes, host writes to more than
   two words, a full in-flight write table, more than one pass element, pair,
-  chain and scrub slot per run, a pair and a chain in one run, and a chain
-  with a scrub slot in one run. The last runs past five minutes with a
-  single host write. Remap sequences take only the extreme shapes of the
+  chain and scrub slot per run, a pair and a chain with more than one host
+  write, and a chain with a scrub slot in one run. The last runs past five
+  minutes with a single host write. Remap sequences take only the extreme
+  shapes of the
   port contract (write at slot 4 or 10, end with the write or with a close
   at slot 11), and ECC goes no further than clean, corrected and
   uncorrectable.
@@ -267,7 +316,8 @@ Both models are cut down from the design, so the following are not checked:
 - A pass element parked by a pair is offered again as a new request, so its
   age and lock count start again from zero.
 - When a pair and a repair chain offer their first requests in one cycle,
-  the model takes the pair first, where the arbiter uses its round robin.
+  which only case 15 allows, the model takes the pair first, where the
+  arbiter uses its round robin.
 - AXI ordering, which the port keeps outside the bank.
 
 5 Results
@@ -276,10 +326,10 @@ Both models are cut down from the design, so the following are not checked:
 ``make model`` runs both models with the settled rules and replays each
 counterexample with its rule set back to the plan's. The pipeline model runs
 once per kind of maintenance work. A replay passes when the model fails with
-the expected property, and the replay of case 14 fails against the settled
-rules, because that fault is still open. The table below gives the results
-measured by ``make model`` on the team machine with eight threads for the
-settled runs and one for the replays.
+the expected property. The run of case 15 fails against the settled rules
+and is a known failure. The table below gives the results measured by
+``make model`` on the team machine (load average 30 to 45 on eight cores),
+with eight threads for the settled runs and one for the replays.
 
 .. list-table::
    :header-rows: 1
@@ -292,58 +342,62 @@ settled runs and one for the replays.
      - Result
    * - own
      - none
-     - 9,537,834
-     - over 300
-     - fails, time
-
+     - 720,652
+     - 56
+     - pass
    * - pipe
      - none (pass element, scrub slot, one host write)
      - 1,223,087
-     - 44
+     - 35
      - pass
    * - pipe_writes
      - none (pass element, two host writes)
      - 420,711
-     - 11
+     - 10
      - pass
    * - pipe_pair
      - none (pair, parked pass element, two host writes)
-     - 3,005,178
-     - 84
+     - 3,356,054
+     - 77
      - pass
    * - pipe_pair_scrub
      - none (pair, scrub slot, one host write)
-     - 1,549,062
-     - 46
+     - 1,553,979
+     - 37
      - pass
    * - pipe_chain
      - none (repair chain, two host writes, gap of 2 cycles only)
-     - 1,727,037
-     - 60
+     - 1,728,624
+     - 49
+     - pass
+   * - pipe_pair_chain
+     - none (a pair and a repair chain of one bank, one host write)
+     - 963,908
+     - 26
      - pass
    * - own_raw
      - migration copies raw
-     - 87,306
-     - 3
+     - 21,895
+     - 0
      - fails, case 1
    * - own_element
      - element first, raw copy after
-     - 228,777
-     - 7
+     - 45,852
+     - 2
      - fails, case 3
    * - own_cancel
      - copy-back of a raw spare
-     - 778,660
-     - 30
+     - 121,059
+     - 6
      - fails, case 4
    * - own_rehome
      - re-home on any uncorrectable read
-     - 3,397,136
-     - 186
+     - 377,852
+     - 24
      - fails, case 5
    * - own_restore
      - restore the raw base
-     - 5,708
+     - 2,939
      - 0
      - fails, case 6
    * - pipe_held
@@ -353,42 +407,56 @@ settled runs and one for the replays.
      - fails, case 8
    * - pipe_close
      - no read in the close cycle
-     - 23,152
+     - 23,326
      - 0
      - fails, case 9
    * - pipe_pair_rmw
      - chain gap of 2 cycles in every case
-     - 22,823
+     - 22,997
      - 0
      - fails, case 10
    * - pipe_chain_held
      - continuation ahead of held beats
-     - 19,637
+     - 19,811
      - 0
      - fails, case 11
    * - pipe_chain_wait
      - continuation waits on host beats
-     - 966
+     - 972
      - 0
      - fails, case 12
    * - pipe_chain_bank
      - other sequences open in the gap
-     - 716,024
-     - 11
+     - 720,941
+     - 8
      - fails, case 13
-   * - pipe_pair_chain
-     - none (a pair and a repair chain in one bank)
-     - 404,985
-     - 5
+   * - pipe_pair_chain_order
+     - pair and repair chain of one bank in any order
+     - 531,246
+     - 7
      - fails, case 14
+   * - pipe_pair_chain_late
+     - none (an older entry turns multi-fault behind a younger pair)
+     - 160,889
+     - 2
+     - known failure, case 15
 
-The table gives the runs of the current models. The ownership model is
-unchanged. It last completed within the target in 223 seconds. On the
-loaded machine of these runs (load average 27 to 54 on eight cores) it ran
-past five minutes under ``make model``, so the target fails. A run without
-the time limit and with state packing off explored all 9,537,834 states in
-335 seconds and found no error. The other cases took 11 minutes in all.
-Times depend on the load, and a run past five minutes fails the target.
+The whole target took 10 minutes, most of it in translating and compiling
+the 20 cases. Before the reductions of section 2 the ownership model took
+436 seconds on the same machine under a load average of 45 to 65, and 223 to
+335 seconds in earlier runs. After them it took 53 to 72 seconds under a
+load average of 40 to 57. Times depend on the load, and a run past five
+minutes fails the target.
+
+The reductions were also checked by hand against the previous model, with
+each of three faults placed in a copy of both. A host write that leaves the
+scrub watch armed fails "no silent data error" in both. A lock taken while a
+partial write is in flight fails "no circular wait" in the previous model
+and "a lock owner can always move" in the current one. A migration that
+leaves its old row in the fault table fails "fault table lists only rows in
+service" in both. A fourth fault, a copy-back that leaves the freed spare in
+the fault table, is found by neither, because no reachable state lists a
+spare that is then cancelled.
 
 6 Decisions for the specification
 =================================
@@ -455,9 +523,9 @@ takes over:
 
 Decisions 9, 10, 12 and 13 settle what the redesign leaves open. Decision 11
 changes a figure of the redesign (the 2-cycle chain gap and with it the
-26-cycle pair term), and case 14 shows a fault in its budget that no rule of
-the model fixes. Both go back to the owners of the redesign, and the
-specification takes over the figures they settle.
+26-cycle pair term). Case 14 showed a fault in its budget that no rule of
+the bank fixes, and the order of service in diagnosis (architecture, section
+9.3) now removes it. Case 15 shows a path around that order, which is open.
 
 7 Counterexamples
 =================
@@ -603,21 +671,86 @@ the pair's gap add up to 6 more. The same holds the other way round: a pair
 offered just after a repair chain started waits for the copy-back, the
 spare test and the migration. Without host writes the longest start wait
 that the model finds is 30 cycles, a pair behind a repair chain. Violated:
-repair start within 20 cycles. Fixed outside the pipeline: diagnosis serves
-the pairs and repairs of a bank in the order in which it takes their
-findings, so a pair and a repair chain of one bank never compete for a
-start, and the one that comes second counts the first as an item ahead in
-its queued bound (architecture, sections 9.3 and 12.2). The pipeline model
-has no diagnosis, so it keeps the case as a replay that fails.
+repair start within 20 cycles, the bound of the budget at the time. Fixed
+outside the pipeline: diagnosis serves the pairs and repairs of a bank in
+the order in which it takes their findings, so a pair and a repair chain of
+one bank never compete for a start, and the one that comes second counts
+the first as an item ahead in its queued bound (architecture, sections 9.3
+and 12.2). The pipeline model now holds that order, and the run
+pipe_pair_chain checks a pair and a repair chain of one bank, taken in
+either order, with one host write. The replay pipe_pair_chain_order starts
+both at any time and fails as before.
+
+**Case 15: an older entry turns multi-fault behind a younger pair.**
+Stimulus: under UE_ONLY, word R of a bank has one cell found by a pass
+element, so its entry is pending as single-fault and is not dispatched.
+Word P of the same bank is then read uncorrectable and gets a pair, which a
+single-fault entry does not hold back. While P's pair is offered, a pass
+report proving a second cell in R is merged. R's entry keeps its age and
+turns multi-fault, and its repair is dispatched, because only an older
+pair holds a repair back. R's chain offers its first sequence (a copy-back,
+or the migration when the CAM has room) in the cycle in which element 0 of
+P's pair passes L. Expected: diagnosis serves the two in the order of their
+ages (architecture, section 9.3), so R's first access passes L within 16
+cycles of its offer (T8). Seen: the pair's element 1 continues element 0
+at priority 3 ahead of the repair start at priority 5, and R's first
+request waits for both elements. The table below gives the trace of
+pipe_pair_chain_late, with no host traffic, and cycle 0 the cycle of
+element 0's first access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Cycle
+     - Stage L
+     - R's first request
+   * - before 0
+     - diagnosis takes R as single-fault, then P, picks P's pair, turns R
+       multi-fault and dispatches it
+     - offered with element 0
+   * - 0
+     - element 0 of P's pair takes the lock on P
+     - waits 1 cycle
+   * - 1 to 10
+     - element 0, slots 1 to 10
+     - waits 2 to 11 cycles
+   * - 11
+     - element 0 closes, element 1 takes the close cycle as its chain
+       continuation
+     - waits 12 cycles
+   * - 12 to 16
+     - element 1, slots 1 to 5
+     - waits 13 to 17 cycles, past 16 at cycle 16
+   * - 22
+     - element 1 closes
+     - waits 23 cycles
+   * - 23
+     - R's first request
+     - passes L
+
+When the arbiter's round robin takes R's first request ahead of element 0
+instead, the pair waits for the whole chain, which is worse. The wait does
+not break the 256-cycle bound of R, which needs no pair (T7 to T10, 87
+cycles, and at most one pair ahead), but it breaks the order that section
+9.3 states, and T8 of section 12.1 does not hold for R. The run is kept as a
+known failure of ``make model``. The fix belongs to diagnosis, for example
+holding a repair back while any entry of its bank runs a pair, and is not
+made here.
 
 8 Running
 =========
 
 ``make model`` needs the Debian package rumur and gcc. Rumur translates each
-model to C, which is compiled with ``-O2 -mcx16`` and run with its
-seen-state set allocated whole (1 GiB), because growing the set stops every
-thread and on a loaded machine stretched a one-minute run past five minutes.
-Outputs, logs and
-one result line per case go to ``build/model/``. A missing rumur, a failed
-property in a settled run, a replay that does not fail as expected, or a run
-past five minutes fails the target. The target runs outside CI.
+model to C with state packing off, which is compiled with ``-O2 -mcx16`` and
+run with its seen-state set allocated whole (1 GiB), because growing the set
+stops every thread and on a loaded machine stretched a one-minute run past
+five minutes. Outputs, logs and one result line per case, with its states
+and seconds, go to ``build/model/``. Every case runs, and the target then
+prints every result line and fails if any case failed. A missing rumur, a
+model that does not translate or compile, a failed property, a deadlock or
+an unreached cover point in a settled run, a replay that does not fail with
+its expected message, or a run past five minutes fails the target. A known
+failure (``MODEL_KNOWN_FAIL`` in the make fragment) is reported as KNOWN
+while it fails with its expected message, and fails the target once it
+passes, so that the list is kept current. The target runs outside CI.
