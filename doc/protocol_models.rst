@@ -696,7 +696,8 @@ cycles of its offer (T8). Seen: the pair's element 1 continues element 0
 at priority 3 ahead of the repair start at priority 5, and R's first
 request waits for both elements. The table below gives the trace of
 pipe_pair_chain_late, with no host traffic, and cycle 0 the cycle of
-element 0's first access.
+element 0's first access. The run stops at cycle 16, and the last two rows
+follow from the priority order.
 
 .. list-table::
    :header-rows: 1
