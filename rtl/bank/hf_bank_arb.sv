@@ -95,9 +95,14 @@ module hf_bank_arb
 
   // While a lock is held a partial write that is not held leaves the last
   // entry of the table free, so that a held partial write always finds one.
+  // While a repair start or a chain continuation is offered, only the held
+  // write may take an entry. Otherwise partial writes to other rows refill
+  // the table behind the close and their write-backs pass ahead of it.
+  logic path_offered;
   logic wr_room;
 
-  assign wr_room = !wif_full_i && !(lock_valid_q && wif_last_free_i && !wr_waiter_q);
+  assign wr_room = !wif_full_i && !(lock_valid_q && wif_last_free_i && !wr_waiter_q) &&
+                   !(path_offered && !wr_waiter_q);
 
   // Host reads never wait for event room, because a full event queue drops
   // or displaces an event instead of refusing it
@@ -173,9 +178,10 @@ module hf_bank_arb
       wr_same_row[i] = host_wr_valid_i && (host_wr_row_i == mnt_row[i]);
       host_same_row[i] = rd_same_row[i] || wr_same_row[i];
 
-      // A lock is not taken over a partial write to its row while the table
-      // is full, because that write would be held with no entry to pass into
-      take_full[i] = takes_lock[i] && wr_same_row[i] && host_wr_partial_i && wif_full_i;
+      // No lock is taken while the table is full. A partial write held by
+      // the lock then always finds an entry, so no write-back is owed ahead
+      // of it after the close.
+      take_full[i] = takes_lock[i] && wif_full_i;
     end
   end
 
@@ -188,6 +194,7 @@ module hf_bank_arb
 
   assign chain_wants  = mnt_valid_i & chain_req;
   assign repair_wants = mnt_valid_i & repair_start;
+  assign path_offered = ((chain_wants | repair_wants) != '0);
 
   always_comb begin
     for (int i = 0; i < NumMntSrc; i++) begin
@@ -200,11 +207,11 @@ module hf_bank_arb
   // Conditions worked out in the cycle itself, from flops and the host rows
   logic [NumMntSrc-1:0] mnt_now_blocked;
 
-  assign mnt_now_blocked = seq_busy | open_held | reserved | close_held;
+  assign mnt_now_blocked = seq_busy | open_held | reserved | close_held | take_full;
 
   always_comb begin
     for (int i = 0; i < NumMntSrc; i++) begin
-      mnt_ok[i] = mnt_valid_i[i] && !mnt_now_blocked[i] && !take_full[i] &&
+      mnt_ok[i] = mnt_valid_i[i] && !mnt_now_blocked[i] &&
                   !(logical[i] && (lock_hit[i] || mnt_wif_hit_i[i])) &&
                   !(waits_host[i] && host_same_row[i] && !lock_aged[i]);
     end
@@ -612,7 +619,8 @@ module hf_bank_arb
   // source's chain continuation or repair start begins the count again,
   // because the budget costs every repair-path sequence ahead on its own. The
   // worst case is a locked sequence opened the cycle before (slots 1 to 11,
-  // the held read at 11), the held write and four write-backs, 16 cycles.
+  // the held read at 11), the held write, the write-backs of the three older
+  // entries and that of the held write, 16 cycles.
   localparam int unsigned RepairWaitLimit = 16;
   localparam int unsigned RepairWaitW = $clog2(RepairWaitLimit + 2);
 
@@ -631,11 +639,10 @@ module hf_bank_arb
   end
 
   // Wait of a chain continuation from the end of the sequence before. The
-  // held read and the held write of the old word pass first, 2 cycles. A
-  // partial write among them can find the table full, leave an entry on the
-  // chain's row or fill the table ahead of a take, and the chain then also
-  // waits on the table, which the gap count leaves out and the wait count
-  // includes.
+  // held read and the held write of the old word pass first, 2 cycles. A held
+  // partial write on the chain's row, or a full table ahead of a take, makes
+  // the chain wait on up to four write-backs as well, 6 cycles. The gap count
+  // leaves out the cycles on the table and the wait count includes them.
   localparam int unsigned ChainGapLimit = 2;
   localparam int unsigned ChainWaitLimit = 6;
   localparam int unsigned ChainWaitW = $clog2(ChainWaitLimit + 2);

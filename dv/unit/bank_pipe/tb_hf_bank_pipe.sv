@@ -512,9 +512,7 @@ module tb_hf_bank_pipe;
       if (req.phys) return 1'b1;
       if (waits_for_host(src) && !lock_aged(src) && host_on_row(src, held_only)) return 1'b0;
       if (lock_held && lock_owner != src && held_row == row) return 1'b0;
-      if (takes_lock(src) && host_wr_valid && int'(host_wr_row) == row && partial_write()
-          && wif_used(now) >= WifDepth)
-        return 1'b0;
+      if (takes_lock(src) && wif_used(now) >= WifDepth) return 1'b0;
     end else begin
       // A host read may use the word in the cycle of the owner's close
       if (lock_held && held_row == row && !(src == SrcRead && owner_closes())) return 1'b0;
@@ -525,7 +523,17 @@ module tb_hf_bank_pipe;
     if (src == SrcWrite && partial_write() && lock_held && !wr_waiter
         && wif_used(now) == WifDepth - 1)
       return 1'b0;
+    // Only a held partial write takes an entry while a repair start or a
+    // chain continuation is offered
+    if (src == SrcWrite && partial_write() && !wr_waiter && path_offered()) return 1'b0;
     return 1'b1;
+  endfunction
+
+  function automatic bit path_offered();
+    for (int src = SrcMnt; src < SrcBack; src++) begin
+      if (offered(src) && (is_chain(src) || is_repair_start(src))) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit held_beat(int src);
@@ -577,6 +585,7 @@ module tb_hf_bank_pipe;
     if (reserved_by_other(src)) return 1'b0;
     if (chain_in_close(src) && host_wr_valid && lock_held && held_row == int'(host_wr_row))
       return 1'b0;
+    if (takes_lock(src) && wif_used(now) >= WifDepth) return 1'b0;
     if (mnt_waited[src-SrcMnt] && !eligible(src, now, 1'b1)) return 1'b0;
     return 1'b1;
   endfunction
