@@ -151,10 +151,7 @@ module hf_bank
     mnt_close           = '0;
     mnt_valid[MntInit]  = init_valid_i;
     mnt_req[MntInit]    = init_req_i;
-    // A chained element is offered from its predecessor's close cycle, in
-    // which the arbiter would take a first request of the owner as a step of
-    // the closing sequence, so it reaches the arbiter from the next cycle
-    mnt_valid[MntMarch] = march_valid && !march_close;
+    mnt_valid[MntMarch] = march_valid;
     mnt_req[MntMarch]   = march_req;
     mnt_close[MntMarch] = march_close;
     mnt_valid[MntRemap] = remap_valid;
