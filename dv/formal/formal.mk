@@ -17,7 +17,8 @@ FORMAL_TIMEOUT ?= 600
 # Each job is a .sby file and one of its tasks. Proof tasks must end PASS by
 # induction or PDR, and cover tasks must reach every cover statement.
 FORMAL_JOBS := remap_ctl:cover remap_cam:prove remap_cam:cover remap_ctl:prove \
-               bank_race:safety bank_race:progress bank_race:cover bank_arb:hold bank_arb:gap bank_arb:cover
+               bank_race:safety bank_race:progress bank_race:cover bank_arb:hold bank_arb:gap \
+               bank_arb:repair bank_arb:chain bank_arb:cover
 
 formal_sby  = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))
@@ -55,19 +56,25 @@ $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
 # Each fault is one edit of a copy of the arbiter, with the proof task that
 # must not pass on it and the bounded search of the bounds alone that must
 # fail. This runs by hand, outside CI.
-PLANTED_FAULTS := late_claim chain_past_held chain_unclaimed
+PLANTED_FAULTS := late_claim chain_past_held chain_unclaimed take_when_full refill_behind_path
 
-planted_late_claim      := s/{NumMntSrc{!seq_late}}/{NumMntSrc{1\x27b1}}/
-planted_chain_past_held := s/(opens\[i\] || chain_req\[i\]) \&\& (rd_waiter_q/opens[i] \&\& (rd_waiter_q/
-planted_chain_unclaimed := s/assign claim_chain = claim \& chain_req;/assign claim_chain = claim \& chain_req \& owner;/
+planted_late_claim         := s/{NumMntSrc{!seq_late}}/{NumMntSrc{1\x27b1}}/
+planted_chain_past_held    := s/(opens\[i\] || chain_req\[i\]) \&\& (rd_waiter_q/opens[i] \&\& (rd_waiter_q/
+planted_chain_unclaimed    := s/assign claim_chain = claim \& chain_req;/assign claim_chain = claim \& chain_req \& owner;/
+planted_take_when_full     := s/take_full\[i\] = takes_lock\[i\] \&\& wif_full_i;/take_full[i] = takes_lock[i] \&\& wr_same_row[i] \&\& host_wr_partial_i \&\& wif_full_i;/
+planted_refill_behind_path := s/!(path_offered \&\& !wr_waiter_q);/1\x27b1;/
 
-proof_late_claim       := hold
-proof_chain_past_held  := hold
-proof_chain_unclaimed  := gap
-search_late_claim      := search
-search_chain_past_held := search
-search_chain_unclaimed := gap_search
-planted_no_held_entry   := s/assign wr_room = !wif_full_i \&\& .*;/assign wr_room = !wif_full_i;/
+proof_late_claim           := hold
+proof_chain_past_held      := hold
+proof_chain_unclaimed      := gap
+proof_take_when_full       := chain
+proof_refill_behind_path   := repair
+search_late_claim          := search
+search_chain_past_held     := search
+search_chain_unclaimed     := gap_search
+search_take_when_full      := chain_search
+search_refill_behind_path  := repair_search
+planted_no_held_entry      := s/ \&\& !(lock_valid_q \&\& wif_last_free_i \&\& !wr_waiter_q)//
 
 define planted_rule
 .PHONY: formal-planted-$(1)

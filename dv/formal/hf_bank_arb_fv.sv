@@ -399,6 +399,76 @@ module hf_bank_arb_fv
 
   assign seq_wrong = (lock_valid && !seq_open) || (seq_open && (seq_age == '0));
 
+  // No lock is taken on a full table and a held write is the only write
+  // offered, so the table is never full under a lock or a held partial write
+  logic room_wrong;
+
+  assign room_wrong = u_wif.full_q && (lock_valid || (u_arb.wr_waiter_q && host_wr_partial_q));
+
+  // Cycles from now until every write-back owed has passed, with the held
+  // beats first. Each entry is a job released when its write-back may pass
+  // L, and a held partial write adds one released four cycles after it
+  // passes. The write-backs are served one a cycle in the order released.
+  localparam int unsigned NumJobs = WifDepth + 1;
+  localparam int unsigned MaxRelease = 6;
+
+  logic [NumJobs-1:0]      job_valid;
+  logic [NumJobs-1:0][3:0] job_release;
+  logic [3:0]              held_slots;
+  logic [4:0]              drain_cycles;
+  logic [3:0]              jobs_after;
+
+  assign held_slots = 4'(u_arb.rd_waiter_q) + 4'(u_arb.wr_waiter_q);
+
+  always_comb begin
+    for (int e = 0; e < WifDepth; e++) begin
+      job_valid[e]   = (u_wif.state_q[e] == 2'd1) || (u_wif.state_q[e] == 2'd2);
+      job_release[e] = '0;
+      for (int k = 0; k < MergeDelay; k++) begin
+        if ((u_wif.state_q[e] == 2'd1) && rmw_valid_q[k] && (rmw_index_q[k] == IndexW'(e))) begin
+          job_release[e] = 4'(MergeDelay - k);
+        end
+      end
+    end
+    job_valid[WifDepth]   = u_arb.wr_waiter_q && host_wr_partial_q;
+    job_release[WifDepth] = 4'(u_arb.rd_waiter_q) + 4'(MergeDelay + 1);
+
+    drain_cycles = 5'(held_slots);
+    for (int t = 0; t <= MaxRelease; t++) begin
+      jobs_after = '0;
+      for (int j = 0; j < NumJobs; j++) begin
+        if (job_valid[j] && (32'(job_release[j]) >= t)) begin
+          jobs_after += 4'd1;
+        end
+      end
+      if ((jobs_after != '0) &&
+          (5'((32'(held_slots) > t) ? 32'(held_slots) : t) + 5'(jobs_after) > drain_cycles)) begin
+        drain_cycles = 5'((32'(held_slots) > t) ? 32'(held_slots) : t) + 5'(jobs_after);
+      end
+    end
+  end
+
+  // A waiting repair start waits on the open sequence, which opened after it
+  // was first offered or after the last repair-path grant, and then on the
+  // held beats and the write-backs owed. A waiting chain continuation waits
+  // on the held beats and the write-backs owed only.
+  logic repair_wrong;
+  logic chain_total_wrong;
+
+  always_comb begin
+    repair_wrong = 1'b0;
+    for (int i = 0; i < NumMntSrc; i++) begin
+      if ((u_arb.repair_wait_q[i] != '0) &&
+          (seq_open ? (4'(u_arb.repair_wait_q[i]) >= seq_age) :
+                      (32'(u_arb.repair_wait_q[i]) + 32'(drain_cycles) > u_arb.RepairWaitLimit))) begin
+        repair_wrong = 1'b1;
+      end
+    end
+  end
+
+  assign chain_total_wrong = (chain_wait != '0) &&
+                             (seq_open || (32'(chain_wait) + 32'(drain_cycles) > u_arb.ChainWaitLimit));
+
   // ==========================================================================
   // Bounds
   // ==========================================================================
@@ -427,6 +497,18 @@ module hf_bank_arb_fv
     assert property (@(posedge clk_i) !read_wrong);
     WriteWait_F :
     assert property (@(posedge clk_i) !write_wrong);
+    TableRoom_F :
+    assert property (@(posedge clk_i) !room_wrong);
+  end
+
+  if (Lemmas && Repair) begin : g_repair_lemmas
+    RepairState_F :
+    assert property (@(posedge clk_i) !repair_wrong);
+  end
+
+  if (Lemmas && ChainTotal) begin : g_chain_lemmas
+    ChainDrain_F :
+    assert property (@(posedge clk_i) !chain_total_wrong);
   end
 
   if (Hold) begin : g_hold
