@@ -3087,6 +3087,245 @@ void test_pair_behind_repair(Bench& bench) {
 }
 
 // ============================================================================
+// Locks met by a full in-flight write table
+// ============================================================================
+
+constexpr int64_t kChainWaitBound  = 6;             // architecture, section 4.3
+constexpr int64_t kElementClose    = 2;             // close after an element's fifth read
+constexpr int64_t kElementSlots    = 11;            // first read to close of an element
+constexpr int64_t kPairToMigration = 10 + 9 + 18;   // T6, T7 and T8 of the repair budget
+constexpr int     kTableEntries    = 4;
+
+// One partial write in the array log: the read that took its entry and the
+// write-back that freed it
+struct EntrySpan {
+  int64_t read  = 0;
+  int64_t write = 0;
+};
+
+// Partial writes to the word under repair and to four other rows of its bank
+// without gaps, so that the in-flight write table is full whenever the
+// arbitration lets it fill. One read of the word at a time is enough to be
+// held by most locks, and more reads would take the slots the writes need
+// to fill the table.
+class FullTableTraffic {
+ public:
+  FullTableTraffic(Bench& bench, WordTraffic& word, const std::vector<uint32_t>& fillers)
+      : bench_(bench), word_(word), fillers_(fillers) {}
+
+  void step() {
+    if (!running) return;
+    while (bench_.axi.reads_pending() < 1) word_.push_read();
+    while (bench_.axi.writes_pending() < 10) {
+      size_t slot = turn_++ % (fillers_.size() + 1);
+      if (slot == 0) {
+        word_.push_write();
+        continue;
+      }
+      uint8_t strb = 0;
+      do strb = uint8_t(bench_.random()); while (strb == 0 || strb == 0xFF);
+      bench_.submit(bench_.make_write(bench_.address_of(fillers_[slot - 1]), {bench_.random()}, {strb}, 3,
+                                      BurstIncr, 4));
+    }
+  }
+
+  bool running = true;
+
+ private:
+  Bench&                bench_;
+  WordTraffic&          word_;
+  std::vector<uint32_t> fillers_;
+  size_t                turn_ = 0;
+};
+
+// Entries of the filler rows and of the word's partial writes, from the log
+std::vector<EntrySpan> entry_spans(const ArrayLog& log, int bank, const std::vector<uint32_t>& fillers,
+                                   const WordTraffic& traffic) {
+  std::vector<EntrySpan> spans;
+  for (uint32_t word : fillers) {
+    int64_t read = -1;
+    for (const auto& access : log.of_row(bank, RefModel::row_of(word))) {
+      if (!access.write) {
+        read = access.cycle;
+      } else if (read >= 0) {
+        spans.push_back({read, access.cycle});
+        read = -1;
+      }
+    }
+  }
+  for (const auto& beat : traffic.writes) {
+    if (beat.partial && beat.accepted >= 0 && beat.write_back > beat.accepted) {
+      spans.push_back({beat.accepted, beat.write_back});
+    }
+  }
+  return spans;
+}
+
+// Entries held in a cycle: taken by a read in an earlier cycle, and not yet
+// freed by a write-back in an earlier cycle
+int entries_in(const std::vector<EntrySpan>& spans, int64_t cycle) {
+  int count = 0;
+  for (const auto& span : spans) count += (span.read < cycle && cycle <= span.write) ? 1 : 0;
+  return count;
+}
+
+bool full_between(const std::vector<EntrySpan>& spans, int64_t from, int64_t to) {
+  for (int64_t cycle = from; cycle < to; ++cycle) {
+    if (entries_in(spans, cycle) >= kTableEntries) return true;
+  }
+  return false;
+}
+
+// A two-fault word is read uncorrectable while partial writes to it and to
+// four other rows of its bank keep the in-flight write table as full as the
+// arbitration lets it, and one read of it is always offered. Element 1 of
+// its pair follows element 0 as a chain continuation past a held read, a
+// held partial write and the write-backs owed, and the migration is a repair
+// start that meets a full table. The chain waits at most 6 cycles after
+// element 0's close, and the migration starts within T6 to T8 of element 1's
+// close.
+void test_lock_full_table(Bench& bench) {
+  quiet_start(bench);
+  const int bank   = 3;
+  const int rounds = 4;
+  Timing    timing = calibrate(bench, word_index(bank, 3000));
+  int64_t   worst_chain     = 0;
+  int64_t   worst_migration = 0;
+  int       full_at_take    = 0;
+  int       full_in_link    = 0;
+  int       full_at_repair  = 0;
+  int       held_in_link    = 0;
+  int       backs_in_link   = 0;
+  std::vector<uint32_t> words;
+
+  for (int round = 0; round < rounds; ++round) {
+    std::string where = "round " + std::to_string(round);
+    int         row   = 900 + 40 * round;
+    uint32_t    word  = word_index(bank, row);
+    std::vector<uint32_t> fillers;
+    for (int index = 1; index <= kTableEntries; ++index) fillers.push_back(word_index(bank, row + index));
+
+    uint64_t data = bench.random();
+    write_word(bench, word, data);
+    for (uint32_t filler : fillers) write_word(bench, filler, bench.random());
+    bench.drain();
+    bench.ticks(8);
+    bench.model.touch(word);
+    auto   bits   = two_bits(bench);
+    Code72 cells  = bench.cells.peek(bank, row);
+    bool   first  = !cells.bit(bits.first);
+    bool   second = !cells.bit(bits.second);
+    stick(bench, bank, row, bits.first, first);
+    stick(bench, bank, row, bits.second, second);
+
+    ArrayLog    log(bench);
+    WordTraffic traffic(bench, word, timing, data);
+    traffic.agree(bits.first, first);
+    traffic.agree(bits.second, second);
+    traffic.partial_pct = 100;
+    traffic.full_first  = true;
+    TxnPtr probe = bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 3);
+    bench.submit(probe);
+    traffic.reads.push_back(HostBeat{probe});
+    FullTableTraffic flood(bench, traffic, fillers);
+
+    bool served = false;
+    {
+      EveryCycle driver(bench, [&]() { flood.step(); });
+      int64_t    end = bench.cycle + 3000;
+      while (!served && bench.cycle < end) {
+        bench.tick();
+        served = log.spare_write(bank, traffic.values) != nullptr;
+      }
+      bench.ticks(60);
+      flood.running = false;
+      bench.drain();
+    }
+    expect(served, where + ": " + word_name(word) + " not served from a spare within 3000 cycles");
+
+    // The filler writes ahead of a beat in the write channel hide the cycle
+    // it reached its bank, so the hold of each beat is left to the bank's
+    // assertions here
+    HoldReport report = traffic.analyse(log);
+    expect(report.unmatched == 0, where + ": " + std::to_string(report.unmatched) +
+                                      " host beats of the word not found in the array log");
+    expect(probe->beats_done > 0 && probe->beat_data[0] == 0, where + ": the finding read was not flagged");
+    int64_t found = probe->first_valid_cycle - 4 + timing.read_skew;
+
+    // Maintenance reads of the home row: element 0, element 1 and the
+    // migration's read before its spare write
+    std::vector<int64_t> reads;
+    for (const auto& sequence : report.sequences) {
+      for (int64_t cycle : sequence.read_cycles) {
+        if (cycle > found && cycle < report.spare_from) reads.push_back(cycle);
+      }
+    }
+    std::sort(reads.begin(), reads.end());
+    expect(reads.size() >= 11, where + ": " + std::to_string(reads.size()) +
+                                   " maintenance reads of the word before its spare write, expected two "
+                                   "elements and a migration");
+    int64_t take      = reads[0];
+    int64_t close     = take + kElementSlots;
+    auto    after     = std::upper_bound(reads.begin(), reads.end(), close - kElementClose);
+    expect(after != reads.end(), where + ": no element 1 after element 0's last read");
+    int64_t link      = *after;
+    int64_t close_one = link + kElementSlots;
+    int64_t migration = reads.back();
+
+    auto spans = entry_spans(log, bank, fillers, traffic);
+    bool took_full    = full_between(spans, take - kTableEntries, take);
+    bool link_full    = full_between(spans, close + 1, link);
+    bool repair_full  = full_between(spans, close_one + 1, migration);
+    int  held_beats   = 0;
+    int  backs        = 0;
+    for (const auto& beat : traffic.reads) held_beats += (beat.accepted >= close && beat.accepted < link) ? 1 : 0;
+    for (const auto& beat : traffic.writes) {
+      held_beats += (beat.partial && beat.accepted > close && beat.accepted < link) ? 1 : 0;
+    }
+    for (const auto& span : spans) backs += (span.write > close && span.write < link) ? 1 : 0;
+
+    int64_t chain_wait = link - close;
+    int64_t to_repair  = migration - close_one;
+    std::printf("%s: read at %lld, element 0 at %lld, close at %lld, element 1 at %lld (wait %lld, %d held "
+                "beats, %d write-backs), migration at %lld, table full at the take %d, in the link %d, "
+                "before the migration %d\n",
+                where.c_str(), static_cast<long long>(found), static_cast<long long>(take),
+                static_cast<long long>(close), static_cast<long long>(link), static_cast<long long>(chain_wait),
+                held_beats, backs, static_cast<long long>(migration), int(took_full), int(link_full),
+                int(repair_full));
+    expect(chain_wait >= 0 && chain_wait <= kChainWaitBound,
+           where + ": element 1 passed " + std::to_string(chain_wait) + " cycles after element 0's close");
+    expect(to_repair <= kPairToMigration, where + ": migration started " + std::to_string(to_repair) +
+                                              " cycles after element 1's close");
+    expect(report.spare_from - found <= kRepairBound,
+           where + ": served " + std::to_string(report.spare_from - found) + " cycles after its finding read");
+    worst_chain     = std::max(worst_chain, chain_wait);
+    worst_migration = std::max(worst_migration, to_repair);
+    full_at_take += took_full ? 1 : 0;
+    full_in_link += link_full ? 1 : 0;
+    full_at_repair += repair_full ? 1 : 0;
+    held_in_link += held_beats >= 2 ? 1 : 0;
+    backs_in_link += backs > 0 ? 1 : 0;
+
+    expect(mapped_entry_of(bench, word) >= 0, where + ": word has no valid remap entry after its repair");
+    bench.read_back({word});
+    bench.read_back(fillers);
+    words.push_back(word);
+  }
+  metric("lock_full_table_chain_wait_cycles", double(worst_chain));
+  metric("lock_full_table_rounds_full_at_take", double(full_at_take));
+  metric("lock_full_table_rounds_full_in_link", double(full_in_link));
+  metric("lock_full_table_migration_cycles", double(worst_migration));
+  auto seen = [&](int count, const std::string& what) {
+    expect(count > 0, what + " in none of " + std::to_string(rounds) + " rounds");
+  };
+  seen(held_in_link, "a held read and a held partial write passing between the elements");
+  seen(backs_in_link, "a write-back passing between the elements");
+  seen(full_at_repair, "a full table between element 1's close and the migration");
+  bench.check_counts("after locks met by a full table");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -3110,6 +3349,7 @@ const NamedCase kCases[] = {
     {"repair_behind_pass_idle", 100000, test_repair_behind_pass_idle},
     {"repair_behind_alloc",     100000, test_repair_behind_alloc},
     {"pair_behind_repair",      100000, test_pair_behind_repair},
+    {"lock_full_table",         100000, test_lock_full_table},
 };
 
 }  // namespace
