@@ -56,21 +56,21 @@ $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
 # Each fault is one edit of a copy of the arbiter, with the proof task that
 # must not pass on it and the bounded search of the bounds alone that must
 # fail. This runs by hand, outside CI.
-PLANTED_FAULTS := late_claim chain_past_held chain_unclaimed take_when_full refill_behind_path
+PLANTED_FAULTS := late_claim close_unheld chain_unclaimed take_when_full refill_behind_path
 
 planted_late_claim         := s/{NumMntSrc{!seq_late}}/{NumMntSrc{1\x27b1}}/
-planted_chain_past_held    := s/(opens\[i\] || chain_req\[i\]) \&\& (rd_waiter_q/opens[i] \&\& (rd_waiter_q/
+planted_close_unheld       := s/close_held\[i\] = chain_close\[i\] \&\& host_wr_valid_i \&\& wr_lock_hit;/close_held[i] = 1\x27b0;/
 planted_chain_unclaimed    := s/assign claim_chain = claim \& chain_req;/assign claim_chain = claim \& chain_req \& owner;/
 planted_take_when_full     := s/take_full\[i\] = takes_lock\[i\] \&\& wif_full_i;/take_full[i] = takes_lock[i] \&\& wr_same_row[i] \&\& host_wr_partial_i \&\& wif_full_i;/
 planted_refill_behind_path := s/!(path_offered \&\& !wr_waiter_q);/1\x27b1;/
 
 proof_late_claim           := hold
-proof_chain_past_held      := hold
+proof_close_unheld         := hold
 proof_chain_unclaimed      := gap
 proof_take_when_full       := chain
 proof_refill_behind_path   := repair
 search_late_claim          := search
-search_chain_past_held     := search
+search_close_unheld        := search
 search_chain_unclaimed     := gap_search
 search_take_when_full      := chain_search
 search_refill_behind_path  := repair_search
