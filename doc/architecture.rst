@@ -215,7 +215,10 @@ one is offered, no request of a lower priority opens a sequence, so that the
 waiting request is delayed by at most the sequence that was open when it was
 first offered. A request that opens no sequence (``first`` and ``last`` both
 set) is not held back, because it takes one slot and the reserved request
-was not eligible in that slot.
+was not eligible in that slot. No partial write other than a held one takes
+an entry of the in-flight write table while such a request is offered
+(section 4.4), so the write-backs ahead of it are those of the entries it
+found and of the held write.
 
 The host accept is decided from registered state and the host row's own
 compares, so it never waits on the maintenance compares. To allow this, a
@@ -278,11 +281,14 @@ It runs the next sequence of the same repair (element 1 of a diagnostic
 pair, or the later sequences of a remap chain) at priority 3. One chain
 continuation follows each sequence, and it waits while a host beat is held,
 like any request that opens a sequence. The source may offer it in the
-close cycle of its own sequence, and it then takes that cycle when no host
-beat is held and no host write is refused by the old lock in it. A request with ``chain`` set that does not qualify is served by its
-other fields, so the flag has no effect on sources that never set it. A
-chain continuation takes the lock at once, as a repair start does (section
-4.5).
+close cycle of its own sequence, and it is then taken as the first access
+of the next sequence in that cycle when no host beat is held, no host write
+is refused by the old lock in it and, for a locked continuation, the table
+is not full. The old sequence ends with the close and the new one opens in
+the same cycle. A request with ``chain`` set that does not qualify is served
+by its other fields, so the flag has no effect on sources that never set
+it. A chain continuation takes the lock at once, as a repair start does
+(section 4.5).
 
 The table below gives the wait of a chain continuation, counted from the
 cycle it is first offered in the close cycle, or in the cycle after the last
@@ -293,17 +299,22 @@ step, to the cycle it passes L.
 +================================================+==============================+
 | held read, then held write of the old word     | 2 (``ChainGapBound_A``)      |
 +------------------------------------------------+------------------------------+
-| as above, with a held partial write whose      | 6 (``ChainWaitBound_A``)     |
-| entry is on the chain's row or fills the table |                              |
+| as above, with a held partial write on the     | 6 (``ChainWaitBound_A``)     |
+| chain's row behind three older entries         |                              |
 +------------------------------------------------+------------------------------+
 
 The held read passes in the close cycle or the cycle after the last step,
-and the held write in the next cycle. A partial write among them holds an
-entry from its read until its write-back four cycles later, and a chain on
-the same row, or a locked chain while the table is full and a partial write
-to its row is offered, waits for that write-back. ``ChainGapBound_A`` counts
-the cycles of the wait in which the chain does not wait on the in-flight
-write table and allows 2, and ``ChainWaitBound_A`` allows 6 in all.
+and the held write in the next cycle (cycle 1). No lock is taken while the
+table is full, and the last entry stays free while the lock is held
+(sections 4.4 and 4.5), so the held write always finds an entry and at most
+three older entries remain. While the chain is offered no other partial
+write takes an entry. The older entries were taken before the close and
+write back in cycles 2 to 4, the held write's read merges in cycle 4 and its
+write-back passes in cycle 5, and the chain passes in cycle 6. A locked
+chain that finds the table full waits for one of these write-backs, which is
+within the same figure. ``ChainGapBound_A`` counts the cycles of the wait in
+which the chain does not wait on the table and allows 2, and
+``ChainWaitBound_A`` allows 6 in all.
 
 4.4 Partial writes and the in-flight write table
 ================================================
@@ -323,8 +334,12 @@ enter L two cycles after its read was in C. Any logical access to a row with
 an entry, from any source, waits in L, and a partial write waits while the
 table is full. While a lock is held, a partial write that is not held by it
 also waits when only one entry is free, so that a held partial write always
-finds an entry. Maintenance accesses with ``phys`` set skip the lookup, the
-lock and the table, which is used for spare rows and the boot March.
+finds an entry. While a repair start or a chain continuation is offered, a
+partial write that is not held waits as well. Without this rule partial
+writes to other rows refill the table while such a request waits on an entry
+of its own row, and their write-backs pass ahead of it. Maintenance accesses
+with ``phys`` set skip the lookup, the lock and the table, which is used for
+spare rows and the boot March.
 
 4.5 Word lock
 =============
@@ -350,9 +365,10 @@ host beats to its row, because it lies on the 256-cycle repair path. A
 repair of a word found by a host read needs four locked starts (the two
 diagnostic elements, a cancellation copy-back and the migration), and a wait
 of 16 cycles on each would take the budget of section 12 past the bound.
-Beats offered at the take are held as below. No lock is taken while a
-partial write to its row is offered and the table is full, because that
-write would be held with no entry to pass into.
+Beats offered at the take are held as below. No lock is taken while the
+in-flight write table is full. The table then holds at most three entries
+at the take and, by the rule of section 4.4, still at most three when the
+held beats pass, so a held partial write never waits for a write-back.
 
 A host beat is held from the first cycle a lock refuses it, or from the
 cycle in which a lock is taken on its row while it is offered, until it
@@ -393,23 +409,40 @@ pipeline model checks the hold for beats that arrive after the lock is
 taken, and does not model the lock count.
 
 A repair start passes L at most 16 cycles after it is first offered
-(``RepairStartBound_A``). The worst case is a locked sequence of another
-source that opened in the cycle before. Its slots 1 to 11 take cycles 0 to
-10, the held read passes in its close cycle, the held write takes cycle 11,
-and the write-backs of the four table entries take cycles 12 to 15, the
-last of them on the row of the repair start. Every other source is held off
-by the reservation of section 4.2, and host beats by the claim. A chain
-continuation or a repair start of another source that passes first is a
-repair-path sequence ahead, which the budget of section 12 counts as an item
-of its own, so the count starts again at its grant.
+(``RepairStartBound_A``). The table below gives the worst case, a locked
+sequence of another source that opened in the cycle before the offer with
+three entries in the table. Cycle 0 is the first cycle of the offer.
+
++----------------------------------------------------+-----------+
+| Work ahead of the repair start                     | Cycles    |
++====================================================+===========+
+| slots 1 to 10 of the open sequence                 | 0 to 9    |
++----------------------------------------------------+-----------+
+| close at slot 11, with the held read               | 10        |
++----------------------------------------------------+-----------+
+| held partial write, into the fourth entry          | 11        |
++----------------------------------------------------+-----------+
+| write-backs of the three older entries             | 12 to 14  |
++----------------------------------------------------+-----------+
+| write-back of the held write, on the row of the    | 15        |
+| repair start                                       |           |
++----------------------------------------------------+-----------+
+| repair start passes L                              | 16        |
++----------------------------------------------------+-----------+
+
+No other partial write takes an entry while the repair start is offered
+(section 4.4), every other source is held off by the reservation of section
+4.2, and host beats by the claim. A sequence without a lock has no held
+beats and may leave four entries, which write back in cycles 11 to 14. A
+chain continuation or a repair start of another source that passes first is
+a repair-path sequence ahead, which the budget of section 12 counts as an
+item of its own, so the count starts again at its grant.
 
 SymbiYosys proves the hold of a held read for the whole bank pipeline. For
 the arbiter and write table with unconstrained maintenance sources that keep
-the port contract, it proves the hold of both held beats and the chain gap
-of 2. It also finds a repair start that waits 17 cycles and a chain
-continuation that waits 7, beyond the bounds above, when the lock was taken
-with the table full and a held partial write needs a write-back before it
-passes (verification plan, section 11.4).
+the port contract, it proves the hold of both held beats, the chain gap of
+2, the chain wait of 6 and the repair-start wait of 16 (verification plan,
+section 11.4).
 
 4.6 Scrub watch
 ===============
@@ -854,12 +887,10 @@ the engine and from element 0's first access, with the assertion of each.
 +------------------------------------------+-------------------+----------------------+
 
 The chain wait is the number of cycles from element 0's close to element
-1's first access, which the arbitration bounds (section 4.2). Behind a pass
-element the start takes longer, but that element is then the only sequence
-open in the bank, so the pair's first access follows its close as a chain.
-The arbitration still takes a first request of the owner in its close cycle
-as a step of the closing sequence, so hf_bank passes a chained request on
-from the cycle after the close.
+1's first access, 0 when element 1 passes L in the close cycle and 6 at most
+(section 4.3). Behind a pass element the start takes longer, but that
+element is then the only sequence open in the bank, so the pair's first
+access follows its close as a chain.
 
 7.2 Pass scheduler
 ==================
@@ -1709,13 +1740,16 @@ The terms are derived as follows.
   element 0 in the next, parking a pass element that has not started. In the
   arbiter the request then waits at most 16 cycles: the rest of one open
   sequence of any source with the held read in its close cycle (11), the
-  held write (1), and the write-backs of the 4-entry in-flight table. No
-  aged request or other lower class may open a sequence while it waits
-  (section 4.2). Behind a pass element that holds the lock, element 0
+  held write (1), and the write-backs of the three entries left at the take
+  and of the held write (4), as derived in section 4.5. No aged request or
+  other lower class may open a sequence while it waits, and no partial write
+  but the held one takes an entry (sections 4.2 and 4.4). Behind a pass element that holds the lock, element 0
   follows that element's close as a chain within the same figure.
 * T5. Each element closes 11 cycles after its first access. Element 1
-  continues element 0 as a chain and waits at most 6 cycles, when a held
-  partial write to the word passes in the gap and its write-back follows.
+  continues element 0 as a chain, offered in element 0's close cycle, and
+  waits at most 6 cycles, when a held partial write to the word passes in
+  the gap behind three older entries and its write-back follows (section
+  4.3). With no held beat it passes in the close cycle.
 * T6 is 2 cycles in the engine and at most 7 behind other banks' pair
   reports in hf_tmarch's pair register, and the intake takes a pair report in
   the cycle it is offered.
@@ -1731,8 +1765,8 @@ The terms are derived as follows.
   physical row, waits at most 2 cycles for held beats. The link into the
   migration, which locks W, waits at most 6.
 * T10. A failure is found by the test's verdict or by the copy-back, and the
-  chain goes on with the second prepared victim: a link of 6, its copy-back
-  of 9, a link of 2 and the test of 11.
+  chain goes on with the second prepared victim: a link of 6 (section
+  4.3), its copy-back of 9, a link of 2 and the test of 11.
 * A victim left unprepared. Repair commands back to back can cut the
   preparation of a victim (section 6.5), and its home-row test (11 accesses
   and a link of 2) then runs on the path, in front of the copy-back. With
@@ -1749,16 +1783,13 @@ pass lane behind pair reports and earlier pass reports, and that wait is
 bounded but not derived term by term, so this case is checked by the
 repair-latency tests only.
 
-Of the arbiter's terms, the proofs at small sizes cover the hold bounds and
-the chain gap (verification plan, section 11). They also show that the wait
-of 16 cycles of a repair start and of 6 cycles of a chain link are exceeded
-when a lock is taken while the in-flight write table is full. A held partial
-write then needs a write-back before it passes, and a repair start was seen
-to wait 17 and 18 cycles and a chain link 7. The true bounds of these two
-waits are not derived yet, so ``RepairStartBound_A`` and
-``ChainWaitBound_A`` can fail in that case. With 22 cycles for each start
-and 7 for each link the sum of the table is 230, still under the bound. The assertions of the table check every
-simulation. ``repair_worst_case`` builds the case of the table in one bank,
+Of the arbiter's terms, the proofs at small sizes cover the hold bounds,
+the chain gap, the chain wait of 6 and the repair-start wait of 16 for every
+reachable state (verification plan, section 11.4). The figures hold by
+construction because no lock is taken while the in-flight write table is
+full and no partial write but the held one takes an entry while a repair
+start or a chain continuation is offered. The assertions of the table check
+every simulation. ``repair_worst_case`` builds the case of the table in one bank,
 and ``repair_queued_bank``, ``repair_behind_pass`` and
 ``repair_behind_alloc`` build the queued cases below.
 
@@ -1867,4 +1898,11 @@ the section that now holds it.
 | idle word asks for a pair, the | bit asks again only once seen  | errors took every pair |
 | oldest entry first (9.2)       | readable, pairs in request     | from a two-fault word  |
 |                                | order (9.2, 9.3)               |                        |
++--------------------------------+--------------------------------+------------------------+
+| A lock waits on a full table   | no lock on a full table, and   | proofs, repair start   |
+| only for a partial write to    | no partial write but the held  | waiting 17 and 18      |
+| its row, partial writes wait   | one takes an entry while a     | cycles and a chain     |
+| on the table alone (4.4, 4.5)  | repair start or chain          | link 7                 |
+|                                | continuation is offered (4.4,  |                        |
+|                                | 4.5)                           |                        |
 +--------------------------------+--------------------------------+------------------------+

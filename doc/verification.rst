@@ -569,6 +569,30 @@ interface specification.
 |                              | cycles, Y's pair starts after W's spare     |             |
 |                              | write, and Y meets the queued bound         |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``lock_full_table``          | partial writes to four other rows of the    | 7, 8.1      |
+|                              | bank keep the in-flight write table as full |             |
+|                              | as the arbitration allows while a two-fault |             |
+|                              | word W is read uncorrectable, with one read |             |
+|                              | and partial writes to W always offered.     |             |
+|                              | Element 1 of W's pair follows element 0's   |             |
+|                              | close past a held read, a held partial      |             |
+|                              | write and the write-backs within 6 cycles,  |             |
+|                              | and the migration meets a full table and    |             |
+|                              | starts within 37 cycles (T6 to T8) of       |             |
+|                              | element 1's close                           |             |
++------------------------------+---------------------------------------------+-------------+
+
+``lock_full_table`` runs 4 rounds and fails unless some round shows each
+ingredient: a held read and a held partial write passing between the
+elements, a write-back between them, and a full table between element 1's
+close and the migration. Element 0 is seen to meet a full table in no
+round, because write-backs rank above host writes, so the filler writes
+fill the table in only one cycle of every 8 and the pair arrives at a fixed
+distance from the finding read. The test reports these rounds as a metric
+and leaves the case of element 0 to the proofs. The exact waits are checked
+by ``RepairStartBound_A`` and ``ChainWaitBound_A``, and the hold of each
+beat by ``LockWaitRead_A`` and ``LockWaitWrite_A``, because the filler
+writes ahead of a beat hide the cycle it reached its bank.
 
 Every write to the word under test carries data that agrees with its stuck
 cells, so that its host reads are clean and its bank's event queue stays
@@ -1668,13 +1692,19 @@ the machine loaded about three times over.
 | ``bank_race:cover``    | smtbmc, Yices            | every cover reached   | 7 s     |
 |                        |                          | within 20 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
-| ``bank_arb:hold``      | smtbmc, Yices            | complete, k-induction | 13 s    |
+| ``bank_arb:hold``      | smtbmc, Yices            | complete, k-induction | 14 s    |
 |                        |                          | at depth 3            |         |
 +------------------------+--------------------------+-----------------------+---------+
-| ``bank_arb:gap``       | smtbmc, Yices            | complete, k-induction | 14 s    |
+| ``bank_arb:gap``       | smtbmc, Yices            | complete, k-induction | 17 s    |
 |                        |                          | at depth 3            |         |
 +------------------------+--------------------------+-----------------------+---------+
-| ``bank_arb:cover``     | smtbmc, Yices            | every cover reached   | 37 s    |
+| ``bank_arb:repair``    | smtbmc, Yices            | complete, k-induction | 20 s    |
+|                        |                          | at depth 3            |         |
++------------------------+--------------------------+-----------------------+---------+
+| ``bank_arb:chain``     | smtbmc, Yices            | complete, k-induction | 17 s    |
+|                        |                          | at depth 3            |         |
++------------------------+--------------------------+-----------------------+---------+
+| ``bank_arb:cover``     | smtbmc, Yices            | every cover reached   | 46 s    |
 |                        |                          | within 18 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
 
@@ -1918,7 +1948,7 @@ concurrent assertion of ``hf_bank_arb`` that every simulation runs.
 The cover task of ``bank_arb`` reaches every bound exactly: a read held 11
 cycles at step 12, a write held 12 cycles at step 13, a repair start that
 waits 16 cycles at step 18, a chain gap of 2 at step 4 and a chain wait of 6
-at step 8. The write held 12 cycles is the pattern that once held it 13: a
+at step 8, so none of the proved bounds is loose. The write held 12 cycles is the pattern that once held it 13: a
 partial write to another row is accepted, a lock is taken on the row of an
 offered write, the owner steps in every slot up to 10 so that the
 write-back waits, and the owner offers a request in its close cycle. The
@@ -1946,6 +1976,9 @@ RTL.
 | ``LockInSequence`` | a lock is held only inside an open sequence, whose age is  |
 |                    | at least 1                                                 |
 +--------------------+------------------------------------------------------------+
+| ``TableRoom``      | the table is not full while a lock is held or a partial    |
+|                    | write is held                                              |
++--------------------+------------------------------------------------------------+
 | ``ReadWait``       | a held read is still offered and has no entry on its row.  |
 |                    | While a sequence is open it waits on the lock of its own   |
 |                    | row, no more cycles than the sequence is old, and with no  |
@@ -1962,82 +1995,70 @@ RTL.
 
 ``WriteWait`` rests on one fact of the port. While a write is held it is the
 only write beat offered, so no partial write is accepted and the table
-cannot fill. A full table was therefore already full when the write was
-first held, which is never the cycle of the lock's take, and after the
-close only the held read and one write-back pass ahead of the write. For
-the same reason the rule of section 4.5 of the architecture that keeps the
-last entry free for a held partial write is not needed for the bound. With
-that rule removed from a copy of the arbiter the hold task still passes.
+cannot fill. No lock is taken on a full table, and the rule of section 4.4
+of the architecture keeps the last entry free while a lock is held, so the
+table is never full under a lock or a held partial write (``TableRoom``).
+After the close only the held read passes ahead of the write.
 
 The ``search`` task runs ``HeldRead`` and ``HeldWrite`` alone, without the
 invariants, as a bounded search of 22 steps from reset (about 2 minutes),
-and the ``gap_search`` task runs ``ChainGap`` alone for 12 steps. Neither is
-part of ``make formal``. They serve the planted faults of section 11.5.
-
-``RepairWait`` is false. PDR (abc) on ``RepairWait`` with the invariants
-above found a repair start that waits 17 cycles, at step 28 from reset,
-in 77 s. The architecture's derivation (section 4.5) leaves out the
-write-back that a held partial write needs when the lock was taken with
-the table full. The table below gives the trace, counted in cycles of the
-repair start's wait.
-
-+------------+--------------------------------------------------------------+
-| Cycle      | Event                                                        |
-+============+==============================================================+
-| before     | four partial host writes to other rows fill the table        |
-+------------+--------------------------------------------------------------+
-| -1         | a repair-path sequence of ``MntMarch`` takes the lock on row |
-|            | 6 with the table full                                        |
-+------------+--------------------------------------------------------------+
-| 0          | ``MntScrub`` offers a repair start                           |
-+------------+--------------------------------------------------------------+
-| 0 to 9     | ``MntMarch`` steps in slots 1 to 10, the last with ``last``  |
-+------------+--------------------------------------------------------------+
-| 5, 6       | a host read and a partial host write to row 6 are offered    |
-|            | and held                                                     |
-+------------+--------------------------------------------------------------+
-| 10         | the held read passes                                         |
-+------------+--------------------------------------------------------------+
-| 11         | a write-back passes, because the table is full               |
-+------------+--------------------------------------------------------------+
-| 12         | the held write passes and takes the freed entry              |
-+------------+--------------------------------------------------------------+
-| 13 to 16   | four write-backs pass, the last one that of the held write   |
-+------------+--------------------------------------------------------------+
-| 17         | the repair start passes                                      |
-+------------+--------------------------------------------------------------+
-
-``RepairStartBound_A`` (16) therefore fails in a simulation that builds
-this case. With the limit raised to 17 in a copy of the arbiter, PDR found
-a wait of 18 at step 26 in 319 s. There a repair start whose row has an
-entry does not claim the slot, so partial host writes to other rows are
-accepted after the close and refill the table, and their write-backs rank
-above the repair start. The bound of the repair-start wait is therefore
-open, and no proof of ``RepairWait`` is part of ``make formal``.
+the ``gap_search`` task runs ``ChainGap`` alone for 12 steps, and the
+``repair_search`` and ``chain_search`` tasks run ``RepairWait`` alone for 24
+steps and ``ChainWait`` alone for 16. None of them is part of ``make
+formal``. They serve the planted faults of section 11.5.
 
 The gap task proves ``ChainGap`` for every reachable state, by k-induction
-at depth 3 with smtbmc and Yices, in about 14 s. It adds the invariant
+at depth 3 with smtbmc and Yices, in about 17 s. It adds the invariant
 ``ChainState`` to those above: a chain continuation that has waited is
 held by the source of the sequence that ended last, with no sequence
 open, its blocked flag is set only by an entry on its own row, and its gap
 plus the held read and held write still waiting is 2 at most.
 
-``ChainWait`` is false. A cover of a chain continuation that waits 7 cycles,
-run by hand with rows drawn from 5 values, the other three sources idle and
-no write-back dropped to shorten the search, is reached at step 14 from
-reset. ``MntInit`` opens and closes a sequence at step 1, and four partial
-writes fill the table in steps 2 to 5. At step 6 its chain continuation
-takes the lock on row 1 while a host read to the row is offered, and at step
-7 it closes and offers the next chain continuation on row 1, while a partial
-host write to row 1 is offered and refused by the lock. The held read passes
-at step 7, a write-back at step 8 because the table is full, and the held
-write at step 9, which takes an entry on row 1. Three more write-backs and
-that of row 1 take steps 10 to 13, and the chain continuation passes at step
-14. The table of section 4.3 of the architecture leaves out the write-back
-that frees an entry for the held partial write, so ``ChainWaitBound_A`` (6)
-fails in a simulation that builds this case.
+The repair and chain tasks prove ``RepairWait`` and ``ChainWait`` for every
+reachable state, by k-induction at depth 3 with smtbmc and Yices, in about
+20 s each. Both rest on a drain count that the harness works out from the
+state: the held beats pass first, one a cycle, and every entry of the table
+and a held partial write that is still to pass are jobs served one a cycle
+in the order they are released. An entry whose read is k cycles past L is
+released 4 - k cycles from now, a merged entry at once, and a held partial
+write four cycles after its own slot. The invariants below carry the
+induction. The chain task also asserts ``ChainGap`` and ``ChainState``.
+PDR (abc) on the two bounds alone ran for 15 minutes, with rows drawn from
+8 and from 5 values, without an answer, so it is not used for them.
 
-Before the last change to the arbiter, a PDR run of ``HeldWrite`` found a
++------------------+------------------------------------------------------------+
+| Invariant        | Rule                                                       |
++==================+============================================================+
+| ``RepairState``  | a repair start that has waited, while a sequence is open,  |
+|                  | has waited fewer cycles than the sequence is old, and with |
+|                  | no sequence open its wait plus the drain count is 16 at    |
+|                  | most                                                       |
++------------------+------------------------------------------------------------+
+| ``ChainDrain``   | a chain continuation that has waited finds no sequence     |
+|                  | open, and its wait plus the drain count is 6 at most       |
++------------------+------------------------------------------------------------+
+
+``RepairState`` holds because no sequence opens ahead of a waiting repair
+start except a repair-path sequence, whose grant starts the count again,
+and the drain count after a close is 5 when the held read passed in the
+close cycle at slot 11 and 6 when both beats wait after a last step at slot
+10 or earlier. Neither count grows while the request is offered, since no
+partial write but the held one takes an entry then.
+
+Before the present rules, both bounds were false. PDR (abc) found a repair
+start that waits 17 cycles at step 28 from reset. A repair-path sequence took
+the lock with the table full, a held partial write then needed a write-back
+before it passed, and the four write-backs after it delayed the repair start.
+With the limit raised to 17, PDR found a wait of 18, in which partial
+writes to other rows refilled the table after the close while the repair
+start waited on an entry of its own row. A chain continuation was seen to
+wait 7 cycles in the same way. No lock is now taken while the table is
+full, and no partial write but the held one takes an entry while a repair
+start or a chain continuation is offered (architecture, sections 4.4 and
+4.5). The planted faults ``take_when_full`` and ``refill_behind_path`` of
+section 11.5 put each of the two old rules back.
+
+Before an earlier change to the arbiter, a PDR run of ``HeldWrite`` found a
 write held 13 cycles at step 26. With the table full, a chain continuation
 that opened no sequence passed while the held write waited for a write-back,
 and it could pass again, because such an access did not end the right to
@@ -2106,20 +2127,35 @@ were searched at four. The table below lists them.
 | the owner of a lock also claims the slot in its | ``ReadWait``, then              | 16   |
 | close cycle at slot 11                          | ``HeldWrite`` in the search     |      |
 +-------------------------------------------------+---------------------------------+------+
-| a chain continuation passes while a beat is     | ``WriteWait``, then             | 21   |
-| held                                            | ``HeldWrite`` in the search     |      |
+| a chain continuation takes the owner's close    | ``WriteWait``, then             | 21   |
+| cycle while the old lock refuses a host write   | ``HeldWrite`` in the search     |      |
+| (``close_unheld``)                              |                                 |      |
 +-------------------------------------------------+---------------------------------+------+
 | a chain continuation after the close does not   | ``ChainGap``, ``ChainState``,   | 6    |
 | claim the slot                                  | then ``ChainGap`` in the search |      |
 +-------------------------------------------------+---------------------------------+------+
+| a lock is taken on a full table unless a        | ``TableRoom``, then             | 15   |
+| partial write to its row is offered             | ``ChainWait`` in the search     |      |
+| (``take_when_full``)                            |                                 |      |
++-------------------------------------------------+---------------------------------+------+
+| partial writes take entries while a repair      | ``RepairState``, then           | 20   |
+| start or a chain continuation is offered        | ``RepairWait`` in the search    |      |
+| (``refill_behind_path``)                        |                                 |      |
++-------------------------------------------------+---------------------------------+------+
 
-The last three faults are planted in the arbiter by ``make
+A chain continuation that passes while a beat is held was once planted
+too, and failed the hold task at step 21 through a held write that waited
+for a write-back. Since no lock is taken on a full table, a held beat is
+always eligible after the close and ranks above the chain, so that fault
+no longer breaks a bound and the hold task passes on it. The fault
+``close_unheld`` takes its place.
+
+The last five faults are planted in the arbiter by ``make
 formal-planted``, which runs by hand, outside CI. It edits a copy of the
-arbiter and checks that the hold or gap task of ``bank_arb`` no longer
-passes (its induction fails on the properties named) and that a bounded
-search of the bounds alone fails at the step given. The search tasks run
-22 steps for the hold and 12 for the gap. The three take about 2 minutes
-with ``-j3``.
+arbiter and checks that the hold, gap, chain or repair task of ``bank_arb``
+no longer passes (its induction fails on the properties named) and that a
+bounded search of the bound alone fails at the step given. The five take
+about 5 minutes with ``-j3`` on a loaded machine.
 
 -------------
 12 CI targets

@@ -38,7 +38,7 @@ tests.
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline: priority table, one sequence per bank, chain continuations, the slot kept for a waiting chain or repair start, word lock, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
+| Bank pipeline: priority table, one sequence per bank, chain continuations, the slot kept for a waiting chain or repair start with no new partial write ahead of it, word lock taken only on a write table with room, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
 | Remap CAM: RC2F and RC1F allocation, spare test, migration, re-home, tested-ahead entries, per-pass free-spare test, two victims prepared ahead of need, cancellation as one back-to-back chain (copy-back with a home-row check, test of the freed spare, migration), a repair that takes the place of a waiting background test | built, tested |
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release; diagnostic pairs in each bank's engine as one chain with one merged report, ahead of pass elements that have not started | built, tested |
@@ -59,8 +59,9 @@ from the top-level tests on seed 1 unless stated.
 | One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the previous build | `make march-pass` |
 | One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the previous build | `make march-pass` |
 | One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%), on the previous build | `make march-pass` |
-| Two-fault word served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 219 with none prepared (doc/architecture.rst, section 12.1, with the caveat on two arbiter waits in the known issues) | derivation |
+| Two-fault word served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 219 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
 | Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 88 under back-to-back beats to the word, 73 in the built worst case, 87 with a freed spare failing on the chain, 115 during a flood of corrected reads; four words of one bank at once 66, 133, 200 and 267 against their queued bounds of 256, 482, 708 and 934 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_queued_bank`) |
+| Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 37 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 10 | `make test` (`lock_full_table`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +53 ps estimated after buffering and clock tree, -248 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 329,232 cells, 56 macros | `make synth` |
@@ -68,7 +69,7 @@ from the top-level tests on seed 1 unless stated.
 | Routed unit netlists against RTL, previous build | equal | 6 of 6 equal | `make equiv` |
 | Synthesized netlist, previous build | one top-level test, known control outputs after reset from X | both pass | `make gate` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.1%, branches 97.2%; 114 of 120 properties hit, 2 excluded and 4 known misses; 105 of 105 points | `make coverage` |
-| Formal proofs at small sizes | every proof and cover task passes | 10 of 10 | `make formal` |
+| Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 1 proven equivalent, 2 waived, none surviving | `make mutants` |
 
 The whole-pass figures come from the build before the repair-path
@@ -154,15 +155,15 @@ tools/README.rst.
 
 ## Known issues
 
-- The formal proofs show that a repair start can wait 17 and 18 cycles and
-  a chain link 7, past the 16 and 6 of `RepairStartBound_A` and
-  `ChainWaitBound_A`, when a lock is taken while the in-flight write table
-  is full (doc/verification.rst, section 11). The true bounds of these two
-  waits are not derived, so those assertions can fail in that case. With
-  22 cycles for each start and 7 for each link, the repair budget of
-  doc/architecture.rst, section 12.1, is 230 cycles, under the 256 of the
-  requirement. The held read, the held write and the chain gap are proven
-  for every reachable state at small sizes.
+- `lock_full_table` does not catch the pair's element 0 meeting a full
+  in-flight write table at its lock, because write-backs rank above host
+  writes and the table is full in only one cycle of every 8 under its
+  filler writes. That case is covered by the proofs of the repair-start
+  and chain waits only.
+- Mutant rows m67 and m70 of the bank arbiter can no longer be placed by
+  the mutant runner, which reports their lines as gone. Their text now
+  appears on two lines of the arbiter and neither is at the recorded line
+  number, and the table is append-only, so they stay in it unrun.
 - A word found by a March element with two failing bits waits for its
   report in the March's pass lane behind pair reports and earlier pass
   reports. That wait is bounded but not derived term by term, so this case
