@@ -2017,13 +2017,13 @@ plus the held read and held write still waiting is 2 at most.
 The repair and chain tasks prove ``RepairWait`` and ``ChainWait`` for every
 reachable state, by k-induction at depth 3 with smtbmc and Yices, in about
 20 s each. Both rest on a drain count that the harness works out from the
-state: the held beats pass first, one a cycle, and every entry of the table
+state. The held beats pass first, one a cycle, and every entry of the table
 and a held partial write that is still to pass are jobs served one a cycle
 in the order they are released. An entry whose read is k cycles past L is
 released 4 - k cycles from now, a merged entry at once, and a held partial
 write four cycles after its own slot. The invariants below carry the
-induction. The chain task also asserts ``ChainGap`` and ``ChainState``.
-PDR (abc) on the two bounds alone ran for 15 minutes, with rows drawn from
+induction. The chain task also asserts ``ChainGap`` and ``ChainState``. PDR
+(abc) on the two bounds alone ran for 13 to 15 minutes, with rows drawn from
 8 and from 5 values, without an answer, so it is not used for them.
 
 +------------------+------------------------------------------------------------+
