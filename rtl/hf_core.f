@@ -18,6 +18,7 @@ rtl/axi/hf_axi_wr.sv
 rtl/axi/hf_axi_port.sv
 rtl/remap/hf_remap_cam.sv
 rtl/remap/hf_remap_seq.sv
+rtl/remap/hf_remap_ctl.sv
 rtl/remap/hf_remap.sv
 rtl/tmarch/hf_march_elem.sv
 rtl/bank/hf_bank_arb.sv

@@ -14,7 +14,7 @@ module hf_remap_sva
     input logic rst_ni,
     input logic hold_i,
 
-    // Control, with its states numbered as in hf_remap
+    // Control, with its states numbered as in hf_remap_ctl
     input logic      [3:0] state_i,
     input logic            cmd_valid_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -323,18 +323,18 @@ bind hf_remap hf_remap_sva #(
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .hold_i         (hold_i),
-    .state_i        (state_q),
-    .cmd_valid_i    (cmd_valid_q),
-    .cmd_i          (cmd_q),
-    .index_i        (index_q),
-    .bg_home_i      (bg_home_q),
-    .next_valid_i   (next_valid_q),
-    .next_index_i   (next_index_q),
-    .go_state_i     (go_q.state),
-    .go_index_i     (go_q.index),
-    .go_kind_i      (go_q.kind),
-    .old_valid_i    (old_valid_q),
-    .old_index_i    (old_index_q),
+    .state_i        (u_ctl.state_q),
+    .cmd_valid_i    (u_ctl.cmd_valid_q),
+    .cmd_i          (u_ctl.cmd_q),
+    .index_i        (u_ctl.index_q),
+    .bg_home_i      (u_ctl.bg_home_q),
+    .next_valid_i   (u_ctl.next_valid_q),
+    .next_index_i   (u_ctl.next_index_q),
+    .go_state_i     (u_ctl.go_q.state),
+    .go_index_i     (u_ctl.go_q.index),
+    .go_kind_i      (u_ctl.go_q.kind),
+    .old_valid_i    (u_ctl.old_valid_q),
+    .old_index_i    (u_ctl.old_index_q),
     .entry_i        (u_cam.entry_q),
     .rc2f_i         (u_cam.rc2f_q),
     .rc1f_i         (u_cam.rc1f_q),
@@ -350,5 +350,5 @@ bind hf_remap hf_remap_sva #(
     .search_index_i (u_cam.search_index_q),
     .seq_taken_i    (seq_taken),
     .seq_kind_i     (seq_kind),
-    .seq_index_i    (index_d)
+    .seq_index_i    (u_ctl.index_d)
 );

@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_remap_fv -G NumEntries=8 hf_pkg.sv hf_remap_pkg.sv hf_remap_cam.sv hf_remap_seq.sv hf_remap.sv hf_remap_cam_sva.sv hf_remap_sva.sv hf_remap_fv.sv
+read_slang -D HF_FORMAL -D HF_NO_SVA -I . --top hf_remap_fv -G NumEntries=8 hf_pkg.sv hf_remap_pkg.sv hf_remap_cam.sv hf_remap_seq.sv hf_remap_ctl.sv hf_remap.sv hf_remap_cam_sva.sv hf_remap_sva.sv hf_remap_fv.sv
 prep -top hf_remap_fv
 
 [files]
@@ -26,6 +26,7 @@ rtl/pkg/hf_pkg.sv
 rtl/remap/hf_remap_pkg.sv
 rtl/remap/hf_remap_cam.sv
 rtl/remap/hf_remap_seq.sv
+rtl/remap/hf_remap_ctl.sv
 rtl/remap/hf_remap.sv
 dv/formal/hf_remap_cam_sva.sv
 dv/formal/hf_remap_sva.sv

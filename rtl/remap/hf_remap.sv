@@ -62,36 +62,6 @@ module hf_remap
     output logic busy_o
 );
 
-  // Cycles between two spare tests of a pass. Each test takes eight slots
-  // ahead of the host, so the spacing keeps it under 1% of the bank, and the
-  // 64 tests still fit in the shortest pass (about a million cycles).
-  localparam int unsigned PassGap = 1024;
-  localparam int unsigned GapW = $clog2(PassGap + 1);
-
-  typedef enum logic [3:0] {
-    CtlIdle       = 4'd0,
-    CtlBgTest     = 4'd1,  // test ahead of need or retest, off the repair path
-    CtlDecide     = 4'd2,  // allocation decision on a settled table
-    CtlTargetTest = 4'd3,  // untested allocation target, on the path
-    CtlHomeTest   = 4'd4,  // home row of a victim not prepared, on the path
-    CtlCopy       = 4'd5,
-    CtlFreedTest  = 4'd6,
-    CtlMove       = 4'd7,
-    CtlGo         = 4'd8,  // next sequence of the chain waits for the port
-    CtlReport     = 4'd9
-  } ctl_state_e;
-
-  // Next sequence of a chain, chosen on the outcome of the one before
-  typedef struct packed {
-    logic       go;
-    seq_kind_e  kind;
-    logic       long_test;
-    row_t       row;
-    phys_row_t  target;
-    spare_t     index;
-    ctl_state_e state;
-  } plan_t;
-
   // ==========================================================================
   // Table
   // ==========================================================================
@@ -126,13 +96,7 @@ module hf_remap
   logic     [NumEntries-1:0] home_ok_vec;
   logic     [NumEntries-1:0] home_due_vec;
 
-  rep_req_t                  cmd_q;
-  logic                      cmd_valid_q;
   row_t                      search_row;
-
-  // The command row is searched from the port in the cycle it is taken, so
-  // the decision can follow in the next cycle
-  assign search_row = cmd_valid_q ? cmd_q.row : rep_i.row;
 
   hf_remap_cam #(
       .NumLookup (NumLookup),
@@ -232,430 +196,69 @@ module hf_remap
   );
 
   // ==========================================================================
-  // Control state
-  // ==========================================================================
-
-  ctl_state_e state_d, state_q;
-  logic cmd_valid_d;
-  rep_req_t cmd_d;
-  logic no_cancel_d, no_cancel_q;
-  spare_t index_d, index_q;
-  row_t victim_row_d, victim_row_q;
-  logic next_valid_d, next_valid_q;
-  spare_t next_index_d, next_index_q;
-  row_t next_row_d, next_row_q;
-  logic old_valid_d, old_valid_q;
-  spare_t old_index_d, old_index_q;
-  logic old_cancellable_d, old_cancellable_q;
-  logic bg_home_d, bg_home_q;
-  plan_t go_d, go_q;
-  rep_done_t done_d, done_q;
-  logic [GapW-1:0] gap_d, gap_q;
-
-  logic   accept;
-  logic   bg_cut;
-  logic   bg_unstarted;
-  logic   bg_leave;
-  logic   bg_ok;
-  logic   can_decide;
-  logic   gap_done;
-  logic   home_multi_cmd;
-  spare_t rc2f_index;
-  spare_t rc1f_index;
-  spare_t target_index;
-  logic   target_tested;
-  logic   next_usable;
-  logic   next_prepared;
-  plan_t  plan;
-  logic   failure;
-
-  assign accept = rep_valid_i && rep_ready_o;
-  assign bg_cut = bg_home_q || ((index_q != rc2f_index) && (index_q != rc1f_index));
-
-  // A command leaves a background test whose first request still waits, and
-  // the chain's first request replaces it on the port. The test starts again
-  // once the repair is done, because its entry still asks for it.
-  assign bg_unstarted = mnt_valid_o && mnt_req_o.first && !mnt_req_o.repair && !mnt_ready_i;
-  assign bg_leave = (state_q == CtlBgTest) && accept && (bg_cut || bg_unstarted);
-
-  // Work off the repair path starts on an idle port and a settled table
-  // whose selectors are up to date
-  assign bg_ok = seq_idle && !hold_i && !stale && settled && !accept;
-  assign can_decide = !hold_i && !stale && (no_free || settled);
-  assign gap_done = (gap_q == GapW'(PassGap));
-  assign home_multi_cmd = cmd_valid_q && home_multi_valid && (home_multi_row == cmd_q.row);
-
-  assign rc2f_index = rc2f[SpareW-1:0];
-  assign rc1f_index = rc1f[SpareW-1:0];
-  assign target_index = cmd_q.multi ? rc2f_index : rc1f_index;
-  assign target_tested = cmd_q.multi ? rc2f_tested : rc1f_tested;
-
-  // The second victim held for the chain, while it is still cancellable
-  assign next_usable = next_valid_q && cancellable_vec[next_index_q];
-  assign next_prepared = next_usable && home_ok_vec[next_index_q];
-
-  assign rep_ready_o = rst_ni && !cmd_valid_q;
-
-  // Victim for the chain after an on-path failure: the second victim,
-  // copied back at once when prepared and tested first otherwise
-  function automatic plan_t victim_plan(logic usable, logic prepared, spare_t index, row_t row);
-    plan_t next;
-    next = '{
-        go: usable,
-        kind: prepared ? SeqCopy : SeqTest,
-        long_test: 1'b1,
-        row: row,
-        target: {1'b0, row},
-        index: index,
-        state: prepared ? CtlCopy : CtlHomeTest
-    };
-    if (!usable) begin
-      next.state = CtlDecide;
-    end
-    return next;
-  endfunction
-
-  // ==========================================================================
   // Control
   // ==========================================================================
 
-  always_comb begin
-    state_d = state_q;
-    cmd_valid_d = cmd_valid_q;
-    cmd_d = cmd_q;
-    no_cancel_d = no_cancel_q || home_multi_cmd;
-    index_d = index_q;
-    victim_row_d = victim_row_q;
-    next_valid_d = next_valid_q;
-    next_index_d = next_index_q;
-    next_row_d = next_row_q;
-    old_valid_d = old_valid_q;
-    old_index_d = old_index_q;
-    old_cancellable_d = old_cancellable_q;
-    bg_home_d = bg_home_q;
-    go_d = go_q;
-    done_d = done_q;
-    gap_d = gap_done ? gap_q : gap_q + 1'b1;
-    cam_cmd = '0;
-    cam_fire = 1'b0;
-    plan = '0;
-    failure = 1'b0;
-    seq_start = 1'b0;
-    seq_kind = SeqTest;
-    seq_repair = 1'b1;
-    seq_long = 1'b0;
-    seq_cut = 1'b0;
-    seq_row = cmd_q.row;
-    seq_target = '0;
-
-    // A test off the repair path ends at its next access once a command waits
-    seq_cut = (state_q == CtlDecide) || (state_q == CtlGo) || bg_leave;
-
-    // Command intake
-    if (accept) begin
-      cmd_valid_d = 1'b1;
-      cmd_d       = rep_i;
-      no_cancel_d = 1'b0;
-    end
-
-    unique case (state_q)
-
-      // Keep the entry at each pointer tested and the two victims prepared,
-      // move victims that cannot go home to the multi region, then retest
-      // the spares of the pass
-      CtlIdle: begin
-        if (accept) begin
-          state_d = CtlDecide;
-        end else if (bg_ok && no_free && skip_found) begin
-          cam_cmd.op    = CamSkip;
-          cam_cmd.index = skip_index;
-          cam_fire      = 1'b1;
-        end else if (bg_ok) begin
-          bg_home_d = 1'b0;
-          if (!full && !rc2f_tested) begin
-            index_d   = rc2f_index;
-            seq_start = 1'b1;
-          end else if (!full && !rc1f_tested) begin
-            index_d   = rc1f_index;
-            seq_start = 1'b1;
-          end else if (victim_found &&
-                       (!home_ok_vec[victim_index] || home_due_vec[victim_index])) begin
-            index_d      = victim_index;
-            victim_row_d = victim_row;
-            bg_home_d    = 1'b1;
-            seq_start    = 1'b1;
-          end else if (victim2_found &&
-                       (!home_ok_vec[victim2_index] || home_due_vec[victim2_index])) begin
-            index_d      = victim2_index;
-            victim_row_d = victim2_row;
-            bg_home_d    = 1'b1;
-            seq_start    = 1'b1;
-          end else if (due_found && gap_done) begin
-            index_d   = due_index;
-            seq_start = 1'b1;
-          end
-          seq_repair = 1'b0;
-          seq_target = bg_home_d ? {1'b0, victim_row_d} : (phys_row_t'(HomeRows) |
-                                                           phys_row_t'(index_d));
-          if (seq_start) begin
-            state_d = CtlBgTest;
-          end
-        end
-      end
-
-      // A command cuts a victim test or a retest short at its next access and
-      // drops its result. The test of a pointer entry runs on for the command
-      // once its first access has passed.
-      CtlBgTest: begin
-        if (bg_leave) begin
-          state_d = CtlDecide;
-        end else if (seq_verdict) begin
-          cam_cmd.index = index_q;
-          cam_fire      = 1'b1;
-          if (bg_home_q) begin
-            cam_cmd.op = seq_fail_multi ? CamHomeFail : CamHomePass;
-          end else begin
-            cam_cmd.op = seq_fail_any ? CamTestFail : CamTestPass;
-            gap_d      = '0;
-          end
-          state_d = (cmd_valid_q || accept) ? CtlDecide : CtlIdle;
-        end
-      end
-
-      // Allocation decision on a settled table
-      CtlDecide: begin
-        if (can_decide) begin
-          old_valid_d       = cmd_q.rehome && search_hit;
-          old_index_d       = search_index;
-          old_cancellable_d = search_cancellable;
-          next_valid_d      = victim2_found && !(old_valid_d && (victim2_index == search_index));
-          next_index_d      = victim2_index;
-          next_row_d        = victim2_row;
-          if (search_hit && !cmd_q.rehome) begin
-            done_d  = '{row: cmd_q.row, outcome: RepIgnored, index: search_index};
-            state_d = CtlReport;
-          end else if (!no_free) begin
-            plan = '{
-                go: 1'b1,
-                kind: target_tested ? SeqMove : SeqTest,
-                long_test: 1'b1,
-                row: cmd_q.row,
-                target: phys_row_t'(HomeRows) | phys_row_t'(target_index),
-                index: target_index,
-                state: target_tested ? CtlMove : CtlTargetTest
-            };
-          end else if (!cmd_q.multi || !victim_found) begin
-            done_d  = '{row: cmd_q.row, outcome: RepUnrepaired, index: '0};
-            state_d = CtlReport;
-          end else if (old_valid_d && (victim_index == search_index)) begin
-            // A re-home out of the lowest cancellable entry moves that entry
-            // to the multi region first, so the regions stay apart
-            cam_cmd.op    = CamSkip;
-            cam_cmd.index = victim_index;
-            cam_fire      = 1'b1;
-          end else begin
-            plan = victim_plan(1'b1, home_ok_vec[victim_index], victim_index, victim_row);
-          end
-        end
-      end
-
-      // Verdict of an on-path test, then the migration
-      CtlTargetTest: begin
-        if (seq_verdict) begin
-          cam_cmd.index = index_q;
-          cam_fire      = 1'b1;
-          if (seq_fail_any) begin
-            // A new decision leaves the chain bound, so no failure counts
-            cam_cmd.op = CamTestFail;
-            state_d    = CtlDecide;
-          end else begin
-            cam_cmd.op = CamTestPass;
-            plan = '{
-                go: 1'b1,
-                kind: SeqMove,
-                long_test: 1'b0,
-                row: cmd_q.row,
-                target: phys_row_t'(HomeRows) | phys_row_t'(index_q),
-                index: index_q,
-                state: CtlMove
-            };
-          end
-        end
-      end
-
-      // Home row of a victim that was not prepared: two failing bits move it
-      // to the multi region
-      CtlHomeTest: begin
-        if (seq_verdict) begin
-          cam_cmd.index = index_q;
-          cam_fire      = 1'b1;
-          if (seq_fail_multi) begin
-            // Outside the chain bound already, so no failure counts
-            cam_cmd.op   = CamSkip;
-            plan         = victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
-            next_valid_d = 1'b0;
-          end else begin
-            cam_cmd.op = CamHomePass;
-            plan = victim_plan(1'b1, 1'b1, index_q, victim_row_q);
-          end
-        end
-      end
-
-      // The entry is freed in the cycle the home write passes L, or kept as a
-      // multi-fault entry when the copy-back ends without it or the entry is
-      // no longer cancellable
-      CtlCopy: begin
-        cam_cmd.index = index_q;
-        cam_cmd.op    = (seq_aborted || !cancellable_vec[index_q]) ? CamSkip : CamFree;
-        cam_fire      = seq_commit || seq_aborted;
-        if (cam_fire && (cam_cmd.op == CamFree)) begin
-          plan = '{
-              go: 1'b1,
-              kind: SeqTest,
-              long_test: 1'b1,
-              row: cmd_q.row,
-              target: phys_row_t'(HomeRows) | phys_row_t'(index_q),
-              index: index_q,
-              state: CtlFreedTest
-          };
-        end else if (cam_fire) begin
-          failure      = 1'b1;
-          plan         = victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
-          next_valid_d = 1'b0;
-        end
-      end
-
-      // Verdict of the freed spare: migrate into it, or retire it and go on
-      // with the second victim
-      CtlFreedTest: begin
-        if (seq_verdict) begin
-          cam_cmd.index = index_q;
-          cam_fire      = 1'b1;
-          if (seq_fail_any) begin
-            cam_cmd.op   = CamTestFail;
-            failure      = 1'b1;
-            plan         = victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
-            next_valid_d = 1'b0;
-          end else begin
-            cam_cmd.op = CamTestPass;
-            plan = '{
-                go: 1'b1,
-                kind: SeqMove,
-                long_test: 1'b0,
-                row: cmd_q.row,
-                target: phys_row_t'(HomeRows) | phys_row_t'(index_q),
-                index: index_q,
-                state: CtlMove
-            };
-          end
-        end
-      end
-
-      // The entry turns valid in the cycle the spare write passes L
-      CtlMove: begin
-        cam_cmd = '{
-            op: CamValid,
-            index: index_q,
-            row: cmd_q.row,
-            multi: cmd_q.multi,
-            cancellable:
-            !
-            cmd_q.multi
-            && !
-            no_cancel_q
-            && !
-            home_multi_cmd
-            && !(
-            old_valid_q && !old_cancellable_q
-            ),
-            old_valid: old_valid_q,
-            old_index: old_index_q
-        };
-        cam_fire = seq_commit;
-        if (seq_commit) begin
-          done_d  = '{row: cmd_q.row, outcome: RepRepaired, index: index_q};
-          state_d = CtlReport;
-        end else if (seq_aborted) begin
-          done_d  = '{row: cmd_q.row, outcome: RepAborted, index: index_q};
-          state_d = CtlReport;
-        end
-      end
-
-      CtlGo: begin
-        plan = go_q;
-      end
-
-      CtlReport: begin
-        if (rep_done_ready_i) begin
-          cmd_valid_d = 1'b0;
-          state_d     = CtlIdle;
-        end
-      end
-
-      default: state_d = CtlIdle;
-    endcase
-
-    // Start the planned sequence, back to back when the port allows, and
-    // hold the plan while it waits
-    if (plan.go) begin
-      seq_start  = !hold_i;
-      seq_kind   = plan.kind;
-      seq_long   = plan.long_test;
-      seq_row    = plan.row;
-      seq_target = plan.target;
-      seq_repair = 1'b1;
-      go_d       = plan;
-      state_d    = seq_taken ? plan.state : CtlGo;
-      index_d    = plan.index;
-      if (plan.kind == SeqCopy || plan.state == CtlHomeTest) begin
-        victim_row_d = plan.row;
-      end
-    end else if (plan.state != CtlIdle) begin
-      state_d = plan.state;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q           <= CtlIdle;
-      cmd_valid_q       <= 1'b0;
-      cmd_q             <= '0;
-      no_cancel_q       <= 1'b0;
-      index_q           <= '0;
-      victim_row_q      <= '0;
-      next_valid_q      <= 1'b0;
-      next_index_q      <= '0;
-      next_row_q        <= '0;
-      old_valid_q       <= 1'b0;
-      old_index_q       <= '0;
-      old_cancellable_q <= 1'b0;
-      bg_home_q         <= 1'b0;
-      go_q              <= '0;
-      done_q            <= '0;
-      gap_q             <= '0;
-    end else begin
-      state_q           <= state_d;
-      cmd_valid_q       <= cmd_valid_d;
-      cmd_q             <= cmd_d;
-      no_cancel_q       <= no_cancel_d;
-      index_q           <= index_d;
-      victim_row_q      <= victim_row_d;
-      next_valid_q      <= next_valid_d;
-      next_index_q      <= next_index_d;
-      next_row_q        <= next_row_d;
-      old_valid_q       <= old_valid_d;
-      old_index_q       <= old_index_d;
-      old_cancellable_q <= old_cancellable_d;
-      bg_home_q         <= bg_home_d;
-      go_q              <= go_d;
-      done_q            <= done_d;
-      gap_q             <= gap_d;
-    end
-  end
-
-  assign rep_done_valid_o = (state_q == CtlReport);
-  assign rep_done_o       = done_q;
-  assign busy_o           = (state_q != CtlIdle) || !seq_idle;
+  hf_remap_ctl #(
+      .NumEntries(NumEntries)
+  ) u_ctl (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .rep_valid_i         (rep_valid_i),
+      .rep_i               (rep_i),
+      .rep_ready_o         (rep_ready_o),
+      .rep_done_valid_o    (rep_done_valid_o),
+      .rep_done_o          (rep_done_o),
+      .rep_done_ready_i    (rep_done_ready_i),
+      .hold_i              (hold_i),
+      .busy_o              (busy_o),
+      .search_row_o        (search_row),
+      .search_hit_i        (search_hit),
+      .search_index_i      (search_index),
+      .search_cancellable_i(search_cancellable),
+      .rc2f_index_i        (rc2f[SpareW-1:0]),
+      .rc1f_index_i        (rc1f[SpareW-1:0]),
+      .full_i              (full),
+      .no_free_i           (no_free),
+      .settled_i           (settled),
+      .rc2f_tested_i       (rc2f_tested),
+      .rc1f_tested_i       (rc1f_tested),
+      .stale_i             (stale),
+      .victim_found_i      (victim_found),
+      .victim_index_i      (victim_index),
+      .victim_row_i        (victim_row),
+      .victim2_found_i     (victim2_found),
+      .victim2_index_i     (victim2_index),
+      .victim2_row_i       (victim2_row),
+      .skip_found_i        (skip_found),
+      .skip_index_i        (skip_index),
+      .due_found_i         (due_found),
+      .due_index_i         (due_index),
+      .cancellable_i       (cancellable_vec),
+      .home_ok_i           (home_ok_vec),
+      .home_due_i          (home_due_vec),
+      .home_multi_valid_i  (home_multi_valid),
+      .home_multi_row_i    (home_multi_row),
+      .cam_cmd_o           (cam_cmd),
+      .cam_fire_o          (cam_fire),
+      .seq_start_o         (seq_start),
+      .seq_kind_o          (seq_kind),
+      .seq_repair_o        (seq_repair),
+      .seq_long_o          (seq_long),
+      .seq_cut_o           (seq_cut),
+      .seq_row_o           (seq_row),
+      .seq_target_o        (seq_target),
+      .seq_taken_i         (seq_taken),
+      .seq_idle_i          (seq_idle),
+      .seq_verdict_i       (seq_verdict),
+      .seq_fail_any_i      (seq_fail_any),
+      .seq_fail_multi_i    (seq_fail_multi),
+      .seq_commit_i        (seq_commit),
+      .seq_aborted_i       (seq_aborted),
+      .mnt_valid_i         (mnt_valid_o),
+      .mnt_req_i           (mnt_req_o),
+      .mnt_ready_i         (mnt_ready_i)
+  );
 
   // ==========================================================================
   // Assertions
@@ -664,135 +267,9 @@ module hf_remap
   `HF_ASSERT(RepHold_A, rep_valid_i && !rep_ready_o |=> rep_valid_i && $stable(rep_i))
   `HF_ASSERT(DoneHold_A, rep_done_valid_o && !rep_done_ready_i |=> rep_done_valid_o && $stable
                          (rep_done_o))
-  `HF_ASSERT(DoneHasCommand_A, rep_done_valid_o |-> cmd_valid_q)
-  `HF_ASSERT(OneRepair_A, cmd_valid_q |-> !rep_ready_o)
-  `HF_ASSERT(CommitInMove_A, seq_commit |-> state_q == CtlMove || state_q == CtlCopy)
-  `HF_ASSERT(CommitOnWrite_A, seq_commit |-> mnt_valid_o && mnt_ready_i && mnt_req_o.write)
   `HF_ASSERT(HoldStopsStart_A, hold_i |-> !seq_taken)
   `HF_ASSERT(NotReadyInReset_A, !rst_ni |-> !rep_ready_o)
-  `HF_ASSERT(BackgroundNotRepair_A, seq_taken && (state_q == CtlIdle) |-> !seq_repair && !seq_long)
-  `HF_ASSERT(RepairStartsOnCommand_A, seq_taken && seq_repair |-> cmd_valid_q)
   `HF_ASSERT_KNOWN(RepReadyKnown_A, {rep_ready_o, rep_done_valid_o})
   `HF_ASSERT_KNOWN(DoneKnown_A, rep_done_valid_o ? rep_done_o : '0)
-
-  // Command accepted to the first request of its chain offered, or to its
-  // report. Cycles in which the decision waits for the table to settle, or
-  // for the verdict of a pointer test that had started, are counted apart.
-  // The first follows a change of the table in the cycle of acceptance or
-  // pointer steps past retired entries, and the second needs a free entry,
-  // so neither occurs with the CAM full. A chain that follows a background
-  // test cut at its next access carries the chain flag and may come one
-  // cycle later.
-  localparam int unsigned OfferW = 8;
-
-  logic              offer_open_q;
-  logic [OfferW-1:0] offer_age_q;
-  logic [OfferW-1:0] offer_held_q;
-  logic              offer_done;
-  logic              offer_held;
-  logic [OfferW-1:0] offer_limit;
-
-  assign offer_done = (mnt_valid_o && mnt_req_o.first && mnt_req_o.repair) ||
-                      (state_q == CtlReport);
-  assign offer_held = ((state_q == CtlDecide) && (!can_decide || cam_fire)) ||
-                      ((state_q == CtlBgTest) && !bg_leave);
-  assign offer_limit = (mnt_valid_o && mnt_req_o.chain) ? OfferW'(OfferCutBound) :
-                                                          OfferW'(OfferBound);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_open_q <= 1'b0;
-      offer_age_q  <= '0;
-      offer_held_q <= '0;
-    end else if (accept) begin
-      offer_open_q <= 1'b1;
-      offer_age_q  <= OfferW'(1);
-      offer_held_q <= OfferW'(offer_held);
-    end else if (offer_open_q && offer_done) begin
-      offer_open_q <= 1'b0;
-    end else if (offer_open_q) begin
-      offer_age_q  <= (offer_age_q != '1) ? offer_age_q + 1'b1 : offer_age_q;
-      offer_held_q <= offer_held_q + OfferW'(offer_held);
-    end
-  end
-
-  `HF_ASSERT(RemapOfferBound_A,
-             offer_open_q && offer_done |-> offer_age_q - offer_held_q <= offer_limit)
-
-  // Chain length: from the grant of the first access of the chain to the
-  // spare write of its migration, with every victim prepared, at most
-  // ChainBase plus ChainFailure for each on-path failure. A victim tested on
-  // the path, or a decision taken again inside the chain, leaves the bound.
-  // Each link counts the arbiter's gap up to ChainGap cycles, the bound that
-  // the arbiter keeps for a request with the chain flag. Cycles past it
-  // belong to the arbiter's own check of that gap.
-  localparam int unsigned ChainW = 9;
-  localparam int unsigned FailW = 4;
-
-  logic              chain_open_q;
-  logic [ChainW-1:0] chain_age_q;
-  logic [ChainW-1:0] chain_excess_q;
-  logic [ChainW-1:0] link_wait_q;
-  logic [ FailW-1:0] chain_fail_q;
-  logic              chain_off_q;
-  logic              chain_start;
-  logic              chain_end;
-  logic              chain_off;
-  logic              link_waits;
-
-  assign chain_start = mnt_valid_o && mnt_ready_i && mnt_req_o.first && mnt_req_o.repair &&
-                       !chain_open_q;
-  assign chain_end = (state_q == CtlMove) && (seq_commit || seq_aborted);
-  assign chain_off = (state_q == CtlHomeTest) || (chain_open_q && (state_q == CtlDecide));
-  assign link_waits = mnt_valid_o && mnt_req_o.chain && !mnt_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chain_open_q   <= 1'b0;
-      chain_age_q    <= '0;
-      chain_excess_q <= '0;
-      link_wait_q    <= '0;
-      chain_fail_q   <= '0;
-      chain_off_q    <= 1'b0;
-    end else if (chain_start) begin
-      chain_open_q   <= 1'b1;
-      chain_age_q    <= ChainW'(1);
-      chain_excess_q <= '0;
-      link_wait_q    <= '0;
-      chain_fail_q   <= '0;
-      chain_off_q    <= chain_off;
-    end else if (chain_open_q && (chain_end || (state_q == CtlReport))) begin
-      chain_open_q <= 1'b0;
-    end else if (chain_open_q) begin
-      chain_age_q    <= (chain_age_q != '1) ? chain_age_q + 1'b1 : chain_age_q;
-      link_wait_q    <= link_waits ? link_wait_q + 1'b1 : '0;
-      chain_excess_q <= chain_excess_q + ChainW'(link_waits && (link_wait_q >= ChainW'(ChainGap)));
-      chain_fail_q <= (chain_fail_q != '1) ? chain_fail_q + FailW'(failure) : chain_fail_q;
-      chain_off_q  <= chain_off_q || chain_off;
-    end
-  end
-
-  logic [ChainW+FailW:0] chain_bound;
-
-  assign chain_bound = (ChainW + FailW + 1)'(ChainBase) +
-                       (ChainW + FailW + 1)'(chain_fail_q) * (ChainW + FailW + 1)'(ChainFailure);
-
-  `HF_ASSERT(
-      ChainLength_A,
-      chain_open_q && chain_end && seq_commit && !chain_off_q |-> (ChainW + FailW + 1)'(chain_age_q - chain_excess_q) <= chain_bound)
-
-  `HF_COVER(Cancel_C, state_q == CtlCopy && seq_commit)
-  `HF_COVER(VictimSkipped_C, cam_fire && cam_cmd.op == CamSkip)
-  `HF_COVER(SkipOffPath_C, state_q == CtlIdle && cam_fire && cam_cmd.op == CamSkip)
-  `HF_COVER(HomeFailOffPath_C, cam_fire && cam_cmd.op == CamHomeFail)
-  `HF_COVER(FreedSpareFailed_C, state_q == CtlFreedTest && cam_fire && cam_cmd.op == CamTestFail)
-  `HF_COVER(SecondVictim_C, failure && plan.go && plan.kind == SeqCopy)
-  `HF_COVER(ChainWaits_C, state_q == CtlGo)
-  `HF_COVER(Unrepaired_C, rep_done_valid_o && rep_done_o.outcome == RepUnrepaired)
-  `HF_COVER(Ignored_C, rep_done_valid_o && rep_done_o.outcome == RepIgnored)
-  `HF_COVER(MoveAborted_C, rep_done_valid_o && rep_done_o.outcome == RepAborted)
-  `HF_COVER(Rehome_C, cam_fire && cam_cmd.op == CamValid && cam_cmd.old_valid)
-  `HF_COVER(BackgroundCut_C, seq_cut && state_q == CtlBgTest)
-  `HF_COVER(PassTest_C, state_q == CtlIdle && seq_taken && (full || (rc2f_tested && rc1f_tested)))
 
 endmodule : hf_remap
