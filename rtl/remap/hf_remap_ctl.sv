@@ -391,7 +391,7 @@ module hf_remap_ctl
           cam_cmd_o.index = index_q;
           cam_fire_o      = 1'b1;
           if (seq_fail_multi_i) begin
-            // Outside the chain bound already, so no failure counts
+            // Counted in the chain bound as a home test, not as a failure
             cam_cmd_o.op = CamSkip;
             plan         = victim_plan(next_usable, next_prepared, next_index_q, next_row_q);
             next_valid_d = 1'b0;
@@ -600,12 +600,12 @@ module hf_remap_ctl
              offer_open_q && offer_done |-> offer_age_q - offer_held_q <= offer_limit)
 
   // Chain length: from the grant of the first access of the chain to the
-  // spare write of its migration, with every victim prepared, at most
-  // ChainBase plus ChainFailure for each on-path failure. A victim tested on
-  // the path, or a decision taken again inside the chain, leaves the bound.
-  // Each link counts the arbiter's gap up to ChainGap cycles, the bound that
-  // the arbiter keeps for a request with the chain flag. Cycles past it
-  // belong to the arbiter's own check of that gap.
+  // spare write of its migration, at most ChainBase, plus ChainFailure for
+  // each on-path failure and ChainHomeTest for each victim tested on the
+  // path. A decision taken again inside the chain leaves the bound. Each
+  // link counts the arbiter's gap up to ChainGap cycles, the bound that the
+  // arbiter keeps for a request with the chain flag. Cycles past it belong
+  // to the arbiter's own check of that gap.
   localparam int unsigned ChainW = 9;
   localparam int unsigned FailW = 4;
 
@@ -614,16 +614,19 @@ module hf_remap_ctl
   logic [ChainW-1:0] chain_excess_q;
   logic [ChainW-1:0] link_wait_q;
   logic [ FailW-1:0] chain_fail_q;
+  logic [ FailW-1:0] chain_home_q;
   logic              chain_off_q;
   logic              chain_start;
   logic              chain_end;
   logic              chain_off;
+  logic              home_tested;
   logic              link_waits;
 
   assign chain_start = mnt_valid_i && mnt_ready_i && mnt_req_i.first && mnt_req_i.repair &&
                        !chain_open_q;
   assign chain_end = (state_q == CtlMove) && (seq_commit_i || seq_aborted_i);
-  assign chain_off = (state_q == CtlHomeTest) || (chain_open_q && (state_q == CtlDecide));
+  assign chain_off = chain_open_q && (state_q == CtlDecide);
+  assign home_tested = (state_q == CtlHomeTest) && seq_verdict_i;
   assign link_waits = mnt_valid_i && mnt_req_i.chain && !mnt_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -633,6 +636,7 @@ module hf_remap_ctl
       chain_excess_q <= '0;
       link_wait_q    <= '0;
       chain_fail_q   <= '0;
+      chain_home_q   <= '0;
       chain_off_q    <= 1'b0;
     end else if (chain_start) begin
       chain_open_q   <= 1'b1;
@@ -640,6 +644,7 @@ module hf_remap_ctl
       chain_excess_q <= '0;
       link_wait_q    <= '0;
       chain_fail_q   <= '0;
+      chain_home_q   <= '0;
       chain_off_q    <= chain_off;
     end else if (chain_open_q && (chain_end || (state_q == CtlReport))) begin
       chain_open_q <= 1'b0;
@@ -648,6 +653,7 @@ module hf_remap_ctl
       link_wait_q    <= link_waits ? link_wait_q + 1'b1 : '0;
       chain_excess_q <= chain_excess_q + ChainW'(link_waits && (link_wait_q >= ChainW'(ChainGap)));
       chain_fail_q <= (chain_fail_q != '1) ? chain_fail_q + FailW'(failure) : chain_fail_q;
+      chain_home_q <= (chain_home_q != '1) ? chain_home_q + FailW'(home_tested) : chain_home_q;
       chain_off_q  <= chain_off_q || chain_off;
     end
   end
@@ -655,7 +661,8 @@ module hf_remap_ctl
   logic [ChainW+FailW:0] chain_bound;
 
   assign chain_bound = (ChainW + FailW + 1)'(ChainBase) +
-                       (ChainW + FailW + 1)'(chain_fail_q) * (ChainW + FailW + 1)'(ChainFailure);
+                       (ChainW + FailW + 1)'(chain_fail_q) * (ChainW + FailW + 1)'(ChainFailure) +
+                       (ChainW + FailW + 1)'(chain_home_q) * (ChainW + FailW + 1)'(ChainHomeTest);
 
   `HF_ASSERT(
       ChainLength_A,
@@ -665,6 +672,7 @@ module hf_remap_ctl
   `HF_COVER(VictimSkipped_C, cam_fire_o && cam_cmd_o.op == CamSkip)
   `HF_COVER(SkipOffPath_C, state_q == CtlIdle && cam_fire_o && cam_cmd_o.op == CamSkip)
   `HF_COVER(HomeFailOffPath_C, cam_fire_o && cam_cmd_o.op == CamHomeFail)
+  `HF_COVER(HomeTestOnPath_C, chain_open_q && home_tested)
   `HF_COVER(FreedSpareFailed_C,
             state_q == CtlFreedTest && cam_fire_o && cam_cmd_o.op == CamTestFail)
   `HF_COVER(SecondVictim_C, failure && plan.go && plan.kind == SeqCopy)

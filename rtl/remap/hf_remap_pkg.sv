@@ -110,6 +110,8 @@ package hf_remap_pkg;
                                          MoveWriteSlot;
   // One on-path failure: a further copy-back, gap, long test and gap
   localparam int unsigned ChainFailure = (CopyWriteSlot + 1) + ChainGap + TestLongLen + ChainGap;
+  // A victim whose home row is tested on the path: long test and gap
+  localparam int unsigned ChainHomeTest = TestLongLen + ChainGap;
 
   // Command accepted to the first request of the chain offered, and to a
   // chain that follows a background test cut at its next access
