@@ -3087,6 +3087,179 @@ void test_pair_behind_repair(Bench& bench) {
 }
 
 // ============================================================================
+// Victims left unprepared
+// ============================================================================
+
+// Remap chain figures of the repair bound, each from the first access of its
+// sequence: a test on the repair path takes 11 accesses, a copy-back makes
+// its home write at slot 8 and a migration its spare write at slot 3. A link
+// into a physical row waits at most 2 cycles and a link into a locked word
+// at most 6.
+constexpr int64_t kCopyBackCycles  = 9;
+constexpr int64_t kMoveCycles      = 4;
+constexpr int64_t kLinkToRow       = 2;
+constexpr int64_t kLinkToWord      = 6;
+constexpr int64_t kVictimOnPath    = kPathTestAccesses + kLinkToWord + kCopyBackCycles + kLinkToRow +
+                                     kPathTestAccesses;
+// Both victims tested on the path and the first freed spare failing its test
+constexpr int64_t kUnpreparedChain = kVictimOnPath + kLinkToRow + kVictimOnPath + kLinkToWord + kMoveCycles;
+
+// First access to a row at or after a log position, before a cycle
+const Access* first_access(const ArrayLog& log, int bank, int row, size_t from, int64_t before) {
+  for (size_t index = from; index < log.accesses.size(); ++index) {
+    const auto& access = log.accesses[index];
+    if (access.cycle >= before) break;
+    if (access.bank == bank && access.row == row) return &access;
+  }
+  return nullptr;
+}
+
+// Accesses to a row between two cycles, and whether they wrote the 0x55
+// patterns of a full test
+int accesses_between(const ArrayLog& log, int bank, int row, int64_t after, int64_t before, bool& full_test) {
+  int count = 0;
+  full_test = false;
+  for (const auto& access : log.accesses) {
+    if (access.bank != bank || access.row != row || access.cycle <= after || access.cycle >= before) continue;
+    ++count;
+    if (access.write && access.value.data == 0x5555555555555555ULL) full_test = true;
+  }
+  return count;
+}
+
+// Two single-fault allocations fill the CAM and a multi-fault allocation
+// follows them back to back, so neither victim has had its home row
+// prepared when the multi-fault chain starts. The spare of the first victim
+// holds a stuck cell that agrees with its word, so its freed spare fails its
+// test and the chain goes on with the second victim. Host reads and writes
+// to other words keep the bank busy, which holds the background tests back.
+// The chain must test both home rows on the path and still end within the
+// derived figure.
+void test_chain_victim_unprepared(Bench& bench) {
+  quiet_start(bench);
+  const int bank    = 3;
+  auto      singles = allocate(bench, bank, 62, false, 1000);
+  for (uint32_t word : singles) write_word(bench, word, bench.random());
+  bench.drain();
+  bench.ticks(400);
+  expect_pointers(bench, bank, 0, 1);
+
+  // A and B take entries 1 and 0 and become the second and first victims,
+  // and M is the multi-fault word
+  const std::vector<uint32_t> words = {word_index(bank, 3100), word_index(bank, 3200), word_index(bank, 3300)};
+  const uint32_t first_victim  = words[1];
+  const uint32_t second_victim = words[0];
+  const uint32_t target        = words[2];
+  std::vector<uint64_t> values;
+  for (uint32_t word : words) {
+    values.push_back(bench.random());
+    write_word(bench, word, values.back());
+  }
+  bench.drain();
+  Code72 code = hsiao::encode(values[1]);
+  int    bit  = int(bench.random_below(72));
+  stick(bench, bank, kHomeRows, bit, code.bit(bit));
+  uint32_t repairs = bench.apb_read(reg::kRepairCount);
+
+  std::set<uint32_t> avoid(singles.begin(), singles.end());
+  avoid.insert(words.begin(), words.end());
+  std::set<uint32_t> written;
+  bool saturate = true;
+  auto pressure = [&]() {
+    if (!saturate) return;
+    while (bench.axi.reads_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (!avoid.count(word)) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
+    }
+    while (bench.axi.writes_pending() < 10) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (avoid.count(word)) continue;
+      write_word(bench, word, bench.random(), bench.random_below(4) ? 0xFF : uint8_t(0x0F));
+      written.insert(word);
+    }
+  };
+  ArrayLog   log(bench);
+  EveryCycle driver(bench, pressure);
+  bench.ticks(60);
+
+  // Diagnosis serves a multi-fault request ahead of single-fault ones, so
+  // each request is written once the migration before it has read its word
+  for (size_t index = 0; index < words.size(); ++index) {
+    wait_for(bench, [&]() { return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0; },
+             4000, "REMAP_ALLOC idle");
+    size_t mark = log.accesses.size();
+    bench.apb_write(reg::kRemapAlloc, (uint32_t(RefModel::row_of(words[index])) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
+                                          (uint32_t(bank) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
+                                          (index == 2 ? HF_BISR_REMAP_ALLOC_MULTI_MASK : 0u));
+    bench.model.touch(words[index]);
+    if (index == 2) break;
+    wait_for(bench, [&]() {
+      for (size_t position = mark; position < log.accesses.size(); ++position) {
+        const auto& access = log.accesses[position];
+        if (access.bank == bank && access.row == RefModel::row_of(words[index]) && !access.write) return true;
+      }
+      return false;
+    }, 4000, "migration of " + word_name(words[index]));
+  }
+  wait_for(bench, [&]() { return log.spare_write(bank, {values[2]}) != nullptr; }, 4000,
+           "spare write of " + word_name(target));
+  saturate = false;
+  bench.drain();
+
+  // the chain opens once B is in its spare and ends with M's spare write
+  const Access* filled = log.spare_write(bank, {values[1]});
+  const Access* served = log.spare_write(bank, {values[2]});
+  expect(filled != nullptr, "no spare write of " + word_name(first_victim));
+  int first_row  = RefModel::row_of(first_victim);
+  int second_row = RefModel::row_of(second_victim);
+  size_t from = 0;
+  while (from < log.accesses.size() && log.accesses[from].cycle <= filled->cycle) ++from;
+  const Access* start       = first_access(log, bank, first_row, from, served->cycle);
+  const Access* first_copy  = first_access(log, bank, int(kHomeRows), from, served->cycle);
+  const Access* second_copy = first_access(log, bank, int(kHomeRows) + 1, from, served->cycle);
+  expect(start != nullptr && first_copy != nullptr && second_copy != nullptr,
+         "expected a home-row test of " + word_name(first_victim) + " and copy-backs from entries 0 and 1");
+
+  // both home rows tested on the path, each right ahead of its copy-back
+  bool full_test = false;
+  int  tested    = accesses_between(log, bank, first_row, filled->cycle, first_copy->cycle, full_test);
+  expect(tested == kPathTestAccesses && full_test,
+         std::to_string(tested) + " accesses to the home row of " + word_name(first_victim) +
+             " ahead of its copy-back, expected a full test of " + std::to_string(kPathTestAccesses));
+  tested = accesses_between(log, bank, second_row, first_copy->cycle, second_copy->cycle, full_test);
+  expect(tested == kPathTestAccesses && full_test,
+         std::to_string(tested) + " accesses to the home row of " + word_name(second_victim) +
+             " between the two copy-backs, expected a full test of " + std::to_string(kPathTestAccesses));
+
+  int64_t opened = start->cycle - filled->cycle;
+  int64_t length = served->cycle - start->cycle + 1;
+  std::printf("spare write of %s at %lld, chain from %lld, copy-backs from %lld and %lld, spare write of %s "
+              "at %lld\n",
+              word_name(first_victim).c_str(), static_cast<long long>(filled->cycle),
+              static_cast<long long>(start->cycle), static_cast<long long>(first_copy->cycle),
+              static_cast<long long>(second_copy->cycle), word_name(target).c_str(),
+              static_cast<long long>(served->cycle));
+  metric("chain_victim_unprepared_cycles", double(length));
+  expect(opened <= kChainAfterRepair, "chain opened " + std::to_string(opened) + " cycles after the spare write "
+                                      "before, over " + std::to_string(kChainAfterRepair));
+  expect(length <= kUnpreparedChain, "chain with both victims tested on the path took " + std::to_string(length) +
+                                         " cycles, over " + std::to_string(kUnpreparedChain));
+
+  bench.ticks(200);
+  expect_register(bench, reg::kRepairCount, repairs + 3, "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect_entry(bench, bank, 0, HF_BISR_REMAP_STATE_RETIRED, 0, false, "after the chain, failed freed spare");
+  expect_entry(bench, bank, 1, HF_BISR_REMAP_STATE_VALID, target, true, "after the chain, second victim's entry");
+  expect(mapped_entry_of(bench, first_victim) < 0, word_name(first_victim) + " still mapped");
+  expect(mapped_entry_of(bench, second_victim) < 0, word_name(second_victim) + " still mapped");
+  expect_pointers(bench, bank, 2, 1);
+  bench.read_back(words);
+  bench.read_back(singles);
+  bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+  bench.check_counts("after a chain with unprepared victims");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -3110,6 +3283,7 @@ const NamedCase kCases[] = {
     {"repair_behind_pass_idle", 100000, test_repair_behind_pass_idle},
     {"repair_behind_alloc",     100000, test_repair_behind_alloc},
     {"pair_behind_repair",      100000, test_pair_behind_repair},
+    {"chain_victim_unprepared", 100000, test_chain_victim_unprepared},
 };
 
 }  // namespace
