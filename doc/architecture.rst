@@ -724,14 +724,16 @@ spare that fails its test is retired, and a copy-back that closes without its
 home write leaves its victim in the multi-fault region (RC1F set to it and
 RC2F to it plus one). Either way the copy-back of the second victim follows
 back to back. A victim that a home-row report made not cancellable during
-its copy-back is kept in its spare the same way. A further failure, or a
-victim that was not prepared, takes the decision again, with the home-row
-test of the next victim on the path. The second victim is not prepared when
-a command replaced or cut its preparation test. The first failure on the
-path then costs the home-row test of the second victim as well (37 cycles in
-place of 24), and the chain leaves the bound of ``ChainLength_A``. Commands
-that follow each other can leave the first victim unprepared the same way,
-and its home-row test then opens the chain.
+its copy-back is kept in its spare the same way. A further failure takes
+the decision again.
+
+A victim is not prepared when a command replaced or cut its preparation
+test. This happens to the second victim, and to the first as well when
+repair commands follow each other within a few cycles. The home row of such
+a victim is tested on the path, in front of its copy-back, and two or more
+failing bits there move the victim to the multi-fault region, after which
+the chain goes on with the next victim. Each such test adds its 11 accesses
+and a link to the chain, and ``ChainLength_A`` counts it.
 
 The table below gives the exact figure of each part of the repair budget
 that the remap owns, with the assertion that checks it. The arbiter's gap
@@ -755,6 +757,9 @@ the arbiter keeps for a request with ``chain`` set.
 +---------------------------------------------+----------+------------------------------+
 | one failure on the path: a further          | 24       | ``ChainLength_A``            |
 | copy-back (9), gap (2), test (11), gap (2)  |          |                              |
++---------------------------------------------+----------+------------------------------+
+| one victim tested on the path: its home-row | 13       | ``ChainLength_A``            |
+| test (11), gap (2)                          |          |                              |
 +---------------------------------------------+----------+------------------------------+
 
 The acceptance figure counts the decision cycle and the cycle in which the
@@ -1734,12 +1739,16 @@ The terms are derived as follows.
   chain goes on with the second prepared victim: a link of 6, its copy-back
   of 9, a link of 2 and the test of 11.
 * A victim left unprepared. Repair commands back to back can cut the
-  preparation of a victim (section 6.5), and its home-row test (11 accesses
-  and a link of 2) then runs on the path, in front of the copy-back. With
-  both victims unprepared T9 is 45 and T10 is 41, and the sum is 219, still
-  under the bound. ``ChainLength_A`` leaves out a chain that tests a victim
-  on the path, so this case is derived here and not asserted (design review,
-  V-6).
+  preparation of a victim (section 6.5), and its home-row test of 11
+  accesses then runs on the path in front of its copy-back. The link from
+  that test into the copy-back locks the victim's word and waits at most 6
+  cycles. For the first victim this adds 17 cycles to T9, which becomes 49.
+  For the second victim the test and its link of 2 add 13 cycles to T10,
+  which becomes 41, because the link of 6 into its copy-back is already
+  counted there. The sum with both victims unprepared is 223, still under
+  the bound. ``ChainLength_A`` adds 13 cycles for each victim tested on the
+  path (section 6.5), and ``chain_victim_unprepared`` builds T9 and T10 of
+  this case.
 
 The sum is 193 cycles, 63 under the bound. A word found by a March element
 with two or more failing bits needs no pair, and the element lists the pair
@@ -1757,7 +1766,12 @@ write then needs a write-back before it passes, and a repair start was seen
 to wait 17 and 18 cycles and a chain link 7. The true bounds of these two
 waits are not derived yet, so ``RepairStartBound_A`` and
 ``ChainWaitBound_A`` can fail in that case. With 22 cycles for each start
-and 7 for each link the sum of the table is 230, still under the bound. The assertions of the table check every
+and 7 for each link the sum of the table is 230, still under the bound.
+With both victims unprepared the same figures add 31 cycles for the two
+home-row tests (22), the link into the first victim's copy-back (7) and the
+link into the second victim's test (2). The sum of 261 cycles is past the
+bound, in a case that needs both unprepared victims and both arbiter waits
+past their figures at once. The assertions of the table check every
 simulation. ``repair_worst_case`` builds the case of the table in one bank,
 and ``repair_queued_bank``, ``repair_behind_pass`` and
 ``repair_behind_alloc`` build the queued cases below.
@@ -1773,8 +1787,8 @@ its whole run and by the cycles until diagnosis sees it end. A pair ahead
 costs at most T3 + T4 + T5 + T6 and the 5 cycles to the next pick, 66
 cycles. A repair ahead costs at most T7, T8 to T10 with both victims
 unprepared, the intake wait of its completion (42) and the 5 cycles to the
-next pick, 160 cycles. A word with p pairs and r repairs of its bank ahead
-of it is therefore served within 256 + 66 p + 160 r cycles. No word waits
+next pick, 164 cycles. A word with p pairs and r repairs of its bank ahead
+of it is therefore served within 256 + 66 p + 164 r cycles. No word waits
 without bound, since every item ahead ends and the number ahead is at most
 the 32 entries of the diagnosis CAM.
 

@@ -369,22 +369,17 @@ the architecture document.
 |        |         | and the chain starts at a+23 or |                                 |                                  |
 |        |         | later (about 36 at worst).      |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
-| V-6    | low     | The second victim's preparation | Not fixed. Letting a started    | None yet. ``ChainLength_A`` does |
-|        |         | test is waiting, or is cut by   | preparation run on puts its     | not cover a chain with a         |
-|        |         | the command, so the second      | rest and its verdict ahead of   | victim tested on the path.       |
-|        |         | victim is not prepared. The     | the chain start, past the 20    |                                  |
-|        |         | first failure on the path then  | cycles of T8, and testing the   |                                  |
-|        |         | adds the second victim's        | unprepared second victim inside |                                  |
-|        |         | home-row test and costs 37      | the chain (11 cycles and a gap) |                                  |
-|        |         | cycles instead of 24. Commands  | takes T9 to 41, past its 40.    |                                  |
-|        |         | that follow each other can      | The fix that fits is a short    |                                  |
-|        |         | leave the first victim          | test of the second victim as    |                                  |
-|        |         | unprepared the same way.        | the chain's first sequence,     |                                  |
-|        |         |                                 | whose verdict is taken during   |                                  |
-|        |         |                                 | the copy-back that follows (T9  |                                  |
-|        |         |                                 | 38). The sequencer does not yet |                                  |
-|        |         |                                 | keep a verdict across           |                                  |
-|        |         |                                 | sequences (architecture 6.5).   |                                  |
+| V-6    | low     | The second victim's preparation | Fixed by counting instead of    | ``chain_victim_unprepared``,     |
+|        |         | test is waiting, or is cut by   | excluding. The home-row test of | which checks both on-path tests  |
+|        |         | the command, so the second      | a victim that is not prepared   | and the chain against 90 cycles, |
+|        |         | victim is not prepared. The     | runs on the path in front of    | and ``ChainLength_A`` in every   |
+|        |         | first failure on the path then  | its copy-back, and              | simulation.                      |
+|        |         | adds the second victim's        | ``ChainLength_A`` adds 13       |                                  |
+|        |         | home-row test and costs 37      | cycles for each such test. The  |                                  |
+|        |         | cycles instead of 24. Commands  | derived worst case with both    |                                  |
+|        |         | that follow each other can      | victims unprepared is T9 49 and |                                  |
+|        |         | leave the first victim          | T10 41, 223 cycles in all       |                                  |
+|        |         | unprepared the same way.        | (architecture 6.5, 12.1).       |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | V-7    | high    | The converse of V-2. W's merged | A bank's pair is not picked     | ``pair_behind_repair``, which    |
 |        |         | report is taken and W's repair  | while the bank has a repair     | also fails without the rule.     |

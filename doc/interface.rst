@@ -692,10 +692,10 @@ finding of a word found earlier. The 256 cycles hold for a word whose
 finding event diagnosis takes while no diagnostic pair or repair of its bank
 is pending or ahead of it. A word with p pairs and r repairs of its bank
 ahead of it, and still pending at its finding read, is served within 256 +
-66 p + 160 r cycles. For example, when a host read finds a word of a bank
+66 p + 164 r cycles. For example, when a host read finds a word of a bank
 uncorrectable and a scrub read finds another word of the bank one cycle
 later, and diagnosis takes the scrub's finding first, the scrub's word is
-served first and the host's word within 256 + 66 + 160 cycles. Two cases
+served first and the host's word within 256 + 66 + 164 cycles. Two cases
 are outside these figures, a flagged word read again with the flag's
 syndrome and a row handed to the demand scrub, and section 8.2 gives both.
 

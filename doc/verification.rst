@@ -569,6 +569,16 @@ interface specification.
 |                              | cycles, Y's pair starts after W's spare     |             |
 |                              | write, and Y meets the queued bound         |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``chain_victim_unprepared``  | two single-fault allocations fill the CAM   | 8.1         |
+|                              | and a multi-fault allocation follows them   |             |
+|                              | back to back with the bank saturated, so    |             |
+|                              | neither victim is prepared. The freed spare |             |
+|                              | of the first victim fails its test. Both    |             |
+|                              | home rows get a full test on the path, and  |             |
+|                              | the chain ends within 90 cycles of its      |             |
+|                              | first access (T9 and T10 with both victims  |             |
+|                              | unprepared)                                 |             |
++------------------------------+---------------------------------------------+-------------+
 
 Every write to the word under test carries data that agrees with its stuck
 cells, so that its host reads are clean and its bank's event queue stays
@@ -1147,7 +1157,7 @@ access in the cycle its request is presented, which is stage L. The array
 read of a host beat is therefore the cycle after its logged read, and the
 latency runs from there to the logged spare write of the migration, at the
 end of which the entry turns valid. The test prints the latency beside the
-derived bound (``repair_bound::kDerived``, 219 cycles) and fails above 256.
+derived bound (``repair_bound::kDerived``, 223 cycles) and fails above 256.
 The table below gives the parts of the case and how each is observed.
 
 +--------------------------------------+----------------------------------------------------+

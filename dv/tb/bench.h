@@ -74,9 +74,9 @@ constexpr uint32_t kIrqEnableReset  = HF_BISR_IRQ_ENABLE_RESET;
 // the cost of each pair and each repair of the bank pending ahead of a word
 namespace repair_bound {
 constexpr int64_t kBase       = 256;
-constexpr int64_t kDerived    = 219;
+constexpr int64_t kDerived    = 223;
 constexpr int64_t kPairCost   = 66;
-constexpr int64_t kRepairCost = 160;
+constexpr int64_t kRepairCost = 164;
 }  // namespace repair_bound
 
 // ============================================================================

@@ -59,8 +59,8 @@ from the top-level tests on seed 1 unless stated.
 | One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the previous build | `make march-pass` |
 | One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the previous build | `make march-pass` |
 | One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%), on the previous build | `make march-pass` |
-| Two-fault word served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 219 with none prepared (doc/architecture.rst, section 12.1, with the caveat on two arbiter waits in the known issues) | derivation |
-| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 88 under back-to-back beats to the word, 73 in the built worst case, 87 with a freed spare failing on the chain, 115 during a flood of corrected reads; four words of one bank at once 66, 133, 200 and 267 against their queued bounds of 256, 482, 708 and 934 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_queued_bank`) |
+| Two-fault word served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 223 with none prepared (doc/architecture.rst, section 12.1, with the caveat on two arbiter waits in the known issues) | derivation |
+| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 88 under back-to-back beats to the word, 73 in the built worst case, 87 with a freed spare failing on the chain, 115 during a flood of corrected reads; four words of one bank at once 66, 133, 200 and 267 against their queued bounds of 256, 486, 716 and 946; a chain that tests both victims on the path 67 from its first access to the spare write, against its derived 90 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_queued_bank`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +53 ps estimated after buffering and clock tree, -248 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 329,232 cells, 56 macros | `make synth` |
@@ -168,9 +168,11 @@ tools/README.rst.
   reports. That wait is bounded but not derived term by term, so this case
   of the repair bound is checked by the tests only.
 - Back-to-back repair commands can cut the preparation of a remap victim,
-  whose home-row test then runs on the repair path. `ChainLength_A` leaves
-  out such a chain. Its derived worst case is within the budget (219
-  cycles), but it is not asserted (design review, V-6).
+  whose home-row test then runs on the repair path. `ChainLength_A` counts
+  such a test and the derived worst case is 223 cycles, but with the start
+  and link waits of the first issue (22 and 7 cycles) a chain with both
+  victims unprepared adds 31 cycles to the 230, which is past the 256 of
+  the requirement. That case has not been built.
 - `DispatchBound_A` can fire when an older multi-fault entry whose repair
   came back aborted becomes pending within 9 cycles of a word's merged
   report, because that entry keeps its age and goes first.
