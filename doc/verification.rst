@@ -1701,7 +1701,7 @@ The harness ``hf_remap_cam_fv`` holds one ``hf_remap_cam`` with 8 entries
 (``NumEntries``), 2 lookup ports and full 12-bit rows. Every input is free in
 every cycle, including reset after the first cycle. The command port is
 constrained only by the command contract below, which is what the control
-of ``hf_remap`` issues. The contract is itself a property
+of ``hf_remap`` (``hf_remap_ctl``) issues. The contract is itself a property
 (``CamContract``), which the proof of section 11.2 shows the control
 keeps and which every simulation checks, next to the older input checks of
 the RTL (``ValidAtPointer_A``, ``ValidNeedsFree_A``, ``FreeNeedsSingle_A``,
@@ -1767,7 +1767,7 @@ form.
 ==================
 
 The harness ``hf_remap_fv`` holds one ``hf_remap`` with 8 entries, its
-sequencer and its CAM, and proves that every command the control fires keeps
+control, its sequencer and its CAM, and proves that every command the control fires keeps
 the contract of section 11.1 (``CamContract``), with the CAM rules of
 section 11.1 asserted as well. Repair commands, report handshakes,
 home-row reports, pass starts, the maintenance port (ready and every
