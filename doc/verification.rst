@@ -1705,7 +1705,8 @@ of ``hf_remap`` (``hf_remap_ctl``) issues. The contract is itself a property
 (``CamContract``), which the proof of section 11.2 shows the control
 keeps and which every simulation checks, next to the older input checks of
 the RTL (``ValidAtPointer_A``, ``ValidNeedsFree_A``, ``FreeNeedsSingle_A``,
-``SkipNeedsSingle_A``).
+``SkipNeedsSingle_A``, and ``FireHasOp_A``, which requires an operation on
+every fire strobe).
 
 +--------------------+--------------------------------------------------------------+
 | Command            | Contract when it fires                                       |

@@ -582,6 +582,7 @@ module hf_remap_cam
              fire_i && cmd_i.op == CamFree |-> cancel_vec[op_index] && free_vec == '0)
   `HF_ASSERT(SkipNeedsSingle_A,
              fire_i && cmd_i.op == CamSkip |-> single_vec[op_index] && free_vec == '0)
+  `HF_ASSERT(FireHasOp_A, fire_i |-> cmd_i.op != CamNone)
   `HF_ASSERT(HomeOnVictim_A, !home_wrong)
   `HF_ASSERT(RehomeOldValid_A, !rehome_wrong)
   `HF_ASSERT_KNOWN(LookupKnown_A, lookup_o)
