@@ -69,7 +69,7 @@ from the top-level tests on seed 1 unless stated.
 | Synthesized netlist, previous build | one top-level test, known control outputs after reset from X | both pass | `make gate` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.1%, branches 97.2%; 114 of 120 properties hit, 2 excluded and 4 known misses; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 10 of 10 | `make formal` |
-| Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 1 proven equivalent, 2 waived, none surviving | `make mutants` |
+| Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 2 proven equivalent, 2 waived, none surviving (the two rows drawn on the split remap control run alone on this build, the others on the previous one) | `make mutants` |
 
 The whole-pass figures come from the build before the repair-path
 redesign, and have not been measured on this one. They come from one pass
