@@ -569,6 +569,16 @@ interface specification.
 |                              | cycles, Y's pair starts after W's spare     |             |
 |                              | write, and Y meets the queued bound         |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``chain_victim_unprepared``  | two single-fault allocations fill the CAM   | 8.1         |
+|                              | and a multi-fault allocation follows them   |             |
+|                              | back to back with the bank saturated, so    |             |
+|                              | neither victim is prepared. The freed spare |             |
+|                              | of the first victim fails its test. Both    |             |
+|                              | home rows get a full test on the path, and  |             |
+|                              | the chain ends within 90 cycles of its      |             |
+|                              | first access (T9 and T10 with both victims  |             |
+|                              | unprepared)                                 |             |
++------------------------------+---------------------------------------------+-------------+
 | ``lock_full_table``          | partial writes to four other rows of the    | 7, 8.1      |
 |                              | bank keep the in-flight write table as full |             |
 |                              | as the arbitration allows while a two-fault |             |
@@ -1171,7 +1181,7 @@ access in the cycle its request is presented, which is stage L. The array
 read of a host beat is therefore the cycle after its logged read, and the
 latency runs from there to the logged spare write of the migration, at the
 end of which the entry turns valid. The test prints the latency beside the
-derived bound (``repair_bound::kDerived``, 219 cycles) and fails above 256.
+derived bound (``repair_bound::kDerived``, 223 cycles) and fails above 256.
 The table below gives the parts of the case and how each is observed.
 
 +--------------------------------------+----------------------------------------------------+
@@ -1721,11 +1731,12 @@ The harness ``hf_remap_cam_fv`` holds one ``hf_remap_cam`` with 8 entries
 (``NumEntries``), 2 lookup ports and full 12-bit rows. Every input is free in
 every cycle, including reset after the first cycle. The command port is
 constrained only by the command contract below, which is what the control
-of ``hf_remap`` issues. The contract is itself a property
+of ``hf_remap`` (``hf_remap_ctl``) issues. The contract is itself a property
 (``CamContract``), which the proof of section 11.2 shows the control
 keeps and which every simulation checks, next to the older input checks of
 the RTL (``ValidAtPointer_A``, ``ValidNeedsFree_A``, ``FreeNeedsSingle_A``,
-``SkipNeedsSingle_A``).
+``SkipNeedsSingle_A``, and ``FireHasOp_A``, which requires an operation on
+every fire strobe).
 
 +--------------------+--------------------------------------------------------------+
 | Command            | Contract when it fires                                       |
@@ -1787,7 +1798,7 @@ form.
 ==================
 
 The harness ``hf_remap_fv`` holds one ``hf_remap`` with 8 entries, its
-sequencer and its CAM, and proves that every command the control fires keeps
+control, its sequencer and its CAM, and proves that every command the control fires keeps
 the contract of section 11.1 (``CamContract``), with the CAM rules of
 section 11.1 asserted as well. Repair commands, report handshakes,
 home-row reports, pass starts, the maintenance port (ready and every
