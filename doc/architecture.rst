@@ -1047,7 +1047,10 @@ except by a slot.
 8.3 Patrol
 ==========
 
-A down-counter is loaded with the interval less one at each patrol start,
+hf_scrub registers the interval, less one and raised to 15, so a new
+``SCRUB_CTRL.INTERVAL`` applies one cycle after hf_regs takes it. This keeps
+the interval register of hf_regs off the path to the demand queue. A
+down-counter is loaded with the interval less one at each patrol start,
 while the patrol is off, and in the first cycle it is on, where values of
 ``SCRUB_CTRL.INTERVAL`` below 16 count as 16. The patrol is on while
 ``PATROL_EN`` is set and ``INIT_DONE`` reads 1. A slot is due when the counter

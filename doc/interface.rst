@@ -1101,8 +1101,9 @@ the interval cannot hold the demand queue back either.
   and ``STATUS.INIT_DONE`` reads 1. A patrol slot becomes due once
   ``SCRUB_CTRL.INTERVAL`` cycles have passed since the previous patrol slot
   started, or since ``STATUS.INIT_DONE`` rose or ``PATROL_EN`` was set,
-  whichever is later. The interval in force is used, so a shorter interval
-  written while a slot is waiting can make it due at once. Values below 16
+  whichever is later. The interval in force is used from the cycle after it
+  is written, so a shorter interval written while a slot is waiting can make
+  it due at once. Values below 16
   act as 16. The first patrol slot after reset serves word 0. A due slot
   that finds another slot running waits, and it is not skipped. After word
   32,767 the walk starts again at word 0, and ``SCRUB_STATUS.PASS_COUNT``

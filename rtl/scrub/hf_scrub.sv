@@ -100,7 +100,7 @@ module hf_scrub
   // Patrol timer
   // ==========================================================================
 
-  scrub_interval_t limit;
+  scrub_interval_t limit_d, limit_q;
   scrub_interval_t elapsed_q;
   logic            patrol_on;
   logic            patrol_on_q;
@@ -108,11 +108,22 @@ module hf_scrub
   logic            start_patrol;
 
   assign patrol_on = init_done_i && patrol_en_i;
-  assign patrol_due = patrol_on && patrol_on_q && (elapsed_q >= limit);
+  assign patrol_due = patrol_on && patrol_on_q && (elapsed_q >= limit_q);
 
-  // Values below 16 act as 16
-  assign limit = (interval_i < scrub_interval_t'(MinInterval)) ?
+  // Values below 16 act as 16. The limit is registered because the interval
+  // comes from a register of hf_regs, and the compare, the slot choice and
+  // the demand pop behind it do not fit in the same cycle. A new interval
+  // therefore applies one cycle after it is written.
+  assign limit_d = (interval_i < scrub_interval_t'(MinInterval)) ?
       scrub_interval_t'(MinInterval - 1) : interval_i - scrub_interval_t'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= scrub_interval_t'(MinInterval - 1);
+    end else begin
+      limit_q <= limit_d;
+    end
+  end
 
   // Cycles since the last patrol start, or since the patrol turned on. The
   // count is compared with the interval in force, so a shorter interval

@@ -28,6 +28,7 @@ module tb_hf_scrub;
   logic                           patrol_en;
   logic                           demand_en;
   scrub_interval_t                interval;
+  scrub_interval_t                interval_applied;  // the scrub registers the interval
   logic            [NumBanks-1:0] demand_valid;
   logic            [NumBanks-1:0] demand_uncorr;
   row_t            [NumBanks-1:0] demand_row;
@@ -797,6 +798,7 @@ module tb_hf_scrub;
         event_ready   = 1'b0;
         init_done     = set_init_done;
         interval      = scrub_interval_t'(set_interval);
+        interval_applied = interval;
         return;
       end
     end
@@ -899,6 +901,7 @@ module tb_hf_scrub;
     init_done    = set_init_done;
     patrol_en    = set_patrol_en;
     demand_en    = set_demand_en;
+    interval_applied = interval;
     interval     = scrub_interval_t'(set_interval);
     demand_valid  = '0;
     demand_uncorr = '0;
@@ -922,7 +925,7 @@ module tb_hf_scrub;
     on_now = patrol_en && init_done;
     start_patrol_expected = !slot_active && slot_end < cycle && init_done && !event_valid &&
                             on_now && on_prev && patrol_ref_valid &&
-                            cycle - patrol_ref >= effective(int'(interval)) &&
+                            cycle - patrol_ref >= effective(int'(interval_applied)) &&
                             !(last_patrol && queue.size() > 0);
     start_demand_expected = !slot_active && slot_end < cycle && init_done && !event_valid &&
                             queue.size() > 0 && !start_patrol_expected;
