@@ -414,11 +414,12 @@ passes (verification plan, section 11.4).
 4.6 Scrub watch
 ===============
 
-A maintenance read with ``watch`` set arms a watch on its logical row. A host
-write accepted to that row, full or partial, or a lock taken on it, disarms
-the watch. A maintenance write with ``cond`` set is performed only while the
-watch is armed on its row, and otherwise it is dropped and answered with
-``dropped`` set. The conditional write also disarms the watch. This is how a
+A maintenance read with ``watch`` set arms a watch on its logical row and
+keeps the physical row that it read. A host write accepted to that row, full
+or partial, or a lock taken on it, disarms the watch. A maintenance write
+with ``cond`` set is performed only while the watch is armed on its row, and
+otherwise it is dropped and answered with ``dropped`` set. For a write with
+``phys`` set, its row is the physical row that the watched read went to. The conditional write also disarms the watch. This is how a
 scrub write-back loses to a host write (section 8).
 
 4.7 Fault table
@@ -487,6 +488,47 @@ source, physical row, raw and corrected codewords, syndrome, bit position,
 status and, for a write, the ``dropped`` flag. The S tap offers the raw word
 of every maintenance access in S (zero for writes) with its source, one
 cycle before C, which the element engine needs for its base.
+
+The ``MntScrub`` port takes its request into a two-entry skid buffer
+(``hf_skid``) and its close into one flop, because hf_scrub drives all eight
+banks from one request register. ``scrub_ready_o`` is the registered ready of
+the buffer, and the arbitration sees a scrub request one cycle after it is
+offered at the earliest. The scrub closes only after the answer to its last
+access, so the extra cycle keeps the close behind every request of its
+sequence (``ScrubCloseLast_A``). A later step of a scrub sequence addresses
+a physical row and passes L in the cycle it reaches the arbitration
+(``ScrubStepAtOnce_A``, section 8.1).
+
+A path from an input port of a unit to one of its output ports leaves no
+time under the port budget of the constraints, in which each unit takes
+half the period on its side of a port between two units. The table below
+lists the paths of this kind that remain in the four units at the ports.
+
++---------------+------------------------------+------------------------------+--------------------------------+
+| Unit          | From                         | To                           | Reason kept                    |
++===============+==============================+==============================+================================+
+| hf_bank       | ``init_valid_i``,            | ``init_ready_o``,            | the boot March and the sweep   |
+|               | ``init_req_i``               | ``host_rd_ready_o``,         | count each answer three cycles |
+|               |                              | ``host_wr_ready_o``          | after their grant and must     |
+|               |                              |                              | issue a row a cycle            |
++---------------+------------------------------+------------------------------+--------------------------------+
+| hf_bank       | ``host_rd_*``, ``host_wr_*`` | ``host_rd_ready_o``,         | the host accept is decided in  |
+|               |                              | ``host_wr_ready_o``,         | the cycle the beat is offered, |
+|               |                              | ``init_ready_o``             | which the 5-cycle latency needs|
++---------------+------------------------------+------------------------------+--------------------------------+
+| hf_bank       | ``pair_valid_i``             | ``elem_ready_o``             | element engine (section 7.1)   |
++---------------+------------------------------+------------------------------+--------------------------------+
+| hf_axi_port   | ``enable_i``                 | ``axi_awready_o``,           | block outputs, met with        |
+|               |                              | ``axi_wready_o``,            | 448 ps to spare                |
+|               |                              | ``axi_arready_o``            |                                |
++---------------+------------------------------+------------------------------+--------------------------------+
+| hf_regs       | the APB address and controls | ``apb_prdata_o``,            | APB read without wait states,  |
+|               | and the status inputs        | ``apb_pslverr_o``,           | block outputs, met with 211 ps |
+|               |                              | ``apb_pready_o``             | to spare                       |
++---------------+------------------------------+------------------------------+--------------------------------+
+
+hf_scrub has none. The figures come from synthesis of each unit as its own
+top at the slow corner.
 
 4.9 Events
 ==========
@@ -929,8 +971,11 @@ register is full.
 
 A slot is one bank sequence on ``MntScrub`` that never takes the lock. Its
 read carries ``first`` and ``watch`` and addresses the logical row through
-the remap lookup, so a mapped word is scrubbed in its spare. The table below
-gives the steps, with cycle 0 the cycle in which the read passes L.
+the remap lookup, so a mapped word is scrubbed in its spare. The write-back
+and the verify read address the physical row that the read returned. The
+table below gives the steps, with cycle 0 the cycle in which the read passes
+L. Each request of hf_scrub reaches the arbitration one cycle after it is
+offered (section 4.8).
 
 +----------------------+-------+-------------------------------------------------------+
 | Step                 | Cycle | Action                                                |
@@ -939,57 +984,50 @@ gives the steps, with cycle 0 the cycle in which the read passes L.
 +----------------------+-------+-------------------------------------------------------+
 | read answer          | 3     | status, corrected codeword, syndrome and bit taken    |
 +----------------------+-------+-------------------------------------------------------+
-| close                | 4     | when the read was clean, a known pair or              |
-|                      |       | uncorrectable                                         |
+| close                | 5     | when the read was clean, a known pair or              |
+|                      |       | uncorrectable, pulsed in cycle 4                      |
 +----------------------+-------+-------------------------------------------------------+
-| write-back           | 4     | corrected codeword with ``cond``, when the read was   |
-|                      |       | corrected at one bit                                  |
+| write-back           | 5     | corrected codeword with ``cond`` and ``phys``, when   |
+|                      |       | the read was corrected at one bit, offered in cycle 4 |
 +----------------------+-------+-------------------------------------------------------+
-| verify read          | 5     | ``last``, in the cycle after the write-back passed    |
+| verify read          | 6     | ``last`` and ``phys``, offered in cycle 5             |
 +----------------------+-------+-------------------------------------------------------+
-| answers              | 7, 8  | write-back (``dropped``), then verify read            |
+| answers              | 8, 9  | write-back (``dropped``), then verify read            |
 +----------------------+-------+-------------------------------------------------------+
-| report and counters  | 9     | the slot ends                                         |
+| report and counters  | 10    | the slot ends                                         |
 +----------------------+-------+-------------------------------------------------------+
 
-A slot on a handed-over word closes in cycle 4 whatever its read shows and
+A slot on a handed-over word closes in cycle 5 whatever its read shows and
 writes nothing. The read is kept so that the slot has the same shape as any
 other, and the pair that follows restores a correctable word.
 
-The verify read is offered before the write-back's answer is known, because
-nothing can hold it in L. No lock exists while the scrub owns the bank's
-sequence, and a table entry for the row could only come from a partial write
-accepted in the cycle of the write-back, which the write-back itself
-occupies. A write-back whose answer shows ``dropped`` ends the slot with no
-report, and the answer of its verify read is ignored.
-
-A write-back that does not pass L in the cycle it is first offered waits on
-the in-flight write table. Such an entry belongs to a host partial write to
-the word accepted in cycles 1 to 3, which has disarmed the watch, so the
-write-back will be dropped. The slot therefore offers no verify read and
-closes in the cycle after the write-back passes. The entry's own write-back
-is ready by cycle 7 and passes by cycle 9, behind at most one held host beat
-and one other write-back, so the scrub's write-back passes by cycle 10 and
-the close comes by cycle 11. Every sequence thus ends within the 12 cycles of
-section 4.3. The table below gives the length of each kind of slot.
+The write-back and the verify read never wait in L. They skip the lookup,
+the lock and the in-flight write table, and they rank as steps of the open
+sequence. The row cannot be remapped while the slot holds the bank's
+sequence, because every remap sequence would have to open its own. A
+conditional write to a physical row is performed only while the watch is
+armed and the row is the one that the watched read went to (section 4.6).
+A host write to the word accepted after the read disarms the watch, so a
+partial write that still holds a table entry for the row when the
+write-back passes has always made it a dropped write. A write-back whose
+answer shows ``dropped`` ends the slot with no report, and the answer of its
+verify read is ignored. The table below gives the length of each kind of
+slot.
 
 +-------------------------------------------+----------------+-----------------+
 | Slot                                      | Sequence ends  | Slot ends       |
 +===========================================+================+=================+
-| clean, known pair or uncorrectable read   | cycle 4        | cycle 4         |
+| clean, known pair or uncorrectable read   | cycle 5        | cycle 4         |
 +-------------------------------------------+----------------+-----------------+
-| write-back passed at once                 | cycle 5        | cycle 9         |
-+-------------------------------------------+----------------+-----------------+
-| write-back held                           | cycle 11 at    | cycle 14 at     |
-|                                           | most           | most            |
+| corrected read, with write-back           | cycle 6        | cycle 10        |
 +-------------------------------------------+----------------+-----------------+
 
 The read itself waits like any other maintenance request. It ranks at
 priority 5 until it has waited 8 cycles and at priority 3 after that, waits
 for a sequence open in its bank and for a lock on its word, and waits for a
 partial write in flight to the word, which therefore completes before the
-read. An assertion in hf_scrub checks that a write-back that had to wait is
-answered ``dropped``.
+read. ``SlotLength_A`` in hf_scrub checks that the close or the verify read
+follows within 2 cycles of the read's answer.
 
 8.2 Demand queue
 ================
@@ -1110,14 +1148,15 @@ word then reads clean although only the pair can prove its faults.
 ``HandoverReported_A`` checks the report.
 
 The delay from the array read of a handed-over word to its report taken by
-diagnosis is at most 9 R + 9 W + 97 cycles, where R is the wait of a scrub
-read at its bank and W the intake wait bound (section 9.1). The word is
-queued 4 cycles after its read. At most 8 slots start before its own, the
-one running, the three uncorrectable words ahead and a patrol slot before
-each demand slot. A slot turn lasts at most R + W + 11 cycles (start, read,
-9 cycles to the report or 14 to the end of a slot without one, the intake
-wait and the next start), and its own slot ends with its report taken at
-most R + W + 5 cycles after its start. The interface specification (section
+diagnosis is at most 9 R + 9 W + 105 cycles, where R is the wait of a scrub
+read at its bank from its offer to L, at least 1 because of the port
+register, and W the intake wait bound (section 9.1). The word is queued 4
+cycles after its read. At most 8 slots start before its own, the one
+running, the three uncorrectable words ahead and a patrol slot before each
+demand slot. A slot turn lasts at most R + W + 12 cycles (start, read, 10
+cycles to the report or to the end of a slot without one, the intake wait
+and the next start), and its own slot ends with its report taken at most
+R + W + 5 cycles after its start. The interface specification (section
 8.2) prices the two rows queued ahead in the bank as items ahead.
 
 8.5 Connections

@@ -891,25 +891,26 @@ ahead of it in its bank count as two pairs and two repairs ahead, priced as
 for any word queued in one bank. The scrub delay takes the place of the
 event queue and the intake wait, from the array read to the report of its
 slot taken by diagnosis. The table below gives the terms of the scrub delay,
-where R is the wait of a scrub read at its bank and W the intake wait bound
-of 40 cycles.
+where R is the wait of a scrub read at its bank, from the cycle the scrub
+offers it to the cycle it passes the bank's first stage (at least 1), and W
+the intake wait bound of 40 cycles.
 
 +-----------------------------------------------------+-------------------+
 | Term                                                | Cycles            |
 +=====================================================+===================+
 | array read to the word queued in the demand queue   | 4                 |
 +-----------------------------------------------------+-------------------+
-| slots that start before its own: the one running,   | 8 (R + W + 11)    |
+| slots that start before its own: the one running,   | 8 (R + W + 12)    |
 | three uncorrectable words ahead and one patrol slot |                   |
-| before each demand slot, each at most R + W + 11    |                   |
+| before each demand slot, each at most R + W + 12    |                   |
 +-----------------------------------------------------+-------------------+
 | its own slot: start, read, report and intake wait   | R + W + 5         |
 +-----------------------------------------------------+-------------------+
-| total                                               | 9 R + 9 W + 97    |
+| total                                               | 9 R + 9 W + 105   |
 +-----------------------------------------------------+-------------------+
 
-A slot turn is the start, the read's wait R, at most 9 cycles to the report
-(14 to the end of a slot without one) and the intake wait, and the next slot
+A slot turn is the start, the read's wait R, at most 10 cycles to the report
+or to the end of a slot without one, and the intake wait, and the next slot
 starts in the cycle after diagnosis takes the report. Corrected demand words
 queue behind the uncorrectable ones and delay it only by the slot already
 running. This specification gives no figure for R yet, so the bound of a
@@ -1060,8 +1061,8 @@ decode status.
 |                  | and counts in ``SCRUB_UE_COUNT``. Nothing is written.         |
 +------------------+---------------------------------------------------------------+
 
-The write-back is dropped, and the slot ends without its verify read, when
-a host write to the word entered the bank's pipeline after the slot's read.
+The write-back is dropped, and the slot ends without a report, when a host
+write to the word entered the bank's pipeline after the slot's read.
 The host write
 always wins, and the scrub never writes data older than the host's. A slot
 never takes the word lock, and host beats to the word pass between its

@@ -49,6 +49,7 @@ module hf_bank_race_sva
     input logic      watch_valid_i,
     input logic      watch_phys_i,
     input phys_row_t watch_row_i,
+    input phys_row_t watch_map_i,
 
     // Sequence and lock
     input logic     lock_valid_i,
@@ -122,9 +123,11 @@ module hf_bank_race_sva
   // Scrub watch
   // ==========================================================================
 
-  // Own record of the last watched read and of host writes to its row since
+  // Own record of the last watched read, the array row it read, and host
+  // writes to its row since
   logic      armed_q;
   phys_row_t armed_key_q;
+  phys_row_t armed_addr_q;
   logic      armed_phys_q;
   logic      host_since_q;
   logic      cond_grant;
@@ -133,19 +136,24 @@ module hf_bank_race_sva
 
   assign cond_grant = grant_any_mnt && mnt_write_i && mnt_cond_i;
   assign cond_write = cond_grant && sram_req_i && sram_we_i;
-  assign cond_unsafe = cond_write && !(armed_q && !host_since_q &&
-                                       (armed_phys_q == mnt_phys_i) && (armed_key_q == mnt_key));
+  // A conditional write to a physical row may go to the row that the
+  // watched read went to
+  assign cond_unsafe = cond_write &&
+      !(armed_q && !host_since_q &&
+        (mnt_phys_i ? (armed_addr_q == mnt_req_row_i) : (!armed_phys_q && (armed_key_q == mnt_key))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q      <= 1'b0;
       armed_key_q  <= '0;
+      armed_addr_q <= '0;
       armed_phys_q <= 1'b0;
       host_since_q <= 1'b0;
     end else begin
       if (grant_any_mnt && !mnt_write_i && mnt_watch_i) begin
         armed_q      <= 1'b1;
         armed_key_q  <= mnt_key;
+        armed_addr_q <= sram_addr_i;
         armed_phys_q <= mnt_phys_i;
         host_since_q <= 1'b0;
       end else if (cond_grant) begin
@@ -231,7 +239,8 @@ module hf_bank_race_sva
   end
 
   assign watch_wrong = watch_valid_i && !(armed_q && !host_since_q && (armed_phys_q == watch_phys_i) &&
-                                        (armed_key_q == watch_row_i));
+                                        (armed_key_q == watch_row_i) &&
+                                        (armed_addr_q == watch_map_i));
 
   // ==========================================================================
   // Checks
@@ -315,6 +324,7 @@ bind hf_bank_pipe hf_bank_race_sva u_race_sva (
     .watch_valid_i(watch_valid_q),
     .watch_phys_i(watch_phys_q),
     .watch_row_i(watch_row_q),
+    .watch_map_i(watch_map_q),
     .lock_valid_i(lock_valid_o),
     .lock_closing_i(u_arb.close_now),
     .lock_row_i(lock_row_o),

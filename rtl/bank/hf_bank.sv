@@ -144,6 +144,36 @@ module hf_bank
   logic                     remap_valid;
   mnt_req_t                 remap_req;
   logic                     remap_close;
+  logic                     scrub_port_valid;
+  mnt_req_t                 scrub_port_req;
+  logic                     scrub_close_q;
+
+  // Scrub port registers
+  //
+  // hf_scrub serves every bank from one request register, so a request and
+  // its close are registered here to keep the arbitration of this bank off
+  // the path between two units. The close follows the answer to the last
+  // access, so the one-cycle register keeps it behind every request.
+  hf_skid #(
+      .Width($bits(mnt_req_t))
+  ) u_scrub_port (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (scrub_valid_i),
+      .in_data_i  (scrub_req_i),
+      .in_ready_o (scrub_ready_o),
+      .out_valid_o(scrub_port_valid),
+      .out_data_o (scrub_port_req),
+      .out_ready_i(mnt_ready[MntScrub])
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_close_q <= 1'b0;
+    end else begin
+      scrub_close_q <= scrub_close_i;
+    end
+  end
 
   always_comb begin
     mnt_valid           = '0;
@@ -160,13 +190,12 @@ module hf_bank
     mnt_valid[MntRemap] = remap_valid;
     mnt_req[MntRemap]   = remap_req;
     mnt_close[MntRemap] = remap_close;
-    mnt_valid[MntScrub] = scrub_valid_i;
-    mnt_req[MntScrub]   = scrub_req_i;
-    mnt_close[MntScrub] = scrub_close_i;
+    mnt_valid[MntScrub] = scrub_port_valid;
+    mnt_req[MntScrub]   = scrub_port_req;
+    mnt_close[MntScrub] = scrub_close_q;
   end
 
-  assign init_ready_o  = mnt_ready[MntInit];
-  assign scrub_ready_o = mnt_ready[MntScrub];
+  assign init_ready_o = mnt_ready[MntInit];
 
   // ==========================================================================
   // Fault-table writes
@@ -411,6 +440,8 @@ module hf_bank
   // Assertions
   // ==========================================================================
 
+  `HF_ASSERT(ScrubCloseLast_A, scrub_close_q |-> !scrub_port_valid)
+  `HF_ASSERT(ScrubStepAtOnce_A, scrub_port_valid && !scrub_port_req.first |-> mnt_ready[MntScrub])
   `HF_ASSERT(NoSetLost_A, !(elem_set_valid && held_valid_q && fault_set_valid_i))
   `HF_ASSERT(HeldSetApplied_A, held_valid_q |-> set_valid)
   `HF_ASSERT_KNOWN(EventValidKnown_A, event_valid_o)

@@ -268,21 +268,26 @@ module hf_bank_pipe
   logic watch_valid_d, watch_valid_q;
   logic watch_phys_d, watch_phys_q;
   phys_row_t watch_row_d, watch_row_q;
+  phys_row_t watch_map_d, watch_map_q;
   phys_row_t                 mnt_watch_row;
   logic                      host_watch_hit;
   logic                      lock_watch_hit;
   logic      [NumMntSrc-1:0] cond_miss;
   logic                      cond_drop;
 
-  // Watch compare per source, ahead of the grant
-  phys_row_t [NumMntSrc-1:0] watch_key;
+  // Watch compare per source, ahead of the grant. A conditional write to a
+  // physical row matches the row that the watched read went to, which the
+  // watch keeps beside the row it was armed with.
+  logic [NumMntSrc-1:0] watch_hit;
 
   always_comb begin
     for (int i = 0; i < NumMntSrc; i++) begin
-      watch_key[i] = mnt_req_i[i].phys ? mnt_req_i[i].row : {1'b0, mnt_req_i[i].row[RowW-1:0]};
-      cond_miss[i] = mnt_req_i[i].write && mnt_req_i[i].cond &&
-                     !(watch_valid_q && (watch_phys_q == mnt_req_i[i].phys) &&
-                       (watch_row_q == watch_key[i]));
+      if (mnt_req_i[i].phys) begin
+        watch_hit[i] = (watch_map_q == mnt_req_i[i].row);
+      end else begin
+        watch_hit[i] = !watch_phys_q && (watch_row_q == {1'b0, mnt_req_i[i].row[RowW-1:0]});
+      end
+      cond_miss[i] = mnt_req_i[i].write && mnt_req_i[i].cond && !(watch_valid_q && watch_hit[i]);
     end
   end
 
@@ -296,6 +301,7 @@ module hf_bank_pipe
     watch_valid_d = watch_valid_q;
     watch_phys_d  = watch_phys_q;
     watch_row_d   = watch_row_q;
+    watch_map_d   = watch_map_q;
 
     if ((grant_host_wr && host_watch_hit) || (lock_take && lock_watch_hit) ||
         (grant_any_mnt && mnt_sel.write && mnt_sel.cond)) begin
@@ -306,6 +312,7 @@ module hf_bank_pipe
       watch_valid_d = 1'b1;
       watch_phys_d  = mnt_sel.phys;
       watch_row_d   = mnt_watch_row;
+      watch_map_d   = l_phys;
     end
   end
 
@@ -314,10 +321,12 @@ module hf_bank_pipe
       watch_valid_q <= 1'b0;
       watch_phys_q  <= 1'b0;
       watch_row_q   <= '0;
+      watch_map_q   <= '0;
     end else begin
       watch_valid_q <= watch_valid_d;
       watch_phys_q  <= watch_phys_d;
       watch_row_q   <= watch_row_d;
+      watch_map_q   <= watch_map_d;
     end
   end
 

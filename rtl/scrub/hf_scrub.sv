@@ -50,7 +50,11 @@ module hf_scrub
 
   localparam int unsigned MinInterval = 16;
   localparam int unsigned WordW = BankW + RowW;
-  localparam int unsigned SeqAgeW = $clog2(MaxSeqLen + 1);
+  // The bank registers every request, so the read may wait there after it
+  // was taken. Its answer is the first sign of the bank's sequence, and the
+  // sequence must end within this many cycles of it.
+  localparam int unsigned StepLimit = 2;
+  localparam int unsigned SeqAgeW = $clog2(StepLimit + 2);
 
   typedef logic [WordW-1:0] word_t;
 
@@ -60,8 +64,7 @@ module hf_scrub
     SlotDecode = 3'd2,  // read taken, answer awaited
     SlotWrite  = 3'd3,  // write-back offered
     SlotVerify = 3'd4,  // verify read offered
-    SlotCheck  = 3'd5,  // answers of write-back and verify awaited
-    SlotDrain  = 3'd6   // sequence closed, write-back answer awaited
+    SlotCheck  = 3'd5   // answers of write-back and verify awaited
   } slot_e;
 
   // ==========================================================================
@@ -168,7 +171,7 @@ module hf_scrub
   logic req_valid_d, req_valid_q;
   mnt_req_t req_d, req_q;
   bank_t bank_d, bank_q;
-  logic first_offer_d, first_offer_q;
+  row_t row_d, row_q;
   logic close_d, close_q;
   logic wb_pending_d, wb_pending_q;
   logic dropped_d, dropped_q;
@@ -226,7 +229,7 @@ module hf_scrub
     req_valid_d      = req_valid_q;
     req_d            = req_q;
     bank_d           = bank_q;
-    first_offer_d    = 1'b0;
+    row_d            = row_q;
     close_d          = 1'b0;
     wb_pending_d     = wb_pending_q;
     dropped_d        = dropped_q;
@@ -254,11 +257,13 @@ module hf_scrub
           after_patrol_d = start_patrol;
           if (start_demand) begin
             bank_d           = demand_bank;
+            row_d            = demand_row;
             req_d.row        = phys_row_t'(demand_row);
             found_phys_d     = demand_phys;
             found_syndrome_d = demand_syndrome;
           end else begin
             bank_d    = word_q[BankW-1:0];
+            row_d     = word_q[WordW-1:BankW];
             req_d.row = phys_row_t'(word_q[WordW-1:BankW]);
           end
         end
@@ -276,6 +281,12 @@ module hf_scrub
       // its error for diagnosis. A handed-over word reports the host read
       // that found it, whatever this read shows, because a host write in
       // between can hide cells that only the pair proves.
+      //
+      // The write-back and the verify read address the physical row of the
+      // read, so that they never wait on the bank's in-flight write table.
+      // The mapping cannot change while the slot holds the bank's sequence,
+      // and a host write that would make the write-back wait has already
+      // disarmed the watch, so the write is dropped either way.
       SlotDecode: begin
         if (answer) begin
           phys_d     = rsp.row;
@@ -286,51 +297,40 @@ module hf_scrub
             close_d = 1'b1;
             ue_d = (rsp.status == EccUncorr);
             event_valid_d = 1'b1;
-            event_d = report(ScrubUncorr, bank_q, req_q.row[RowW-1:0], found_phys_q,
+            event_d = report(ScrubUncorr, bank_q, row_q, found_phys_q,
                              found_syndrome_q, '0);
             event_d.handover = 1'b1;
           end else if (rsp.status == EccCorrected) begin
-            slot_d        = SlotWrite;
-            req_valid_d   = 1'b1;
-            req_d.write   = 1'b1;
-            req_d.cond    = 1'b1;
-            req_d.first   = 1'b0;
-            req_d.watch   = 1'b0;
-            req_d.wdata   = rsp.fixed;
-            first_offer_d = 1'b1;
+            slot_d      = SlotWrite;
+            req_valid_d = 1'b1;
+            req_d.write = 1'b1;
+            req_d.cond  = 1'b1;
+            req_d.phys  = 1'b1;
+            req_d.row   = rsp.row;
+            req_d.first = 1'b0;
+            req_d.watch = 1'b0;
+            req_d.wdata = rsp.fixed;
           end else begin
             slot_d  = SlotIdle;
             close_d = 1'b1;
             if (rsp.status == EccUncorr) begin
               ue_d = 1'b1;
               event_valid_d = 1'b1;
-              event_d = report(ScrubUncorr, bank_q, req_q.row[RowW-1:0], rsp.row, rsp.syndrome,
+              event_d = report(ScrubUncorr, bank_q, row_q, rsp.row, rsp.syndrome,
                                rsp.bitpos);
             end
           end
         end
       end
 
-      // A write-back that passes at once is followed by the verify read in
-      // the next cycle, which no table entry or lock can hold, so the
-      // sequence ends within 6 cycles of the read. A write-back that had to
-      // wait sat behind the table entry of a host partial write accepted
-      // after the read, so the watch is gone and the write is dropped. The
-      // sequence closes right after it instead of reading.
       SlotWrite: begin
         if (take) begin
+          slot_d       = SlotVerify;
           wb_pending_d = 1'b1;
-          if (first_offer_q) begin
-            slot_d      = SlotVerify;
-            req_d.write = 1'b0;
-            req_d.cond  = 1'b0;
-            req_d.last  = 1'b1;
-            req_d.wdata = '0;
-          end else begin
-            slot_d      = SlotDrain;
-            req_valid_d = 1'b0;
-            close_d     = 1'b1;
-          end
+          req_d.write  = 1'b0;
+          req_d.cond   = 1'b0;
+          req_d.last   = 1'b1;
+          req_d.wdata  = '0;
         end
       end
 
@@ -354,31 +354,24 @@ module hf_scrub
               EccClean: begin
                 ce_d = 1'b1;
                 event_valid_d = 1'b1;
-                event_d = report(ScrubCorrected, bank_q, req_q.row[RowW-1:0], phys_q, syndrome_q,
+                event_d = report(ScrubCorrected, bank_q, row_q, phys_q, syndrome_q,
                                  bitpos_q);
               end
               EccCorrected: begin
                 event_valid_d = 1'b1;
-                event_d = report(ScrubRecur, bank_q, req_q.row[RowW-1:0], rsp.row, rsp.syndrome,
+                event_d = report(ScrubRecur, bank_q, row_q, rsp.row, rsp.syndrome,
                                  rsp.bitpos);
               end
               EccUncorr: begin
                 ue_d = 1'b1;
                 event_valid_d = 1'b1;
-                event_d = report(ScrubUncorr, bank_q, req_q.row[RowW-1:0], rsp.row, rsp.syndrome,
+                event_d = report(ScrubUncorr, bank_q, row_q, rsp.row, rsp.syndrome,
                                  rsp.bitpos);
               end
               default: begin
               end
             endcase
           end
-        end
-      end
-
-      SlotDrain: begin
-        if (answer) begin
-          slot_d    = SlotIdle;
-          wb_pending_d = 1'b0;
         end
       end
 
@@ -399,7 +392,7 @@ module hf_scrub
       req_valid_q      <= 1'b0;
       req_q            <= '0;
       bank_q           <= '0;
-      first_offer_q    <= 1'b0;
+      row_q            <= '0;
       close_q          <= 1'b0;
       wb_pending_q     <= 1'b0;
       dropped_q        <= 1'b0;
@@ -419,7 +412,7 @@ module hf_scrub
       req_valid_q      <= req_valid_d;
       req_q            <= req_d;
       bank_q           <= bank_d;
-      first_offer_q    <= first_offer_d;
+      row_q            <= row_d;
       close_q          <= close_d;
       wb_pending_q     <= wb_pending_d;
       dropped_q        <= dropped_d;
@@ -454,8 +447,8 @@ module hf_scrub
   // Assertions
   // ==========================================================================
 
-  // Sequence age as the bank counts it, from the read to the last step or
-  // the close
+  // Cycles from the answer of the slot's read to the close or the verify
+  // read
   logic seq_open_q;
   logic [SeqAgeW-1:0] seq_age_q;
   logic seq_end;
@@ -466,7 +459,7 @@ module hf_scrub
     if (!rst_ni) begin
       seq_open_q <= 1'b0;
       seq_age_q  <= '0;
-    end else if (take && req_q.first) begin
+    end else if (slot_q == SlotDecode && answer) begin
       seq_open_q <= 1'b1;
       seq_age_q  <= SeqAgeW'(1);
     end else if (seq_end) begin
@@ -500,16 +493,15 @@ module hf_scrub
 
   `HF_ASSERT(OneSlot_A, $onehot0(mnt_valid_o))
   `HF_ASSERT(AnswerFromSlot_A, (answering & ~(NumBanks'(1) << bank_q)) == '0)
-  `HF_ASSERT(AnswerInSlot_A, answer |-> slot_q inside {SlotDecode, SlotCheck, SlotDrain})
+  `HF_ASSERT(AnswerInSlot_A, answer |-> slot_q inside {SlotDecode, SlotCheck})
   `HF_ASSERT(IdleNoRequest_A, slot_q == SlotIdle |-> !req_valid_q)
   `HF_ASSERT(ReqHold_A, req_valid_q && !mnt_ready_i[bank_q] |=> req_valid_q && $stable(req_q)
                         && $stable(bank_q))
   `HF_ASSERT(EventHold_A, event_valid_o && !event_ready_i |=> event_valid_o && $stable(event_o))
-  `HF_ASSERT(SlotLength_A, seq_open_q |-> seq_age_q < SeqAgeW'(MaxSeqLen))
+  `HF_ASSERT(SlotLength_A, seq_open_q |-> seq_age_q <= SeqAgeW'(StepLimit))
   `HF_ASSERT(CloseInSeq_A, close_q |-> seq_open_q)
   `HF_ASSERT(WriteAfterCorrected_A, req_valid_q && req_q.write |-> corrected_q && req_q.cond)
-  `HF_ASSERT(WaitedWriteDropped_A, slot_q == SlotDrain && answer |-> rsp.dropped)
-  `HF_ASSERT(VerifyAtOnce_A, slot_q == SlotVerify |-> take)
+  `HF_ASSERT(StepsPhysical_A, req_valid_q && !req_q.first |-> req_q.phys)
   `HF_ASSERT(NoStartBeforeInit_A, !init_done_i |-> slot_q == SlotIdle && !req_valid_q)
   `HF_ASSERT(NoStartWithReport_A, event_valid_q |-> !(start_demand || start_patrol))
   // A handed-over word is read once and reported as its host read found it
@@ -522,7 +514,6 @@ module hf_scrub
   `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, mnt_close_o, event_valid_o, ce_o, ue_o})
 
   `HF_COVER(WriteBack_C, take && req_q.write)
-  `HF_COVER(WriteWaited_C, slot_q == SlotWrite && !first_offer_q)
   `HF_COVER(WriteDropped_C, slot_q == SlotCheck && answer && wb_pending_q && rsp.dropped)
   `HF_COVER(PatrolOverDemand_C, start_patrol && demand_valid)
   `HF_COVER(ReportHolds_C, event_valid_q && !event_ready_i && (demand_valid || patrol_due))

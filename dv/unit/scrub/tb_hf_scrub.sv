@@ -106,7 +106,6 @@ module tb_hf_scrub;
   int read_delay_max;  // cycles a slot read waits for its grant
   int full_write_pct;  // host full write after the slot read
   int partial_write_pct;  // host partial write after the slot read
-  int extra_hold_max;  // further cycles a held write-back waits
   int fault_pct;  // fault placed in a word when its slot starts
   int flip_after_pct;  // soft flip between write-back and verify
   int demand_pct;  // demand pulse per cycle
@@ -200,7 +199,6 @@ module tb_hf_scrub;
     int bit_b;
     int host;  // HostNone, HostFull, HostPartial
     int host_offset;  // cycles after the read grant
-    int extra_hold;
     int flips_after;  // soft flips after the write-back
     int read_delay;
   } plan_t;
@@ -217,9 +215,7 @@ module tb_hf_scrub;
   bit read_answered;
   mnt_rsp_t read_rsp;
   bit write_granted;
-  int write_offer;
   int write_grant;
-  int write_block;
   bit write_answered;
   bit write_dropped;
   bit verify_granted;
@@ -302,7 +298,6 @@ module tb_hf_scrub;
   int count_pair;
   int count_clean;
   int count_dropped;
-  int count_held_write;
   int count_two_pulses;
   int count_drops;
   int count_displaced;
@@ -389,7 +384,6 @@ module tb_hf_scrub;
     if (rng.chance(full_write_pct)) plan.host = HostFull;
     else if (rng.chance(partial_write_pct)) plan.host = HostPartial;
     plan.host_offset = 1 + rng.below(3);
-    plan.extra_hold  = rng.below(extra_hold_max + 1);
     plan.flips_after = rng.chance(flip_after_pct) ? 1 + rng.below(2) : 0;
     plan.read_delay  = rng.below(read_delay_max + 1);
     return plan;
@@ -461,7 +455,6 @@ module tb_hf_scrub;
     write_answered = 1'b0;
     write_dropped  = 1'b0;
     verify_granted = 1'b0;
-    write_block    = 0;
     host_cycle     = -1;
     if (plans.exists(word_of(expected.bank, expected.row)))
       slot_plan = plans[word_of(expected.bank, expected.row)];
@@ -565,8 +558,12 @@ module tb_hf_scrub;
     mnt_req_t req = mnt_req;
     if (bank != slot_word.bank)
       error($sformatf("request to bank %0d during slot on %s", bank, word_name(slot_word)));
-    if (req.phys || req.lock || req.repair || req.row[RowW] || int'(req.row[RowW-1:0]) != slot_word.row)
-      error($sformatf("request fields wrong: %p", req));
+    if (req.lock || req.repair) error($sformatf("request fields wrong: %p", req));
+    // The read addresses the logical row, and later steps the row it found
+    if (req.first && (req.phys || req.row[RowW] || int'(req.row[RowW-1:0]) != slot_word.row))
+      error($sformatf("slot read row wrong: %p", req));
+    if (!req.first && (!req.phys || int'(req.row) != phys_of(slot_word.bank, slot_word.row)))
+      error($sformatf("step row wrong: %p", req));
     if (req.first) begin
       if (read_grant >= 0 && seq_open) error("second first request in one slot");
       if (req.write || !req.watch || req.last || req.cond)
@@ -606,8 +603,7 @@ module tb_hf_scrub;
       grant = (read_wait == 0);
       if (read_wait > 0) read_wait--;
     end else if (req.write) begin
-      if (write_offer < 0) write_offer = cycle;
-      grant = (cycle >= write_block);
+      grant = 1'b1;
     end else begin
       grant = 1'b1;
     end
@@ -624,7 +620,6 @@ module tb_hf_scrub;
       seq_start   = cycle;
       seq_bank    = bank;
       watch_armed = 1'b1;
-      write_offer = -1;
       if (slot_plan.host != HostNone) host_cycle = cycle + slot_plan.host_offset;
     end else if (req.write) begin
       entry.kind        = 1;
@@ -636,7 +631,6 @@ module tb_hf_scrub;
       write_grant       = cycle;
       if (watch_armed) cell_set(key, req.wdata);
       else count_dropped++;
-      if (cycle > write_offer) count_held_write++;
       watch_armed = 1'b0;
       for (int f = 0; f < slot_plan.flips_after; f++)
       flip_bit(key, (slot_plan.bit_a + 7 * f + 3) % CodeW);
@@ -654,7 +648,6 @@ module tb_hf_scrub;
     int key = key_of(slot_word.bank, phys_of(slot_word.bank, slot_word.row));
     cell_set(key, hsiao_encode({rng.next()}));
     watch_armed = 1'b0;
-    if (slot_plan.host == HostPartial) write_block = cycle + 5 + slot_plan.extra_hold;
   endfunction
 
   // ==========================================================================
@@ -1038,7 +1031,6 @@ module tb_hf_scrub;
       $display("METRIC uncorrectable %0d", count_uncorr);
       $display("METRIC known_pair %0d", count_pair);
       $display("METRIC write_backs_dropped %0d", count_dropped);
-      $display("METRIC write_backs_held %0d", count_held_write);
       $display("METRIC demand_drops %0d", count_drops);
       $display("METRIC demand_displaced %0d", count_displaced);
       $display("METRIC demand_upgrades %0d", count_upgrades);
@@ -1065,7 +1057,6 @@ module tb_hf_scrub;
     read_delay_max    = 0;
     full_write_pct    = 0;
     partial_write_pct = 0;
-    extra_hold_max    = 0;
     fault_pct         = 0;
     flip_after_pct    = 0;
     demand_pct        = 0;
@@ -1107,7 +1098,6 @@ module tb_hf_scrub;
     plan = plan_of(1, 12, 0);
     plan.host = HostPartial;
     plan.host_offset = 3;
-    plan.extra_hold = 2;
     plans[word_of(words[6].bank, words[6].row)] = plan;
     plan = plan_of(1, 13, 0);
     plan.flips_after = 2;
@@ -1136,7 +1126,6 @@ module tb_hf_scrub;
     require(count_uncorr == 2, $sformatf("%0d uncorrectable slots, expected 2", count_uncorr));
     require(count_pair == 1, "known-pair slot missing");
     require(count_dropped == 3, $sformatf("%0d dropped write-backs, expected 3", count_dropped));
-    require(count_held_write == 2, $sformatf("%0d held write-backs, expected 2", count_held_write));
 
     // A scrubbed soft flip is gone, and a host write survives its slot
     key = key_of(words[1].bank, words[1].row);
@@ -1417,7 +1406,6 @@ module tb_hf_scrub;
     read_delay_max    = 3;
     full_write_pct    = 20;
     partial_write_pct = 30;
-    extra_hold_max    = 2;
     fault_pct         = 80;
     flip_after_pct    = 20;
     demand_pct        = 5;
@@ -1462,7 +1450,6 @@ module tb_hf_scrub;
     read_delay_max    = 12;
     full_write_pct    = 15;
     partial_write_pct = 15;
-    extra_hold_max    = 2;
     fault_pct         = 60;
     flip_after_pct    = 15;
     demand_pct        = 8;
@@ -1497,7 +1484,7 @@ module tb_hf_scrub;
     wait_idle(2000);
     require(
         count_corrected > 0 && count_recur > 0 && count_uncorr > 0 && count_dropped > 0 &&
-            count_held_write > 0 && count_drops > 0 && count_two_pulses > 0 &&
+            count_drops > 0 && count_two_pulses > 0 &&
             count_uncorr_pulses > 0 && count_displaced > 0,
         "random run missed a case");
   endtask
@@ -1521,7 +1508,6 @@ module tb_hf_scrub;
     count_pair = 0;
     count_clean = 0;
     count_dropped = 0;
-    count_held_write = 0;
     count_two_pulses = 0;
     count_drops = 0;
     count_displaced = 0;
@@ -1543,7 +1529,6 @@ module tb_hf_scrub;
     read_delay_max = 4;
     full_write_pct = 10;
     partial_write_pct = 10;
-    extra_hold_max = 2;
     fault_pct = 50;
     flip_after_pct = 10;
     demand_pct = 0;
