@@ -278,7 +278,7 @@ module hf_bank_pipe
   // Watch compare per source, ahead of the grant. A conditional write to a
   // physical row matches the row that the watched read went to, which the
   // watch keeps beside the row it was armed with.
-  logic [NumMntSrc-1:0] watch_hit;
+  logic      [NumMntSrc-1:0] watch_hit;
 
   always_comb begin
     for (int i = 0; i < NumMntSrc; i++) begin

@@ -297,8 +297,7 @@ module hf_scrub
             close_d = 1'b1;
             ue_d = (rsp.status == EccUncorr);
             event_valid_d = 1'b1;
-            event_d = report(ScrubUncorr, bank_q, row_q, found_phys_q,
-                             found_syndrome_q, '0);
+            event_d = report(ScrubUncorr, bank_q, row_q, found_phys_q, found_syndrome_q, '0);
             event_d.handover = 1'b1;
           end else if (rsp.status == EccCorrected) begin
             slot_d      = SlotWrite;
@@ -316,8 +315,7 @@ module hf_scrub
             if (rsp.status == EccUncorr) begin
               ue_d = 1'b1;
               event_valid_d = 1'b1;
-              event_d = report(ScrubUncorr, bank_q, row_q, rsp.row, rsp.syndrome,
-                               rsp.bitpos);
+              event_d = report(ScrubUncorr, bank_q, row_q, rsp.row, rsp.syndrome, rsp.bitpos);
             end
           end
         end
@@ -354,19 +352,16 @@ module hf_scrub
               EccClean: begin
                 ce_d = 1'b1;
                 event_valid_d = 1'b1;
-                event_d = report(ScrubCorrected, bank_q, row_q, phys_q, syndrome_q,
-                                 bitpos_q);
+                event_d = report(ScrubCorrected, bank_q, row_q, phys_q, syndrome_q, bitpos_q);
               end
               EccCorrected: begin
                 event_valid_d = 1'b1;
-                event_d = report(ScrubRecur, bank_q, row_q, rsp.row, rsp.syndrome,
-                                 rsp.bitpos);
+                event_d = report(ScrubRecur, bank_q, row_q, rsp.row, rsp.syndrome, rsp.bitpos);
               end
               EccUncorr: begin
                 ue_d = 1'b1;
                 event_valid_d = 1'b1;
-                event_d = report(ScrubUncorr, bank_q, row_q, rsp.row, rsp.syndrome,
-                                 rsp.bitpos);
+                event_d = report(ScrubUncorr, bank_q, row_q, rsp.row, rsp.syndrome, rsp.bitpos);
               end
               default: begin
               end
