@@ -1910,3 +1910,8 @@ the section that now holds it.
 | oldest entry first (9.2)       | readable, pairs in request     | from a two-fault word  |
 |                                | order (9.2, 9.3)               |                        |
 +--------------------------------+--------------------------------+------------------------+
+| Scrub request taken by the     | taken into a registered port   | scrub request reached  |
+| arbitration as offered, write- | buffer, write-back and verify  | the readies of other   |
+| back and verify read to the    | read to the physical row of    | sources in one cycle   |
+| logical row (8.1)              | the read (4.8, 8.1)            |                        |
++--------------------------------+--------------------------------+------------------------+

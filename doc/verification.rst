@@ -184,6 +184,11 @@ top level only.
 | hf_sram_wrap   | The synthesis wrapper on models of the ASAP7 macros: every row   |
 |                | and bit, and read data held until the next read.                 |
 +----------------+------------------------------------------------------------------+
+| hf_skid        | Beat order against a queue, a ready that follows the beats held  |
+|                | whatever the output side does in the same cycle, one beat a      |
+|                | cycle under full flow, a stalled output held steady, and reset   |
+|                | in mid-traffic with a beat in the first cycle after it.          |
++----------------+------------------------------------------------------------------+
 | hf_regs        | Every APB response and ``irq_o`` against a cycle model of the    |
 |                | register map: reset values and lanes of the new controls, the    |
 |                | error log filled, overflowed and drained, two records with one   |
@@ -193,8 +198,10 @@ top level only.
 |                | flight, and a random mix of all of these.                        |
 | hf_scrub       | Every slot outcome against behavioural banks with an array and   |
 |                | fault model (clean, corrected, recurring, uncorrectable, known   |
-|                | pair, write-back lost to a host write, write-back held), request |
-|                | fields and holds, the 12-cycle sequence limit, demand merge and  |
+|                | pair, write-back lost to a host write), request fields and       |
+|                | holds, steps to the physical row of the read, the interval one   |
+|                | cycle late, the sequence closed within 2 cycles of the read's    |
+|                | answer, demand merge and                                         |
 |                | drops with two pulses a cycle, uncorrectable demand words with   |
 |                | ``DEMAND_EN`` clear, ahead of corrected ones, displacing or      |
 |                | replacing a corrected word and lost to four uncorrectable ones,  |
