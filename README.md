@@ -62,8 +62,8 @@ from the top-level tests on seed 1 unless stated.
 | Two-fault word served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 219 with none prepared (doc/architecture.rst, section 12.1, with the caveat on two arbiter waits in the known issues) | derivation |
 | Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 88 under back-to-back beats to the word, 73 in the built worst case, 87 with a freed spare failing on the chain, 115 during a flood of corrected reads; four words of one bank at once 66, 133, 200 and 267 against their queued bounds of 256, 482, 708 and 934 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_queued_bank`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +53 ps estimated after buffering and clock tree, -248 ps before buffering | `make synth` |
-| Cells and macros | 56 macros | 329,232 cells, 56 macros | `make synth` |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +56 ps estimated after buffering and clock tree, -192 ps before buffering | `make synth` |
+| Cells and macros | 56 macros | 333,329 cells, 56 macros | `make synth` |
 | Unit layouts at both corners, previous build | every net routed, no DRC violation, no negative slack | hf_axi_port, hf_scrub and hf_regs pass; hf_bank, hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -516, -359 and -264 ps) | `make pnr` |
 | Routed unit netlists against RTL, previous build | equal | 6 of 6 equal | `make equiv` |
 | Synthesized netlist, previous build | one top-level test, known control outputs after reset from X | both pass | `make gate` |
@@ -87,14 +87,14 @@ gate counts toward the unit whose registers or macros it feeds.
 
 | Unit | Cells |
 |---|---|
-| hf_axi_port | 15,669 |
-| hf_bank, each of 8 | 30,054 to 30,270 |
-| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, glue | 11,525, 13,258, 3,397, 889, 674, 527 |
-| hf_tmarch | 9,295 |
-| hf_scrub | 9,316 |
-| hf_diag | 44,894 |
-| hf_regs (with the 32-record error log) | 7,000 |
-| top-level glue and port logic | 2,113 |
+| hf_axi_port | 15,574 |
+| hf_bank, each of 8 | 30,556 to 30,733 |
+| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, scrub port register, glue | 11,584, 13,176, 3,397, 830, 645, 542, 559 |
+| hf_tmarch | 13,383 |
+| hf_scrub | 4,653 |
+| hf_diag | 45,663 |
+| hf_regs (with the 32-record error log) | 6,976 |
+| top-level glue and port logic | 2,096 |
 
 The fault campaign of `make campaign` is printed and not gated. It places
 Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
@@ -200,11 +200,20 @@ tools/README.rst.
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
 - Before buffering, the worst register-to-register path misses 2,353 ps by
-  248 ps in `make synth`, from the scrub-interval control of hf_regs to the
-  demand queue of hf_scrub. Paths between units also cross in one cycle
-  through combinational readies (a bank's maintenance and host readies, the
-  intake readies of hf_diag, the report readies of hf_tmarch). Registered
-  readies are not built yet.
+  192 ps in `make synth`, against an aim of +150 ps. It runs inside each
+  bank from a row bit of the scrub port register, which drives about 80
+  loads unbuffered, through the remap lookup and the arbitration to the
+  watch row and the in-flight write table. The estimate after buffering
+  meets the clock by 56 ps.
+- The scrub port of each bank has a registered request and ready. The init
+  port and the host ports of hf_bank still pass from an input to an output
+  in one cycle (doc/architecture.rst, section 4.8), and they miss the port
+  budget of a unit layout by up to 575 ps in the synthesis of hf_bank alone.
+  The boot March and the initialization sweep count each answer three cycles
+  after their grant and must issue a row a cycle to finish within 4,200
+  cycles, and the host accept must be decided in the cycle the beat is
+  offered for the 5-cycle read latency. The intake readies of hf_diag and
+  the report readies of hf_tmarch are also still combinational.
 - The unit layouts of `make pnr` were run on the RTL before the repair-path
   redesign. There, hf_axi_port, hf_scrub and hf_regs met timing at both
   corners with no DRC violation, and hf_bank, hf_diag and hf_tmarch missed
