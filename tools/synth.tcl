@@ -250,6 +250,22 @@ foreach group $groups {
   report_checks -from $from -to $to -group_count 3 -digits 1
 }
 
+# Every input bus that reaches an output port without a register, with the
+# outputs it reaches. A unit between two others has no time for such a path
+# under the port budget of the constraints.
+puts "=== input to output"
+set input_buses {}
+foreach port $data_inputs {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+  if {[lsearch -exact $input_buses $bus] < 0} { lappend input_buses $bus }
+}
+foreach bus $input_buses {
+  set ports [get_ports -quiet [list $bus "${bus}\[*\]"]]
+  if {[llength $ports] == 0 || [llength $data_outputs] == 0} { continue }
+  puts "--- from $bus"
+  report_checks -from $ports -to $data_outputs -group_count 1000 -format end -digits 0 -as_given
+}
+
 # One line a group, read by the Makefile and by people
 set summary [open $arg(out)/summary.txt w]
 puts $summary [format "%-12s %s" design $arg(top)]
