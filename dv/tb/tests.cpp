@@ -2464,9 +2464,12 @@ void test_model_spare_failed_after_test(Bench& bench) {
 // found at the array read after its first uncorrectable read of its home
 // row, or after the fifth read of the first element on it with a failing
 // bit, whichever is first. It is served at the migration, the first write
-// to its spare that is no spare test pattern, and a word already in its
-// spare when it was found is left out. Elements are told by their first write, the word read two
-// cycles earlier with the odd or the even bits inverted.
+// to its spare that is not part of a spare test, and a word already in its
+// spare when it was found is left out. Its bound is that of the interface
+// specification, section 8.1, with the multi-fault words of its bank found
+// before it and served after its finding counted as a pair and a repair
+// each. Elements are told by their first write, the word read two cycles
+// earlier with the odd or the even bits inverted.
 //
 // A read beat passes its bank four cycles before its RVALID. It is offered
 // no earlier than its AR handshake, the pass of the beat before it, and the
@@ -2490,8 +2493,26 @@ struct RandomRepairFigures {
   int     held          = 0;
   int     over_queued_bound = 0;
   std::string worst_word;
+  std::vector<std::string> late_words;
 };
 
+
+// A write of the spare test: one of its four patterns, written in their
+// order as consecutive writes of the row. A migrated word can hold the
+// all-zeros pattern, so a single pattern write alone is no test.
+bool spare_test_write(const std::vector<const SramAccess*>& writes, size_t index) {
+  const Code72 patterns[] = {{0, 0x00}, {~0ULL, 0xFF}, {0x5555555555555555ULL, 0x55},
+                             {0xAAAAAAAAAAAAAAAAULL, 0xAA}};
+  for (size_t step = 0; step < 4; ++step) {
+    if (index < step || index - step + 4 > writes.size()) continue;
+    bool sequence = true;
+    for (size_t offset = 0; offset < 4; ++offset) {
+      sequence = sequence && writes[index - step + offset]->value == patterns[offset];
+    }
+    if (sequence) return true;
+  }
+  return false;
+}
 
 RandomRepairFigures random_repair_figures(const SramLog& log, const std::vector<ReadPass>& reads,
                                           const std::map<std::pair<int, int>, int>& multi_spare,
@@ -2549,12 +2570,15 @@ RandomRepairFigures random_repair_figures(const SramLog& log, const std::vector<
   for (const auto& item : multi_spare) {
     auto found = found_at.find(item.first);
     if (found == found_at.end() || faults.faulty_cells(item.first.first, item.first.second) < 2) continue;
+    std::vector<const SramAccess*> writes;
     for (const auto& access : log.accesses) {
-      if (!access.write || access.bank != item.first.first || access.row != item.second ||
-          is_test_pattern(access.value)) {
-        continue;
+      if (access.write && access.bank == item.first.first && access.row == item.second) writes.push_back(&access);
+    }
+    for (size_t index = 0; index < writes.size(); ++index) {
+      if (spare_test_write(writes, index)) continue;
+      if (writes[index]->cycle >= found->second) {
+        repairs.push_back({item.first.first, item.first.second, found->second, writes[index]->cycle});
       }
-      if (access.cycle >= found->second) repairs.push_back({item.first.first, item.first.second, found->second, access.cycle});
       break;
     }
   }
@@ -2573,7 +2597,14 @@ RandomRepairFigures random_repair_figures(const SramLog& log, const std::vector<
                            std::to_string(repair.served) + ", " + std::to_string(ahead) +
                            " multi-fault repairs of its bank pending ahead, queued bound " + std::to_string(bound);
     }
-    figures.over_queued_bound += latency > bound;
+    if (latency > bound) {
+      ++figures.over_queued_bound;
+      figures.late_words.push_back("bank " + std::to_string(repair.bank) + " row " + std::to_string(repair.row) +
+                                   " found at " + std::to_string(repair.found) + " served at " +
+                                   std::to_string(repair.served) + " (" + std::to_string(latency) +
+                                   " cycles) against a bound of " + std::to_string(bound) + " with " +
+                                   std::to_string(ahead) + " ahead");
+    }
   }
 
   std::vector<int64_t> passes;
@@ -2666,9 +2697,10 @@ void test_repair_random(Bench& bench) {
   uint32_t repairs = bench.apb_read(reg::kRepairCount);
   metric("random_repairs", double(repairs));
 
-  // Repair latency and host hold are printed and not gated. A random word
-  // with two bad cells may be proven single-fault, and the hold figure is
-  // an upper estimate.
+  // Every multi-fault word served from a spare must meet its queued bound.
+  // The host hold is printed and not gated, because its figure is an upper
+  // estimate. A random word with two bad cells may be proven single-fault
+  // and is then left out.
   bench.axi.r_observer = nullptr;
   std::map<std::pair<int, int>, int> multi_spare;
   for (const auto& entry : read_remap_table(bench)) {
@@ -2684,6 +2716,9 @@ void test_repair_random(Bench& bench) {
   metric("random_repair_multi_fault_words", double(figures.repairs));
   metric("random_host_hold_worst_cycles", double(figures.worst_hold));
   metric("random_host_held_beats", double(figures.held));
+  for (const auto& word : figures.late_words) std::printf("past its queued bound: %s\n", word.c_str());
+  expect(figures.late_words.empty(), std::to_string(figures.late_words.size()) +
+                                         " multi-fault words served past their queued bound");
   expect(repairs > 0, "no repair in random traffic over faulty words");
   bench.check_counts("after random repairs");
 }
