@@ -1218,32 +1218,37 @@ test also checks that ``EVENT_DROP_COUNT`` does not rise, that
 its run. A word with two or more faulty cells that ends in a multi-fault
 entry is found at the array read after its first uncorrectable read of its
 home row outside an element, or after the fifth read of its first element
-with a failing bit, and is served at the first write to its spare that is
-no spare-test pattern. The hold of a first read beat runs from the later of
-its offer and the start of an element on its row to its array read, where
-the offer is the latest of its AR handshake, the pass of the beat before
-it and the R handshake eight beats before it. Both figures are printed and
-not gated. A random word with two bad cells may be proven single-fault,
-or read uncorrectable through a full fault table, which the bound leaves
-out, and the hold figure is an upper estimate, while the design's
-assertions check the exact hold. The metrics are
-``random_repair_worst_latency_cycles``, ``random_repair_over_queued_bound``
-(words above the queued bound of section 8.2, counting only multi-fault
-repairs ahead), ``random_host_hold_worst_cycles`` and
-``random_host_held_beats``, and a line names the longest repair.
+with a failing bit. It is served at the first write to its spare that is
+not part of a spare test, where a spare-test write is one of the four test
+patterns written in their order. A migrated word can hold all zeros, which
+is also the first pattern, so a lone zero write counts as the migration.
+Every such word must meet the queued bound of the interface specification
+(section 8.1), with each multi-fault word of its bank found before it and
+served after its finding counted as one pair and one repair ahead. A word
+past its bound is printed and fails the test. The hold of a first read beat
+runs from the later of its offer and the start of an element on its row to
+its array read, where the offer is the latest of its AR handshake, the pass
+of the beat before it and the R handshake eight beats before it. The hold
+is printed and not gated, because it is an upper estimate, while the
+design's assertions check the exact hold. A random word with two bad cells
+may be proven single-fault and is then left out. The metrics are
+``random_repair_worst_latency_cycles``, ``random_repair_over_queued_bound``,
+``random_host_hold_worst_cycles`` and ``random_host_held_beats``, and a line
+names the longest repair.
 
 ``make -j4 repair-seeds`` runs ``repair_random`` on seeds 1 to 16
 (``REPAIR_SEEDS``) and prints the worst repair latency and the longest host
 hold over all of them. CI runs seeds 1 and 2 in ``make test``. The test
 also prints ``DEFERRED_COUNT`` as ``random_deferred_findings``.
 
-On this build all 16 seeds passed. The longest host hold was 11 cycles
-(seed 2). The longest repair was 3,036 cycles (seed 15), and every seed had
-3 to 11 multi-fault words above the queued bound, with no finding deferred.
-These words have not been traced yet. A full fault table of 4 rows, which
-leaves a word with two bad cells unreadable until a write makes it
-readable, and single-fault repairs of the bank ahead of it are the likely
-causes, and both lie outside the bound.
+On this build all 16 seeds passed with no word past its bound. The longest
+repair was 106 cycles (seed 7) and the longest host hold 11 cycles (seed 5),
+with no finding deferred. Before the test told a migrated all-zeros word
+from the spare test, seed 1 printed seven words above the queued bound, the
+latest at 1,483 cycles. Each was traced through the events of diagnosis and
+the array writes of its spare. Each had been migrated 27 to 37 cycles after
+its finding read with all-zeros data, and the test had taken a later host
+write of the spare for its migration.
 
 ---------------------------------
 9 Code coverage and cover points
