@@ -31,6 +31,9 @@ rtl/tmarch/hf_tmarch.sv
 rtl/scrub/hf_scrub_demand.sv
 rtl/scrub/hf_scrub.sv
 rtl/diag/hf_diag_intake.sv
+rtl/diag/hf_diag_age.sv
+rtl/diag/hf_diag_holdoff.sv
+rtl/diag/hf_diag_merge.sv
 rtl/diag/hf_diag_cam.sv
 rtl/diag/hf_diag_dispatch.sv
 rtl/diag/hf_diag.sv

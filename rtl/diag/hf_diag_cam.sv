@@ -65,29 +65,12 @@ module hf_diag_cam
     output code_t     fault_set_mask_o
 );
 
-  localparam int unsigned NumPairs = DiagEntries * (DiagEntries - 1) / 2;
-
-  // Position of the age bit of entries i < j
-  function automatic int unsigned pair_index(int unsigned i, int unsigned j);
-    return i * DiagEntries - ((i * (i + 1)) >> 1) + j - i - 1;
-  endfunction
-
-  // Events that make an entry when their key is not in the CAM
-  function automatic logic creates_entry(event_kind_e kind, code_t mask);
-    unique case (kind)
-      EvUncorr, EvRecur, EvAlloc: return 1'b1;
-      EvElement, EvPair, EvBoot:  return |mask;
-      default:                    return 1'b0;
-    endcase
-  endfunction
-
   // ==========================================================================
   // Entries and age
   // ==========================================================================
 
   entry_ctl_t   [DiagEntries-1:0] ctl_q;
   entry_data_t  [DiagEntries-1:0] data_q;
-  logic         [   NumPairs-1:0] age_q;  // entry i older than entry j, for i < j
   entry_vec_t   [DiagEntries-1:0] older_than;
 
   entry_vec_t                     valid_vec;
@@ -122,16 +105,6 @@ module hf_diag_cam
     assign diag_run_o[i]     = ctl_q[i].valid && (ctl_q[i].state == StDiagWait);
     assign entry_bank_o[i]   = data_q[i].bank;
     assign entry_row_o[i]    = data_q[i].row;
-
-    for (genvar j = 0; j < DiagEntries; j++) begin : g_older
-      if (j < i) begin : g_lower
-        assign older_than[i][j] = age_q[pair_index(j, i)];
-      end else if (j > i) begin : g_upper
-        assign older_than[i][j] = !age_q[pair_index(i, j)];
-      end else begin : g_self
-        assign older_than[i][j] = 1'b0;
-      end
-    end
   end
 
   assign older_than_o = older_than;
@@ -251,31 +224,29 @@ module hf_diag_cam
   // Hold-off of flagged words
   // ==========================================================================
 
-  // A flag set in one epoch of the free-running counter is cleared when the
-  // next epoch ends, between 65,537 and 131,072 cycles later. One epoch bit
-  // per entry replaces a counter per entry.
-  logic       [HoldOffW-1:0] holdoff_q;
-  logic                      epoch_q;
-  logic                      epoch_d;
-  logic                      epoch_end;
-  entry_vec_t                expire;
+  logic       epoch_d;
+  entry_vec_t expire;
+  entry_vec_t flagged_vec;
+  entry_vec_t epoch_vec;
 
-  assign epoch_end = (holdoff_q == '1);
-  assign epoch_d   = epoch_q ^ epoch_end;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      holdoff_q <= '0;
-      epoch_q   <= 1'b0;
-    end else begin
-      holdoff_q <= holdoff_q + 1'b1;
-      epoch_q   <= epoch_d;
-    end
+  for (genvar i = 0; i < DiagEntries; i++) begin : g_flag
+    assign flagged_vec[i] = ctl_q[i].flagged;
+    assign epoch_vec[i]   = ctl_q[i].epoch;
   end
 
-  for (genvar i = 0; i < DiagEntries; i++) begin : g_expire
-    assign expire[i] = epoch_end && ctl_q[i].flagged && (ctl_q[i].epoch != epoch_q);
-  end
+  hf_diag_holdoff u_holdoff (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (valid_vec),
+      .flagged_i   (flagged_vec),
+      .flag_epoch_i(epoch_vec),
+      .epoch_o     (epoch_d),
+      .expire_o    (expire)
+  );
+
+  // ==========================================================================
+  // Room for new entries
+  // ==========================================================================
 
   // The March and software stall rather than defer a word: their requests
   // are taken only while enough replaceable entries remain for them and for
@@ -334,30 +305,9 @@ module hf_diag_cam
     old_ctl.flagged = old_ctl.flagged && !(|(expire & update_slot_q));
   end
 
-  // Merge with the bits already proven on the same physical row
-  logic  same_row;
-  code_t base_mask;
-  code_t merged_mask;
-  logic  merged_any;
-  logic  merged_two;
-  logic  base_two;
-  logic  new_bits;
-  logic  room;
-  logic  creates;
-
-  assign same_row    = update_hit_q && (old_data.phys == update_event_q.phys);
-  assign base_mask   = same_row ? old_data.mask : '0;
-  assign merged_mask = base_mask | update_event_q.mask;
-  assign merged_any  = |merged_mask;
-  assign merged_two  = at_least_two(merged_mask);
-  assign base_two    = at_least_two(base_mask);
-  assign new_bits    = |(update_event_q.mask & ~base_mask);
-  assign room        = |update_slot_q;
-  assign creates     = creates_entry(update_event_q.kind, update_event_q.mask);
 
   logic        update_write;
-  logic        requeue;
-  logic        wake;
+  logic        renew;
   entry_ctl_t  next_ctl;
   entry_data_t next_data;
   logic        repaired;
@@ -365,257 +315,34 @@ module hf_diag_cam
   logic        deferred;
   logic        home_multi;
   logic        fault_set;
-  diag_class_e report_cls;
-  logic        report_wait;
-  diag_state_e need_state;
+  code_t       merged_mask;
+  logic        record_in;
 
-  // Class after a report, for an entry that is not unrepaired
-  always_comb begin
-    if (merged_two) begin
-      report_cls = DiagHardMulti;
-    end else if (old_ctl.cls == DiagHardMulti) begin
-      report_cls = DiagHardMulti;
-    end else if (old_ctl.cls == DiagUncorr && report_wait) begin
-      report_cls = DiagUncorr;
-    end else if (merged_any) begin
-      report_cls = DiagHardSingle;
-    end else begin
-      report_cls = old_ctl.cls;
-    end
-  end
-
-  // A word that still reads uncorrectable is not moved: its repair waits for
-  // a read or element that finds it readable, unless the pair is listed
-  assign need_state = (update_event_q.readable || merged_two) ? StPending : StHeld;
-
-  // The read repeats the error that flagged the word
-  logic same_syndrome;
-
-  assign same_syndrome = (update_syndrome_q == old_data.syndrome);
-
-  // Diagnosis still owes the verdict on this entry
-  assign report_wait = (old_ctl.state == StDiagWant)
-                    || (old_ctl.state == StDiagWait && update_event_q.kind != EvPair);
-
-  always_comb begin
-    update_write  = 1'b0;
-    requeue       = 1'b0;
-    wake          = 1'b0;
-    allocate      = 1'b0;
-    release_entry = 1'b0;
-    next_ctl      = old_ctl;
-    next_data     = old_data;
-    repaired      = 1'b0;
-    unrepaired    = 1'b0;
-    deferred      = 1'b0;
-    home_multi    = 1'b0;
-    fault_set     = 1'b0;
-
-    if (update_valid_q && !update_hit_q && creates) begin
-      // New entry
-      if (room) begin
-        allocate            = 1'b1;
-        update_write        = 1'b1;
-        next_ctl.valid      = 1'b1;
-        next_ctl.forced     = 1'b0;
-        next_ctl.sent_multi = 1'b0;
-        next_ctl.counted    = 1'b0;
-        next_ctl.flagged    = 1'b0;
-        next_data.bank      = update_event_q.bank;
-        next_data.row       = update_event_q.row;
-        next_data.phys      = update_event_q.phys;
-        next_data.mask      = update_event_q.mask;
-        next_data.syndrome  = update_syndrome_q;
-        unique case (update_event_q.kind)
-          EvUncorr, EvRecur: begin
-            next_ctl.cls   = DiagUncorr;
-            next_ctl.state = StDiagWant;
-          end
-          EvAlloc: begin
-            next_ctl.cls    = update_event_q.multi ? DiagHardMulti : DiagHardSingle;
-            next_ctl.state  = StPending;
-            next_ctl.forced = 1'b1;
-          end
-          default: begin
-            next_ctl.cls   = update_event_q.multi ? DiagHardMulti : DiagHardSingle;
-            next_ctl.state = need_state;
-          end
-        endcase
-      end else begin
-        deferred = 1'b1;
-      end
-      fault_set = merged_two && !update_event_q.pair_set;
-
-    end else if (update_valid_q && update_hit_q) begin
-      unique case (update_event_q.kind)
-
-        // Read uncorrectable: diagnose again unless a diagnosis or a
-        // multi-fault repair is under way, or a pair found no bit, the word
-        // has not read correctable since, the syndrome is the flag's and the
-        // hold-off runs. A read merged with a readable one in the bank
-        // queue counts as seen readable.
-        EvUncorr: begin
-          if ((old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired
-               && !(old_ctl.flagged && same_syndrome && !update_event_q.readable))
-              || (old_ctl.state == StPending && old_ctl.cls == DiagHardSingle
-                  && !old_ctl.forced)) begin
-            update_write       = 1'b1;
-            requeue            = 1'b1;
-            next_ctl.state     = StDiagWant;
-            next_ctl.cls       = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
-            next_ctl.flagged   = 1'b0;
-            next_data.phys     = update_event_q.phys;
-            next_data.mask     = base_mask;
-            next_data.syndrome = update_syndrome_q;
-          end
-        end
-
-        // The word reads correctable again: a held repair can go, and a
-        // flagged word has been rewritten
-        EvReadable: begin
-          if (old_ctl.state == StHeld && update_event_q.readable) begin
-            update_write   = 1'b1;
-            next_ctl.state = StPending;
-          end
-          if (old_ctl.flagged && update_event_q.readable) begin
-            update_write = 1'b1;
-            next_ctl.flagged = 1'b0;
-          end
-        end
-
-        // A verified scrub write-back: a flagged word has been rewritten
-        EvLogOnly: begin
-          if (old_ctl.flagged) begin
-            update_write     = 1'b1;
-            next_ctl.flagged = 1'b0;
-          end
-        end
-
-        // Recurring scrub error: an idle word is diagnosed again, a held
-        // repair can go because the word read correctable, and anything
-        // under way already covers it
-        EvRecur: begin
-          if (old_ctl.state == StIdle && old_ctl.cls != DiagUnrepaired) begin
-            update_write       = 1'b1;
-            requeue            = 1'b1;
-            next_ctl.flagged   = 1'b0;
-            next_ctl.state     = StDiagWant;
-            next_ctl.cls       = (old_ctl.cls == DiagHardMulti) ? DiagHardMulti : DiagUncorr;
-            next_data.phys     = update_event_q.phys;
-            next_data.mask     = base_mask;
-            next_data.syndrome = update_syndrome_q;
-          end else if (old_ctl.state == StHeld) begin
-            update_write   = 1'b1;
-            next_ctl.state = StPending;
-          end
-        end
-
-        // Reports merge into the mask of the physical row. The merged report
-        // of a pair gives the verdict the entry waits for.
-        EvElement, EvPair, EvBoot: begin
-          update_write   = 1'b1;
-          next_data.phys = update_event_q.phys;
-          next_data.mask = merged_mask;
-          fault_set      = merged_two && !base_two && !update_event_q.pair_set;
-          if (old_ctl.cls != DiagUnrepaired) begin
-            next_ctl.cls = report_cls;
-          end
-          if (merged_any) begin
-            next_ctl.flagged = 1'b0;
-          end
-          unique case (old_ctl.state)
-            StIdle: begin
-              if (old_ctl.cls != DiagUnrepaired && new_bits) begin
-                wake           = 1'b1;
-                next_ctl.state = need_state;
-              end
-            end
-            StDiagWant: begin
-              if (merged_two) begin
-                next_ctl.state = StPending;
-              end
-            end
-            StDiagWait: begin
-              if (update_event_q.kind == EvPair) begin
-                next_ctl.state   = merged_any ? need_state : StIdle;
-                next_ctl.flagged = !merged_any;
-                next_ctl.epoch   = epoch_d;
-              end
-            end
-            StHeld: begin
-              if (update_event_q.readable || (merged_two && !base_two)) begin
-                next_ctl.state = StPending;
-              end
-            end
-            default: begin
-            end
-          endcase
-        end
-
-        // Completion of the repair that is out for this entry. A completion
-        // carries the home row as its physical row, so base_two holds only
-        // for two bits proven on the home row, never for a class that
-        // software gave.
-        EvDone: begin
-          update_write = 1'b1;
-          unique case (update_event_q.outcome)
-            RepRepaired: begin
-              release_entry  = 1'b1;
-              next_ctl.valid = 1'b0;
-              repaired       = 1'b1;
-              home_multi     = base_two && !old_ctl.sent_multi;
-            end
-            RepUnrepaired: begin
-              if (old_ctl.sent_multi) begin
-                next_ctl.cls     = DiagUnrepaired;
-                next_ctl.state   = StIdle;
-                next_ctl.counted = 1'b1;
-                unrepaired       = !old_ctl.counted;
-              end else if (old_ctl.cls == DiagHardMulti) begin
-                next_ctl.state = StPending;
-              end else begin
-                next_ctl.state = StIdle;
-              end
-            end
-            RepIgnored: begin
-              release_entry  = 1'b1;
-              next_ctl.valid = 1'b0;
-              home_multi     = base_two;
-            end
-            // The locked read was uncorrectable and nothing moved
-            RepAborted: begin
-              next_ctl.state = StHeld;
-            end
-            default: begin
-            end
-          endcase
-        end
-
-        // Software allocation
-        EvAlloc: begin
-          if (old_ctl.state == StIdle || old_ctl.state == StPending) begin
-            update_write     = 1'b1;
-            wake             = (old_ctl.state == StIdle);
-            next_ctl.forced  = 1'b1;
-            next_ctl.flagged = 1'b0;
-            next_ctl.state   = StPending;
-            if (update_event_q.multi) begin
-              next_ctl.cls = DiagHardMulti;
-            end else if (old_ctl.cls != DiagHardMulti) begin
-              next_ctl.cls = DiagHardSingle;
-            end
-          end
-        end
-
-        default: begin
-        end
-      endcase
-
-    end else if (update_valid_q && update_event_q.kind == EvDone) begin
-      // Entry gone, which the assertions rule out; the count still follows
-      repaired = (update_event_q.outcome == RepRepaired);
-    end
-  end
+  hf_diag_merge u_merge (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .update_valid_i   (update_valid_q),
+      .update_hit_i     (update_hit_q),
+      .update_event_i   (update_event_q),
+      .update_syndrome_i(update_syndrome_q),
+      .old_ctl_i        (old_ctl),
+      .old_data_i       (old_data),
+      .claimed_i        (|update_slot_q),
+      .epoch_i          (epoch_d),
+      .write_o          (update_write),
+      .allocate_o       (allocate),
+      .release_o        (release_entry),
+      .renew_o          (renew),
+      .next_ctl_o       (next_ctl),
+      .next_data_o      (next_data),
+      .repaired_o       (repaired),
+      .unrepaired_o     (unrepaired),
+      .deferred_o       (deferred),
+      .home_multi_o     (home_multi),
+      .fault_set_o      (fault_set),
+      .merged_mask_o    (merged_mask),
+      .record_in_o      (record_in)
+  );
 
   assign done_valid_o = update_valid_q && (update_event_q.kind == EvDone);
   assign done_bank_o  = update_event_q.bank;
@@ -648,17 +375,12 @@ module hf_diag_cam
   end
 
   // Unrepaired records held, kept beside the entries so that the
-  // replacement choice needs no adder tree. The two ways in and out are
-  // decoded from the event rather than from next_ctl, which keeps the
-  // counter off the merge logic; RecordCount_A checks the two against
-  // each other.
+  // replacement choice needs no adder tree. RecordCount_A checks the count
+  // against the entries.
   logic old_record;
-  logic record_in;
   logic record_out;
 
   assign old_record = old_ctl.valid && (old_ctl.state == StIdle) && (old_ctl.cls == DiagUnrepaired);
-  assign record_in = update_valid_q && update_hit_q && (update_event_q.kind == EvDone)
-                  && (update_event_q.outcome == RepUnrepaired) && old_ctl.sent_multi;
   assign record_out = old_record && (allocate || (update_valid_q && update_hit_q
                                                   && (update_event_q.kind == EvAlloc)));
 
@@ -672,12 +394,18 @@ module hf_diag_cam
     end
   end
 
-  // A new entry, one that asks for a pair again, and an idle entry woken by
-  // a new finding become the youngest, so that pairs and repairs of a bank
-  // are served in the order their findings were taken
-  logic renew;
+  // ==========================================================================
+  // Age order
+  // ==========================================================================
 
-  assign renew = allocate || requeue || wake;
+  hf_diag_age u_age (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .renew_i     (renew),
+      .slot_i      (update_slot_q),
+      .older_than_o(older_than)
+  );
+
   assign renew_o = renew ? update_slot_q : '0;
 
   // An entry that keeps its age and turns pending at this edge, which a
@@ -685,20 +413,6 @@ module hf_diag_cam
   assign settle_o = update_write && !renew && next_ctl.valid && (next_ctl.state == StPending);
   assign settle_multi_o = (next_ctl.cls == DiagHardMulti);
   assign update_slot_o = update_slot_q;
-
-  for (genvar i = 0; i < DiagEntries; i++) begin : g_age_row
-    for (genvar j = i + 1; j < DiagEntries; j++) begin : g_age_col
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          age_q[pair_index(i, j)] <= 1'b0;
-        end else if (renew && update_slot_q[j]) begin
-          age_q[pair_index(i, j)] <= 1'b1;
-        end else if (renew && update_slot_q[i]) begin
-          age_q[pair_index(i, j)] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // ==========================================================================
   // Result registers
@@ -772,43 +486,17 @@ module hf_diag_cam
     end
   end
 
-  // Age of each flag, kept for the assertions only
-  localparam int unsigned HoldOffLength = 1 << HoldOffW;
-  localparam int unsigned FlagAgeW = HoldOffW + 2;
-
-  typedef logic [FlagAgeW-1:0] flag_age_t;
-
+  // A flag is held by an idle entry only, so the expiry never meets a
+  // dispatch or a pair pick
   entry_vec_t flag_vec;
-  flag_age_t  flag_age_q[DiagEntries];
 
-  for (genvar i = 0; i < DiagEntries; i++) begin : g_flag_age
-    assign flag_vec[i] = ctl_q[i].valid && ctl_q[i].flagged;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        flag_age_q[i] <= '0;
-      end else if (!flag_vec[i]) begin
-        flag_age_q[i] <= flag_age_t'(1);
-      end else if (flag_age_q[i] != '1) begin
-        flag_age_q[i] <= flag_age_q[i] + 1'b1;
-      end
-    end
-
-    // The hold-off ends between 65,537 and 131,072 cycles after the flag
-    `HF_ASSERT(HoldOffShort_A, expire[i] |-> flag_age_q[i] > flag_age_t'(HoldOffLength))
-    `HF_ASSERT(HoldOffLong_A, flag_vec[i] |-> flag_age_q[i] <= flag_age_t'(2 * HoldOffLength))
-  end
+  assign flag_vec = valid_vec & flagged_vec;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_busy
     for (genvar i = 0; i < DiagEntries; i++) begin : g_entry_busy
       assign busy_in_bank[b][i] = busy_vec[i] && (data_q[i].bank == bank_t'(b));
     end
     assign bank_busy_twice[b] = |(busy_in_bank[b] & (busy_in_bank[b] - 1'b1));
-  end
-
-  // A renewed entry is younger than every other entry
-  for (genvar i = 0; i < DiagEntries; i++) begin : g_renew
-    `HF_ASSERT(RenewYoungest_A, renew_o[i] |=> &(older_than[i] | (entry_vec_t'(1) << i)))
   end
 
   `HF_ASSERT(KeyOnce_A, !key_duplicate)
@@ -821,23 +509,12 @@ module hf_diag_cam
   // A pick never meets a write of its entry at the same edge
   `HF_ASSERT(DispatchNotRewritten_A, update_write |-> (dispatch_i & update_slot_q) == '0)
   `HF_ASSERT(PairPickNotRewritten_A, update_write |-> (diag_pick_i & update_slot_q) == '0)
-  `HF_ASSERT(
-      PairReportWaited_A,
-      update_valid_q && (update_event_q.kind == EvPair) |-> update_hit_q && old_ctl.state == StDiagWait)
-  // Every finding lands in an entry or is deferred, never counted unrepaired
-  `HF_ASSERT(FindingKept_A, update_valid_q && creates |-> update_hit_q || allocate || deferred)
-  `HF_ASSERT(UnrepairedOnlyDone_A, update_valid_q && unrepaired |-> update_event_q.kind == EvDone)
   `HF_ASSERT(RecordCount_A, record_count_q == count_members(record_vec))
   `HF_ASSERT(RecordStep_A, !(record_in && record_out))
   `HF_ASSERT(
       RecordReplacedMany_A,
       allocate && |(update_slot_q & record_vec) |-> record_count_q >= entry_count_t'(RecordsKept))
-  `HF_ASSERT(
-      DoneFindsBusy_A,
-      update_valid_q && update_event_q.kind == EvDone |-> update_hit_q && old_ctl.state == StBusy)
   `HF_ASSERT(AllocateIntoClaim_A, allocate |-> $onehot(update_slot_q))
-  // A flag is held by an idle entry only, so the expiry never meets a
-  // dispatch or a pair pick
   `HF_ASSERT(FlagIdle_A, (flag_vec & ~idle_vec) == '0)
   `HF_ASSERT_KNOWN(SlotKnown_A, update_slot_q)
   `HF_ASSERT_KNOWN(ValidKnown_A, valid_vec)
@@ -848,12 +525,6 @@ module hf_diag_cam
   `HF_COVER(ReplacePending_C, allocate && |(update_slot_q & pending_vec))
   `HF_COVER(Deferred_C, update_valid_q && deferred)
   `HF_COVER(RecordReplaced_C, allocate && |(update_slot_q & record_vec))
-  `HF_COVER(
-      FlagHeld_C,
-      update_valid_q && update_hit_q && update_event_q.kind == EvUncorr && old_ctl.flagged && same_syndrome)
-  `HF_COVER(FlagOtherSyndrome_C, requeue && old_ctl.flagged && !same_syndrome)
-  `HF_COVER(FlagExpired_C, |expire)
-  `HF_COVER(IdleWoken_C, wake && next_ctl.state == StPending)
   `HF_COVER(HeldSettled_C, settle_o && old_ctl.state == StHeld)
 
 `ifdef HF_FORMAL

@@ -192,6 +192,15 @@ package hf_diag_pkg;
     return node[0];
   endfunction
 
+  // Events that make an entry when their key is not in the CAM
+  function automatic logic creates_entry(event_kind_e kind, code_t mask);
+    unique case (kind)
+      EvUncorr, EvRecur, EvAlloc: return 1'b1;
+      EvElement, EvPair, EvBoot:  return |mask;
+      default:                    return 1'b0;
+    endcase
+  endfunction
+
   // One-hot of the lowest member of a set
   function automatic entry_vec_t lowest_of(entry_vec_t members);
     return members & (~members + 1'b1);
