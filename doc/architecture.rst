@@ -1289,10 +1289,12 @@ choice needs no adder tree. An event that finds none of these is deferred,
 and the update stage raises ``deferred`` for it.
 
 The age of an entry runs from its allocation, from its latest request for a
-diagnostic pair, or from the finding that took it out of the idle state,
-whichever came last. Each of these makes the entry the youngest, so an idle
-entry woken by a March report with a new failing bit, or by a software
-allocation, ranks as a new entry would. For the replacement this keeps the
+diagnostic pair, from the finding that took it out of the idle state, or
+from the event that released its held repair, whichever came last. Each of
+these makes the entry the youngest, so an idle entry woken by a March
+report with a new failing bit, or by a software allocation, ranks as a new
+entry would, and so does a held repair that a readable read, a recurring
+error or a report releases. For the replacement this keeps the
 word with the most recent finding longest among the pending single-fault
 entries, and an idle entry never gains or loses places among the idle
 entries, which are the ones replaced first. ``RenewYoungest_A`` checks that
@@ -1361,8 +1363,13 @@ compare. The multi-fault entry whose pair report has just been merged is
 older than every repair that waited behind it, so it is chosen first. An
 idle entry that a later finding makes pending is renewed (section 9.2), so
 it waits behind every older entry of its bank in diagnosis, as a new entry
-would. Only an entry whose pair or repair is already under way keeps its
-age through a later finding.
+would. A held repair that is released is renewed in the same way. If it
+kept its age, a release taken by the intake one cycle before another word's
+merged report would make it pending and older just as that word's repair
+is chosen, and it would go first and add a whole repair to that word's
+bound. Only an entry whose pair or repair is already under way keeps its
+age through a later finding, and ``SettleNotHeld_A`` checks that no held
+entry turns pending with its age kept.
 
 The converse rule holds for pairs. A bank's pair is not picked while the
 bank has a repair dispatched, from the pick until the update stage takes its
@@ -1378,10 +1385,10 @@ pending multi-fault repairs and running pairs is registered like the one for
 repairs and takes the next cycle's view, so that it is never stale. A
 renewed entry counts every such entry of its bank, since all of them become
 older. An entry that turns pending as multi-fault at the edge with its age
-kept (a held repair released, a pending single-fault entry that becomes
-multi-fault, or an entry waiting for its pair whose March reports prove two
-bits) is counted for the younger entries of its bank through a compare of
-the update slot alone, which uses registers only. A pending single-fault
+kept (a pending single-fault entry that becomes multi-fault, or an entry
+waiting for its pair whose March reports prove two bits) is counted for the
+younger entries of its bank through a compare of the update slot alone,
+which uses registers only. A pending single-fault
 repair holds no pair, because every multi-fault repair goes before it and it
 can wait for room or for the policy for long. ``PairAfterOlderRepair_A``
 checks every pair pick against the bank's busy flag and the unregistered
@@ -1721,7 +1728,11 @@ The terms are derived as follows.
   the cycle it is offered.
 * T7 is 5 cycles (lookup, update, choice, pick, command accepted), 2 more
   when the entry is under update in the pick cycle and 2 more while a
-  fault-table set of diagnosis is under way in the bank.
+  fault-table set of diagnosis is under way in the bank. No entry of the
+  bank can turn pending ahead of W in between. An entry that wants or runs
+  a pair, or is pending, when W's report is taken is ahead of W, which this
+  case rules out, and an idle entry that wakes or a held repair that is
+  released becomes younger than W (section 9.3).
 * T8 is the remap's 2 cycles from the command to its first request and the
   arbiter's 16 of T4. The remap offers its chain in place of a background
   request that has not been granted yet.

@@ -686,7 +686,9 @@ error-log records of the findings leave in that order. A pair never starts
 ahead of the multi-fault repair of a word found earlier, and a repair
 never starts ahead of the pair of a word found earlier. The one exception is a later
 finding of a word whose pair or repair is already waiting or under way,
-which keeps that word's place. A finding is ahead of a word when diagnosis
+which keeps that word's place. A word whose repair was held because its
+locked read was uncorrectable does not keep its place. When it reads
+correctable again, its repair ranks as a new finding taken at that event. A finding is ahead of a word when diagnosis
 took it before the word's own finding event, or when it is such a later
 finding of a word found earlier. The 256 cycles hold for a word whose
 finding event diagnosis takes while no diagnostic pair or repair of its bank
@@ -782,8 +784,9 @@ which words asked for them, so a word that asks for a pair waits for at most
 in which a March report of the word itself was being merged into its entry,
 because the word is passed over for that one choice. The age of an entry,
 which also orders the replacement below, runs from its allocation, from its
-latest request for a pair, or from the finding that made an entry with no
-action pending wait for a repair, whichever came last. Repairs of one bank
+latest request for a pair, from the finding that made an entry with no
+action pending wait for a repair, or from the event that let a repair held
+until its word reads correctable go again, whichever came last. Repairs of one bank
 are dispatched multi-fault words first and then by age, and banks dispatch
 independently. A repair is not dispatched while an older word of its bank
 waits for its pair or runs it. A later finding that needs no pair, such as

@@ -516,6 +516,8 @@ module hf_diag_cam
       allocate && |(update_slot_q & record_vec) |-> record_count_q >= entry_count_t'(RecordsKept))
   `HF_ASSERT(AllocateIntoClaim_A, allocate |-> $onehot(update_slot_q))
   `HF_ASSERT(FlagIdle_A, (flag_vec & ~idle_vec) == '0)
+  // A held repair that resumes is renewed, never settled with its age
+  `HF_ASSERT(SettleNotHeld_A, settle_o |-> old_ctl.state != StHeld)
   `HF_ASSERT_KNOWN(SlotKnown_A, update_slot_q)
   `HF_ASSERT_KNOWN(ValidKnown_A, valid_vec)
 
@@ -525,7 +527,6 @@ module hf_diag_cam
   `HF_COVER(ReplacePending_C, allocate && |(update_slot_q & pending_vec))
   `HF_COVER(Deferred_C, update_valid_q && deferred)
   `HF_COVER(RecordReplaced_C, allocate && |(update_slot_q & record_vec))
-  `HF_COVER(HeldSettled_C, settle_o && old_ctl.state == StHeld)
 
 `ifdef HF_FORMAL
   KeyOnce_F :

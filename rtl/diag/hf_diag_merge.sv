@@ -69,6 +69,7 @@ module hf_diag_merge
   logic        update_write;
   logic        requeue;
   logic        wake;
+  logic        resume;
   logic        allocate;
   logic        release_entry;
   entry_ctl_t  next_ctl;
@@ -114,6 +115,7 @@ module hf_diag_merge
     update_write  = 1'b0;
     requeue       = 1'b0;
     wake          = 1'b0;
+    resume        = 1'b0;
     allocate      = 1'b0;
     release_entry = 1'b0;
     next_ctl      = old_ctl_i;
@@ -188,6 +190,7 @@ module hf_diag_merge
         EvReadable: begin
           if (old_ctl_i.state == StHeld && update_event_i.readable) begin
             update_write   = 1'b1;
+            resume         = 1'b1;
             next_ctl.state = StPending;
           end
           if (old_ctl_i.flagged && update_event_i.readable) begin
@@ -219,6 +222,7 @@ module hf_diag_merge
             next_data.syndrome = update_syndrome_i;
           end else if (old_ctl_i.state == StHeld) begin
             update_write   = 1'b1;
+            resume         = 1'b1;
             next_ctl.state = StPending;
           end
         end
@@ -257,6 +261,7 @@ module hf_diag_merge
             end
             StHeld: begin
               if (update_event_i.readable || (merged_two && !base_two)) begin
+                resume         = 1'b1;
                 next_ctl.state = StPending;
               end
             end
@@ -330,10 +335,12 @@ module hf_diag_merge
     end
   end
 
-  // A new entry, one that asks for a pair again, and an idle entry woken by
-  // a new finding become the youngest, so that pairs and repairs of a bank
-  // are served in the order their findings were taken
-  assign renew_o = allocate || requeue || wake;
+  // A new entry, one that asks for a pair again, and an entry woken from
+  // idle or from a held repair become the youngest, so that pairs and
+  // repairs of a bank are served in the order their findings were taken.
+  // A held repair that kept its age could become pending right after a
+  // later word's pair report and go ahead of that word's repair.
+  assign renew_o = allocate || requeue || wake || resume;
 
   assign write_o = update_write;
   assign allocate_o = allocate;
@@ -372,5 +379,6 @@ module hf_diag_merge
       update_valid_i && update_hit_i && update_event_i.kind == EvUncorr && old_ctl_i.flagged && same_syndrome)
   `HF_COVER(FlagOtherSyndrome_C, requeue && old_ctl_i.flagged && !same_syndrome)
   `HF_COVER(IdleWoken_C, wake && next_ctl.state == StPending)
+  `HF_COVER(HeldResumed_C, resume)
 
 endmodule : hf_diag_merge
