@@ -233,6 +233,9 @@ interface specification, section 8.2, and the error-log rules of section
 | ``RecordReplacedMany_A`` | an unrepaired entry is replaced only while 16 or more are  |
 |                          | held                                                       |
 +--------------------------+------------------------------------------------------------+
+| ``SettleNotHeld_A``      | a held repair that is released is renewed in age, never    |
+|                          | made pending with its old age                              |
++--------------------------+------------------------------------------------------------+
 | ``PairWaitBounded_A``    | every word that wants a diagnostic pair gets it before 32  |
 |                          | pairs of other words, not counting those chosen while an   |
 |                          | event of the word was being merged                         |
@@ -568,6 +571,16 @@ interface specification.
 |                              | W's repair waits. W is served within 256    |             |
 |                              | cycles, Y's pair starts after W's spare     |             |
 |                              | write, and Y meets the queued bound         |             |
++------------------------------+---------------------------------------------+-------------+
+| ``repair_held_resumes``      | a two-fault word H whose repair comes back  | 8.1, 8.2    |
+|                              | aborted on two soft flips, rewritten so     |             |
+|                              | that it reads corrected, and read again     |             |
+|                              | while a later two-fault word L of its bank  |             |
+|                              | waits for or runs its pair, or right after  |             |
+|                              | L's merged report, in 8 trials. L is served |             |
+|                              | within 256 cycles and ahead of H, and H     |             |
+|                              | within the queued bound of one pair and one |             |
+|                              | repair from its corrected read              |             |
 +------------------------------+---------------------------------------------+-------------+
 
 Every write to the word under test carries data that agrees with its stuck

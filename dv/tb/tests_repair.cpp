@@ -91,6 +91,8 @@ void write_word(Bench& bench, uint32_t word, uint64_t data, uint8_t strb = 0xFF)
   bench.submit(bench.make_write(bench.address_of(word), {data}, {strb}));
 }
 
+void read_word(Bench& bench, uint32_t word) { bench.submit(bench.make_read(bench.address_of(word))); }
+
 void tick_until(Bench& bench, int64_t cycle) {
   while (bench.cycle < cycle) bench.tick();
 }
@@ -3087,6 +3089,177 @@ void test_pair_behind_repair(Bench& bench) {
 }
 
 // ============================================================================
+// Held repair resumed behind a later word
+// ============================================================================
+
+// A multi-fault word H is found by a read and its repair comes back
+// aborted, because two soft flips made its locked read uncorrectable, so
+// its entry is held until the word reads correctable. H is then rewritten
+// with one stuck bit wrong. A later two-fault word L of the bank is found
+// by a read, and H's corrected read follows at a growing offset, so that
+// H resumes either while L waits for or runs its pair, or right behind
+// L's merged report, within the 9 cycles of DispatchBound_A. The bank
+// holds host reads during the second pair element, so a read sent then
+// reaches the array just after its last read. The resumed entry must be
+// renewed in age, so L keeps the base bound, L is migrated ahead of H,
+// and H is served within the queued bound counted from its corrected read.
+// A release taken exactly one cycle before L's report, the case that
+// DispatchBound_A caught, needs a corrected read of H during that element
+// and is not built here.
+void test_repair_held_resumes(Bench& bench) {
+  quiet_start(bench);
+  bench.set_scrub(false, false);
+  ArrayLog   log(bench);
+  const int trials     = 8;
+  const int pair_reads = 10;
+  const int window_end = 3;
+  int       in_window  = 0;
+  int       before     = 0;
+  int64_t   worst      = 0;
+  uint32_t  repairs    = bench.apb_read(reg::kRepairCount);
+
+  // cycles from the later word's finding read to the held word's read
+  const std::vector<int64_t> offsets = {0, 1, 2, 3, 4, 20, 24, 28};
+
+  auto reads_of = [&](int bank, int row, size_t from) {
+    std::vector<int64_t> cycles;
+    for (size_t index = from; index < log.accesses.size(); ++index) {
+      const Access& access = log.accesses[index];
+      if (access.bank == bank && access.row == row && !access.write) cycles.push_back(access.cycle);
+    }
+    return cycles;
+  };
+
+  std::vector<uint32_t> checked;
+  for (int trial = 0; trial < trials; ++trial) {
+    const int bank      = trial % 8;
+    const int held_row  = 300 + 40 * trial;
+    const int later_row = held_row + 7;
+    uint32_t  held      = word_index(bank, held_row);
+    uint32_t  later     = word_index(bank, later_row);
+
+    // held word: two stuck data bits, found by a read
+    uint64_t held_data = bench.random();
+    write_word(bench, held, held_data);
+    bench.drain();
+    bench.ticks(8);
+    int    bit_p = int(bench.random_below(64));
+    int    bit_q = (bit_p + 1 + int(bench.random_below(63))) % 64;
+    Code72 cells = bench.cells.peek(bank, held_row);
+    bool   stuck_p = !cells.bit(bit_p);
+    bool   stuck_q = !cells.bit(bit_q);
+    stick(bench, bank, held_row, bit_p, stuck_p);
+    stick(bench, bank, held_row, bit_q, stuck_q);
+    bench.model.touch(held);
+    size_t mark = log.accesses.size();
+    read_word(bench, held);
+    wait_for(bench, [&]() { return reads_of(bank, held_row, mark).size() >= size_t(1 + pair_reads); }, 400,
+             "pair on " + word_name(held));
+
+    // two soft flips, so that the migration's locked read is uncorrectable
+    // even with the pair listed
+    Code72 pair_only;
+    pair_only.flip_bit(bit_p);
+    pair_only.flip_bit(bit_q);
+    int flip_x = 0;
+    int flip_y = 0;
+    for (;;) {
+      flip_x = int(bench.random_below(72));
+      flip_y = int(bench.random_below(72));
+      if (flip_x == flip_y || flip_x == bit_p || flip_x == bit_q || flip_y == bit_p || flip_y == bit_q) continue;
+      Code72 stored = bench.cells.peek(bank, held_row);
+      stored.flip_bit(flip_x);
+      stored.flip_bit(flip_y);
+      if (hsiao::decode(stored).klass == EccClass::Uncorrectable &&
+          hsiao::syndrome(stored) != hsiao::syndrome(pair_only)) {
+        break;
+      }
+    }
+    bench.cells.flip(bank, held_row, flip_x);
+    bench.model.note_flip(bank, held_row, flip_x);
+    bench.cells.flip(bank, held_row, flip_y);
+    bench.model.note_flip(bank, held_row, flip_y);
+    bench.ticks(300);
+    bench.drain();
+    expect(log.spare_write(bank, {held_data}, mark) == nullptr,
+           word_name(held) + " migrated although its locked read was uncorrectable");
+
+    // rewrite it with bit p wrong and bit q right, so that it reads corrected
+    uint64_t rewritten = bench.random();
+    rewritten = (rewritten & ~(1ULL << bit_p)) | (uint64_t(!stuck_p) << bit_p);
+    rewritten = (rewritten & ~(1ULL << bit_q)) | (uint64_t(stuck_q) << bit_q);
+    write_word(bench, held, rewritten);
+    bench.drain();
+    bench.ticks(8);
+
+    // later two-fault word of the bank
+    uint64_t later_data = 0;
+    prepare_two_fault(bench, later, later_data);
+
+    // its finding read, then the held word's corrected read at the trial's
+    // offset from that read
+    size_t  later_mark = log.accesses.size();
+    int64_t trigger    = -1;
+    bool    sent       = false;
+    read_word(bench, later);
+    wait_for(bench, [&]() { return sent; }, 600, "finding read of " + word_name(later), [&]() {
+      if (trigger < 0 && !reads_of(bank, later_row, later_mark).empty()) trigger = bench.cycle;
+      if (trigger >= 0 && bench.cycle >= trigger + offsets[size_t(trial)]) {
+        read_word(bench, held);
+        sent = true;
+      }
+    });
+    wait_for(bench, [&]() {
+      return log.spare_write(bank, {later_data}, later_mark) != nullptr &&
+             log.spare_write(bank, {rewritten}, later_mark) != nullptr;
+    }, 2000, "migrations of " + word_name(later) + " and " + word_name(held));
+    bench.drain();
+
+    // times from the array log
+    auto    later_reads = reads_of(bank, later_row, later_mark);
+    auto    held_reads  = reads_of(bank, held_row, later_mark);
+    int64_t found       = later_reads.front() + 1;
+    int64_t pair_end    = later_reads[size_t(pair_reads)];
+    int64_t woken       = held_reads.front();
+    int64_t served_later = log.spare_write(bank, {later_data}, later_mark)->cycle;
+    int64_t served_held  = log.spare_write(bank, {rewritten}, later_mark)->cycle;
+    bool    early        = woken > found && woken < pair_end;
+    bool    window       = woken > pair_end && woken <= pair_end + window_end;
+    before += early;
+    in_window += window;
+    std::printf("trial %d: %s found at %lld, last pair read at %lld, served at %lld; %s read at %lld, served at %lld%s\n",
+                trial, word_name(later).c_str(), static_cast<long long>(found), static_cast<long long>(pair_end),
+                static_cast<long long>(served_later), word_name(held).c_str(), static_cast<long long>(woken),
+                static_cast<long long>(served_held),
+                early ? ", before the report" : window ? ", right behind the report" : "");
+    worst = std::max(worst, served_later - found);
+    expect(served_later < served_held, word_name(held) + ", resumed at " + std::to_string(woken) +
+                                           ", migrated ahead of " + word_name(later) + ", found at " +
+                                           std::to_string(found));
+    expect(served_later - found <= kRepairBound,
+           word_name(later) + " served " + std::to_string(served_later - found) + " cycles after its finding read");
+    expect(served_held - woken <= kRepairBound + kQueuedPairCost + kQueuedRepairCost,
+           word_name(held) + " served " + std::to_string(served_held - woken) +
+               " cycles after its corrected read, past its queued bound");
+    checked.push_back(held);
+    checked.push_back(later);
+  }
+
+  metric("repair_held_resumes_later_cycles", double(worst));
+  metric("repair_held_resumes_before_report", double(before));
+  metric("repair_held_resumes_behind_report", double(in_window));
+  expect(before > 0, "no trial read the held word between the later word's finding read and its last "
+                             "pair read");
+  expect(in_window > 0, "no trial read the held word within " + std::to_string(window_end) +
+                            " cycles after the later word's last pair read");
+  bench.ticks(100);
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(2 * trials), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  bench.read_back(checked);
+  bench.check_counts("after resumed held repairs");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -3110,6 +3283,7 @@ const NamedCase kCases[] = {
     {"repair_behind_pass_idle", 100000, test_repair_behind_pass_idle},
     {"repair_behind_alloc",     100000, test_repair_behind_alloc},
     {"pair_behind_repair",      100000, test_pair_behind_repair},
+    {"repair_held_resumes",     100000, test_repair_held_resumes},
 };
 
 }  // namespace
