@@ -686,9 +686,11 @@ error-log records of the findings leave in that order. A pair never starts
 ahead of the multi-fault repair of a word found earlier, and a repair
 never starts ahead of the pair of a word found earlier. The one exception is a later
 finding of a word whose pair or repair is already waiting or under way,
-which keeps that word's place. A word whose repair was held because its
-locked read was uncorrectable does not keep its place. When it reads
-correctable again, its repair ranks as a new finding taken at that event. A finding is ahead of a word when diagnosis
+which keeps that word's place. A word whose repair is held until it reads
+correctable (because its locked read was uncorrectable, or its pair proved
+bits while it read uncorrectable) does not keep its place. When it reads
+correctable again, its repair ranks as a new finding taken at that event.
+A finding is ahead of a word when diagnosis
 took it before the word's own finding event, or when it is such a later
 finding of a word found earlier. The 256 cycles hold for a word whose
 finding event diagnosis takes while no diagnostic pair or repair of its bank
