@@ -582,6 +582,16 @@ interface specification.
 |                              | within the queued bound of one pair and one |             |
 |                              | repair from its corrected read              |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``pair_behind_recur``        | a word X with an idle entry from a pair     | 8.1, 8.2    |
+|                              | that proved nothing, rewritten over one     |             |
+|                              | stuck cell and read corrected, and a        |             |
+|                              | two-fault word W of its bank read           |             |
+|                              | uncorrectable at a growing offset after it, |             |
+|                              | in 8 trials. Where diagnosis takes X's      |             |
+|                              | recurring error after W's finding, X's pair |             |
+|                              | starts after W's spare write, and W is      |             |
+|                              | served within 256 cycles                    |             |
++------------------------------+---------------------------------------------+-------------+
 
 Every write to the word under test carries data that agrees with its stuck
 cells, so that its host reads are clean and its bank's event queue stays

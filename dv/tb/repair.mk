@@ -11,7 +11,7 @@ TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repa
                   chain_freed_spare_faulty:1 chain_copy_uncorrectable:1 \
                   repair_behind_pass:1 repair_behind_alloc:1 chain_background_waiting:1 \
                   pair_behind_repair:1 repair_behind_pass_idle:1 \
-                  repair_held_resumes:1
+                  repair_held_resumes:1 pair_behind_recur:1
 
 TOP_KNOWN_FAIL +=
 

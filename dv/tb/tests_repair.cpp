@@ -3260,6 +3260,135 @@ void test_repair_held_resumes(Bench& bench) {
 }
 
 // ============================================================================
+// Pair of a recurring word behind an earlier repair
+// ============================================================================
+
+// First access of an element on a word's row after a cycle: a read whose
+// word comes back two cycles later with its odd or its even bits inverted.
+int64_t element_start(const ArrayLog& log, uint32_t word, int64_t after) {
+  const Code72 odd{0xAAAAAAAAAAAAAAAAULL, 0xAA};
+  const Code72 even{0x5555555555555555ULL, 0x55};
+  auto accesses = log.of_row(RefModel::bank_of(word), RefModel::row_of(word));
+  for (size_t index = 0; index < accesses.size(); ++index) {
+    const Access& read = accesses[index];
+    if (read.write || read.cycle <= after) continue;
+    for (size_t next = index + 1; next < accesses.size() && accesses[next].cycle <= read.cycle + 2; ++next) {
+      const Access& write = accesses[next];
+      if (!write.write || write.cycle != read.cycle + 2) continue;
+      Code72 with_odd{read.value.data ^ odd.data, uint8_t(read.value.check ^ odd.check)};
+      Code72 with_even{read.value.data ^ even.data, uint8_t(read.value.check ^ even.check)};
+      if (write.value == with_odd || write.value == with_even) return read.cycle;
+    }
+  }
+  return -1;
+}
+
+// A word X has an idle entry from a pair that proved nothing on two soft
+// flips, and is then rewritten over one stuck cell, so that its reads are
+// corrected and the verify read of its demand scrub slot recurs. X is read,
+// and a two-fault word W of its bank is read uncorrectable at a growing
+// offset after it, so that X's recurring error is taken after W's finding,
+// in some trials while W's pair runs. The recurrence asks for a pair and
+// renews X's entry, so X's pair starts only after W's spare write, and W is
+// served within the base bound.
+void test_pair_behind_recur(Bench& bench) {
+  quiet_start(bench);
+  bench.set_scrub(false, true);
+  const int trials  = 8;
+  int       during  = 0;
+  int       after   = 0;
+  int64_t   worst   = 0;
+  ArrayLog  log(bench);
+
+  for (int trial = 0; trial < trials; ++trial) {
+    const int   bank  = trial;
+    std::string where = "trial " + std::to_string(trial);
+    uint32_t    flagged = word_index(bank, 600 + 20 * trial);
+    int         row     = RefModel::row_of(flagged);
+
+    // idle entry: two soft flips read uncorrectable and a pair that proves
+    // nothing
+    write_word(bench, flagged, bench.random());
+    bench.drain();
+    bench.ticks(8);
+    int bit = int(bench.random_below(71));
+    bench.cells.flip(bank, row, bit);
+    bench.model.note_flip(bank, row, bit);
+    bench.cells.flip(bank, row, bit + 1);
+    bench.model.note_flip(bank, row, bit + 1);
+    pop_log(bench);
+    read_word(bench, flagged);
+    bench.drain();
+    bench.ticks(150);
+    auto records = pop_log(bench);
+    int  report  = record_position(records, HF_BISR_LOG_MARCH, flagged);
+    expect(report >= 0 && records[size_t(report)].count == 0,
+           where + ": " + word_name(flagged) + " has no pair report without a proven bit");
+
+    // rewritten over one stuck cell, so that it reads corrected
+    uint64_t data = bench.random();
+    write_word(bench, flagged, data);
+    bench.drain();
+    int stuck_bit = int(bench.random_below(64));
+    stick(bench, bank, row, stuck_bit, !((data >> stuck_bit) & 1));
+    bench.model.touch(flagged);
+
+    uint64_t word_data = 0;
+    uint32_t word      = prepare_two_fault(bench, word_index(bank, 1800 + 20 * trial), word_data);
+    pop_log(bench);
+    size_t mark = log.accesses.size();
+
+    // X's corrected read, then W's finding read at the trial's offset
+    read_word(bench, flagged);
+    bench.ticks(1 + 2 * trial);
+    int64_t sent = bench.cycle;
+    read_word(bench, word);
+    wait_for(bench, [&]() { return log.spare_write(bank, {word_data}, mark) != nullptr; }, 1500,
+             where + ": spare write of " + word_name(word));
+    bench.ticks(300);
+    bench.drain();
+
+    // order of the findings, and the start of X's pair
+    records       = pop_log(bench);
+    int finding   = record_position(records, HF_BISR_LOG_HOST_UE, word);
+    int recurring = record_position(records, HF_BISR_LOG_SCRUB_RECUR, flagged);
+    int64_t found = -1;
+    for (const auto& access : log.of_row(bank, RefModel::row_of(word))) {
+      if (access.cycle >= sent && !access.write && hsiao::decode(access.value).klass == EccClass::Uncorrectable) {
+        found = access.cycle + 1;
+        break;
+      }
+    }
+    expect(finding >= 0 && found >= 0, where + ": " + word_name(word) + " not read uncorrectable");
+    expect(recurring >= 0, where + ": no recurring error of " + word_name(flagged));
+    int64_t    served = log.spare_write(bank, {word_data}, mark)->cycle;
+    PairWindow window = pair_window(log, word, found);
+    int64_t    pair   = element_start(log, flagged, found);
+    bool       later  = recurring > finding;
+    bool       inside = later && pair >= 0 && window.last_read >= 0;
+    std::printf("%s: %s found at %lld, pair to %lld, served at %lld; %s recurrence %s, its pair at %lld\n",
+                where.c_str(), word_name(word).c_str(), static_cast<long long>(found),
+                static_cast<long long>(window.close()), static_cast<long long>(served), word_name(flagged).c_str(),
+                later ? "after the finding" : "before the finding", static_cast<long long>(pair));
+    worst = std::max(worst, served - found);
+    expect(served - found <= kRepairBound, where + ": " + word_name(word) + " served " +
+                                               std::to_string(served - found) + " cycles after its finding read");
+    if (later) {
+      ++after;
+      during += inside;
+      expect(pair < 0 || pair > served, where + ": pair of " + word_name(flagged) + " at " + std::to_string(pair) +
+                                            ", whose recurrence was taken after the finding of " + word_name(word) +
+                                            ", started before its spare write at " + std::to_string(served));
+    }
+  }
+
+  metric("pair_behind_recur_cycles", double(worst));
+  metric("pair_behind_recur_after_finding", double(after));
+  expect(after > 0, "no trial had the recurring error taken after the two-fault word's finding");
+  bench.check_counts("after pairs behind recurring errors");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -3284,6 +3413,7 @@ const NamedCase kCases[] = {
     {"repair_behind_alloc",     100000, test_repair_behind_alloc},
     {"pair_behind_repair",      100000, test_pair_behind_repair},
     {"repair_held_resumes",     100000, test_repair_held_resumes},
+    {"pair_behind_recur",       100000, test_pair_behind_recur},
 };
 
 }  // namespace
