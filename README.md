@@ -60,7 +60,7 @@ from the top-level tests on seed 1 unless stated.
 | One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the previous build | `make march-pass` |
 | One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%), on the previous build | `make march-pass` |
 | Two-fault word served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 219 with none prepared (doc/architecture.rst, section 12.1, with the caveat on two arbiter waits in the known issues) | derivation |
-| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 88 under back-to-back beats to the word, 73 in the built worst case, 87 with a freed spare failing on the chain, 115 during a flood of corrected reads; four words of one bank at once 66, 133, 200 and 267 against their queued bounds of 256, 482, 708 and 934 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_queued_bank`) |
+| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 88 under back-to-back beats to the word, 73 in the built worst case, 87 with a freed spare failing on the chain, 115 during a flood of corrected reads; four words of one bank at once 66, 133, 200 and 267 against their queued bounds of 256, 482, 708 and 934; 46 for a word whose report meets the release of an older held repair; 83 in random traffic, with no word past its queued bound, and 106 at worst over seeds 1 to 16 on the build before the CAM split | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_queued_bank`, `repair_held_resumes`, `repair_random`), `make repair-seeds` |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +53 ps estimated after buffering and clock tree, -248 ps before buffering | `make synth` |
 | Cells and macros | 56 macros | 329,232 cells, 56 macros | `make synth` |
@@ -69,7 +69,7 @@ from the top-level tests on seed 1 unless stated.
 | Synthesized netlist, previous build | one top-level test, known control outputs after reset from X | both pass | `make gate` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.1%, branches 97.2%; 114 of 120 properties hit, 2 excluded and 4 known misses; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 10 of 10 | `make formal` |
-| Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 1 proven equivalent, 2 waived, none surviving | `make mutants` |
+| Mutants of the unit shares in CI | killed, at most two waived | 69 killed, 1 proven equivalent, 2 waived, none surviving; the six rows drawn on the split diagnosis CAM were run alone, and the whole target was last run on the previous build | `make mutants` |
 
 The whole-pass figures come from the build before the repair-path
 redesign, and have not been measured on this one. They come from one pass
@@ -171,14 +171,16 @@ tools/README.rst.
   whose home-row test then runs on the repair path. `ChainLength_A` leaves
   out such a chain. Its derived worst case is within the budget (219
   cycles), but it is not asserted (design review, V-6).
-- `DispatchBound_A` can fire when an older multi-fault entry whose repair
-  came back aborted becomes pending within 9 cycles of a word's merged
-  report, because that entry keeps its age and goes first.
-- The random repair test prints, on every seed, a few multi-fault words
-  served later than the queued bound (3,856 cycles at worst, on seed 1).
-  These are words read uncorrectable through a full
-  4-row fault table or with single-fault repairs ahead, which the bound
-  leaves out, and they have not been traced one by one.
+- No test builds the release of a held repair taken by the intake exactly
+  one cycle before another word's merged report, the case in which
+  `DispatchBound_A` fired before held repairs were renewed in age. Host
+  reads of the bank wait for the second pair element, so
+  `repair_held_resumes` releases the held repair before the pair ends or
+  just after the report. The renewal is checked by `SettleNotHeld_A`.
+- The split of the diagnosis CAM and the renewal of released held repairs
+  have not been through `make synth`, `make coverage` or the whole
+  `make mutants`. The renewal adds the release decode of the update stage
+  to the enable of the age matrix, and its timing has not been measured.
 - The delay of a row handed over to the demand scrub is stated in terms of
   the wait of a scrub read at its bank, which no section yet bounds with a
   figure. The tests measure 142 to 144 cycles from its read to its spare
