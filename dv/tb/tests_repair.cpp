@@ -62,6 +62,8 @@ uint64_t merge(uint64_t old_data, uint64_t new_data, uint8_t strb) {
   return (old_data & ~byte_mask(strb)) | (new_data & byte_mask(strb));
 }
 
+void read_word(Bench& bench, uint32_t word) { bench.submit(bench.make_read(bench.address_of(word))); }
+
 void tick_until(Bench& bench, int64_t cycle) {
   while (bench.cycle < cycle) bench.tick();
 }
@@ -3420,6 +3422,306 @@ void test_chain_victim_unprepared(Bench& bench) {
 }
 
 // ============================================================================
+// Held repair resumed behind a later word
+// ============================================================================
+
+// A multi-fault word H is found by a read and its repair comes back
+// aborted, because two soft flips made its locked read uncorrectable, so
+// its entry is held until the word reads correctable. H is then rewritten
+// with one stuck bit wrong. A later two-fault word L of the bank is found
+// by a read, and H's corrected read follows at a growing offset, so that
+// H resumes either while L waits for or runs its pair, or right behind
+// L's merged report, within the 9 cycles of DispatchBound_A. The bank
+// holds host reads during the second pair element, so a read sent then
+// reaches the array just after its last read. The resumed entry must be
+// renewed in age, so L keeps the base bound, L is migrated ahead of H,
+// and H is served within the queued bound counted from its corrected read.
+// A release taken exactly one cycle before L's report, the case that
+// DispatchBound_A caught, needs a corrected read of H during that element
+// and is not built here.
+void test_repair_held_resumes(Bench& bench) {
+  quiet_start(bench);
+  bench.set_scrub(false, false);
+  ArrayLog   log(bench);
+  const int trials     = 8;
+  const int pair_reads = 10;
+  const int window_end = 3;
+  int       in_window  = 0;
+  int       before     = 0;
+  int64_t   worst      = 0;
+  uint32_t  repairs    = bench.apb_read(reg::kRepairCount);
+
+  // cycles from the later word's finding read to the held word's read
+  const std::vector<int64_t> offsets = {0, 1, 2, 3, 4, 20, 24, 28};
+
+  auto reads_of = [&](int bank, int row, size_t from) {
+    std::vector<int64_t> cycles;
+    for (size_t index = from; index < log.accesses.size(); ++index) {
+      const Access& access = log.accesses[index];
+      if (access.bank == bank && access.row == row && !access.write) cycles.push_back(access.cycle);
+    }
+    return cycles;
+  };
+
+  std::vector<uint32_t> checked;
+  for (int trial = 0; trial < trials; ++trial) {
+    const int bank      = trial % 8;
+    const int held_row  = 300 + 40 * trial;
+    const int later_row = held_row + 7;
+    uint32_t  held      = word_index(bank, held_row);
+    uint32_t  later     = word_index(bank, later_row);
+
+    // held word: two stuck data bits, found by a read
+    uint64_t held_data = bench.random();
+    write_word(bench, held, held_data);
+    bench.drain();
+    bench.ticks(8);
+    int    bit_p = int(bench.random_below(64));
+    int    bit_q = (bit_p + 1 + int(bench.random_below(63))) % 64;
+    Code72 cells = bench.cells.peek(bank, held_row);
+    bool   stuck_p = !cells.bit(bit_p);
+    bool   stuck_q = !cells.bit(bit_q);
+    stick(bench, bank, held_row, bit_p, stuck_p);
+    stick(bench, bank, held_row, bit_q, stuck_q);
+    bench.model.touch(held);
+    size_t mark = log.accesses.size();
+    read_word(bench, held);
+    wait_for(bench, [&]() { return reads_of(bank, held_row, mark).size() >= size_t(1 + pair_reads); }, 400,
+             "pair on " + word_name(held));
+
+    // two soft flips, so that the migration's locked read is uncorrectable
+    // even with the pair listed
+    Code72 pair_only;
+    pair_only.flip_bit(bit_p);
+    pair_only.flip_bit(bit_q);
+    int flip_x = 0;
+    int flip_y = 0;
+    for (;;) {
+      flip_x = int(bench.random_below(72));
+      flip_y = int(bench.random_below(72));
+      if (flip_x == flip_y || flip_x == bit_p || flip_x == bit_q || flip_y == bit_p || flip_y == bit_q) continue;
+      Code72 stored = bench.cells.peek(bank, held_row);
+      stored.flip_bit(flip_x);
+      stored.flip_bit(flip_y);
+      if (hsiao::decode(stored).klass == EccClass::Uncorrectable &&
+          hsiao::syndrome(stored) != hsiao::syndrome(pair_only)) {
+        break;
+      }
+    }
+    bench.cells.flip(bank, held_row, flip_x);
+    bench.model.note_flip(bank, held_row, flip_x);
+    bench.cells.flip(bank, held_row, flip_y);
+    bench.model.note_flip(bank, held_row, flip_y);
+    bench.ticks(300);
+    bench.drain();
+    expect(log.spare_write(bank, {held_data}, mark) == nullptr,
+           word_name(held) + " migrated although its locked read was uncorrectable");
+
+    // rewrite it with bit p wrong and bit q right, so that it reads corrected
+    uint64_t rewritten = bench.random();
+    rewritten = (rewritten & ~(1ULL << bit_p)) | (uint64_t(!stuck_p) << bit_p);
+    rewritten = (rewritten & ~(1ULL << bit_q)) | (uint64_t(stuck_q) << bit_q);
+    write_word(bench, held, rewritten);
+    bench.drain();
+    bench.ticks(8);
+
+    // later two-fault word of the bank
+    uint64_t later_data = 0;
+    prepare_two_fault(bench, later, later_data);
+
+    // its finding read, then the held word's corrected read at the trial's
+    // offset from that read
+    size_t  later_mark = log.accesses.size();
+    int64_t trigger    = -1;
+    bool    sent       = false;
+    read_word(bench, later);
+    wait_for(bench, [&]() { return sent; }, 600, "finding read of " + word_name(later), [&]() {
+      if (trigger < 0 && !reads_of(bank, later_row, later_mark).empty()) trigger = bench.cycle;
+      if (trigger >= 0 && bench.cycle >= trigger + offsets[size_t(trial)]) {
+        read_word(bench, held);
+        sent = true;
+      }
+    });
+    wait_for(bench, [&]() {
+      return log.spare_write(bank, {later_data}, later_mark) != nullptr &&
+             log.spare_write(bank, {rewritten}, later_mark) != nullptr;
+    }, 2000, "migrations of " + word_name(later) + " and " + word_name(held));
+    bench.drain();
+
+    // times from the array log
+    auto    later_reads = reads_of(bank, later_row, later_mark);
+    auto    held_reads  = reads_of(bank, held_row, later_mark);
+    int64_t found       = later_reads.front() + 1;
+    int64_t pair_end    = later_reads[size_t(pair_reads)];
+    int64_t woken       = held_reads.front();
+    int64_t served_later = log.spare_write(bank, {later_data}, later_mark)->cycle;
+    int64_t served_held  = log.spare_write(bank, {rewritten}, later_mark)->cycle;
+    bool    early        = woken > found && woken < pair_end;
+    bool    window       = woken > pair_end && woken <= pair_end + window_end;
+    before += early;
+    in_window += window;
+    std::printf("trial %d: %s found at %lld, last pair read at %lld, served at %lld; %s read at %lld, served at %lld%s\n",
+                trial, word_name(later).c_str(), static_cast<long long>(found), static_cast<long long>(pair_end),
+                static_cast<long long>(served_later), word_name(held).c_str(), static_cast<long long>(woken),
+                static_cast<long long>(served_held),
+                early ? ", before the report" : window ? ", right behind the report" : "");
+    worst = std::max(worst, served_later - found);
+    expect(served_later < served_held, word_name(held) + ", resumed at " + std::to_string(woken) +
+                                           ", migrated ahead of " + word_name(later) + ", found at " +
+                                           std::to_string(found));
+    expect(served_later - found <= kRepairBound,
+           word_name(later) + " served " + std::to_string(served_later - found) + " cycles after its finding read");
+    expect(served_held - woken <= kRepairBound + kQueuedPairCost + kQueuedRepairCost,
+           word_name(held) + " served " + std::to_string(served_held - woken) +
+               " cycles after its corrected read, past its queued bound");
+    checked.push_back(held);
+    checked.push_back(later);
+  }
+
+  metric("repair_held_resumes_later_cycles", double(worst));
+  metric("repair_held_resumes_before_report", double(before));
+  metric("repair_held_resumes_behind_report", double(in_window));
+  expect(before > 0, "no trial read the held word between the later word's finding read and its last "
+                             "pair read");
+  expect(in_window > 0, "no trial read the held word within " + std::to_string(window_end) +
+                            " cycles after the later word's last pair read");
+  bench.ticks(100);
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(2 * trials), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  bench.read_back(checked);
+  bench.check_counts("after resumed held repairs");
+}
+
+// ============================================================================
+// Pair of a recurring word behind an earlier repair
+// ============================================================================
+
+// First access of an element on a word's row after a cycle: a read whose
+// word comes back two cycles later with its odd or its even bits inverted.
+int64_t element_start(const ArrayLog& log, uint32_t word, int64_t after) {
+  const Code72 odd{0xAAAAAAAAAAAAAAAAULL, 0xAA};
+  const Code72 even{0x5555555555555555ULL, 0x55};
+  auto accesses = log.of_row(RefModel::bank_of(word), RefModel::row_of(word));
+  for (size_t index = 0; index < accesses.size(); ++index) {
+    const Access& read = accesses[index];
+    if (read.write || read.cycle <= after) continue;
+    for (size_t next = index + 1; next < accesses.size() && accesses[next].cycle <= read.cycle + 2; ++next) {
+      const Access& write = accesses[next];
+      if (!write.write || write.cycle != read.cycle + 2) continue;
+      Code72 with_odd{read.value.data ^ odd.data, uint8_t(read.value.check ^ odd.check)};
+      Code72 with_even{read.value.data ^ even.data, uint8_t(read.value.check ^ even.check)};
+      if (write.value == with_odd || write.value == with_even) return read.cycle;
+    }
+  }
+  return -1;
+}
+
+// A word X has an idle entry from a pair that proved nothing on two soft
+// flips, and is then rewritten over one stuck cell, so that its reads are
+// corrected and the verify read of its demand scrub slot recurs. X is read,
+// and a two-fault word W of its bank is read uncorrectable at a growing
+// offset after it, so that X's recurring error is taken after W's finding,
+// in some trials while W's pair runs. The recurrence asks for a pair and
+// renews X's entry, so X's pair starts only after W's spare write, and W is
+// served within the base bound.
+void test_pair_behind_recur(Bench& bench) {
+  quiet_start(bench);
+  bench.set_scrub(false, true);
+  const int trials  = 8;
+  int       during  = 0;
+  int       after   = 0;
+  int64_t   worst   = 0;
+  ArrayLog  log(bench);
+
+  for (int trial = 0; trial < trials; ++trial) {
+    const int   bank  = trial;
+    std::string where = "trial " + std::to_string(trial);
+    uint32_t    flagged = word_index(bank, 600 + 20 * trial);
+    int         row     = RefModel::row_of(flagged);
+
+    // idle entry: two soft flips read uncorrectable and a pair that proves
+    // nothing
+    write_word(bench, flagged, bench.random());
+    bench.drain();
+    bench.ticks(8);
+    int bit = int(bench.random_below(71));
+    bench.cells.flip(bank, row, bit);
+    bench.model.note_flip(bank, row, bit);
+    bench.cells.flip(bank, row, bit + 1);
+    bench.model.note_flip(bank, row, bit + 1);
+    pop_log(bench);
+    read_word(bench, flagged);
+    bench.drain();
+    bench.ticks(150);
+    auto records = pop_log(bench);
+    int  report  = record_position(records, HF_BISR_LOG_MARCH, flagged);
+    expect(report >= 0 && records[size_t(report)].count == 0,
+           where + ": " + word_name(flagged) + " has no pair report without a proven bit");
+
+    // rewritten over one stuck cell, so that it reads corrected
+    uint64_t data = bench.random();
+    write_word(bench, flagged, data);
+    bench.drain();
+    int stuck_bit = int(bench.random_below(64));
+    stick(bench, bank, row, stuck_bit, !((data >> stuck_bit) & 1));
+    bench.model.touch(flagged);
+
+    uint64_t word_data = 0;
+    uint32_t word      = prepare_two_fault(bench, word_index(bank, 1800 + 20 * trial), word_data);
+    pop_log(bench);
+    size_t mark = log.accesses.size();
+
+    // X's corrected read, then W's finding read at the trial's offset
+    read_word(bench, flagged);
+    bench.ticks(1 + 2 * trial);
+    int64_t sent = bench.cycle;
+    read_word(bench, word);
+    wait_for(bench, [&]() { return log.spare_write(bank, {word_data}, mark) != nullptr; }, 1500,
+             where + ": spare write of " + word_name(word));
+    bench.ticks(300);
+    bench.drain();
+
+    // order of the findings, and the start of X's pair
+    records       = pop_log(bench);
+    int finding   = record_position(records, HF_BISR_LOG_HOST_UE, word);
+    int recurring = record_position(records, HF_BISR_LOG_SCRUB_RECUR, flagged);
+    int64_t found = -1;
+    for (const auto& access : log.of_row(bank, RefModel::row_of(word))) {
+      if (access.cycle >= sent && !access.write && hsiao::decode(access.value).klass == EccClass::Uncorrectable) {
+        found = access.cycle + 1;
+        break;
+      }
+    }
+    expect(finding >= 0 && found >= 0, where + ": " + word_name(word) + " not read uncorrectable");
+    expect(recurring >= 0, where + ": no recurring error of " + word_name(flagged));
+    int64_t    served = log.spare_write(bank, {word_data}, mark)->cycle;
+    PairWindow window = pair_window(log, word, found);
+    int64_t    pair   = element_start(log, flagged, found);
+    bool       later  = recurring > finding;
+    bool       inside = later && pair >= 0 && window.last_read >= 0;
+    std::printf("%s: %s found at %lld, pair to %lld, served at %lld; %s recurrence %s, its pair at %lld\n",
+                where.c_str(), word_name(word).c_str(), static_cast<long long>(found),
+                static_cast<long long>(window.close()), static_cast<long long>(served), word_name(flagged).c_str(),
+                later ? "after the finding" : "before the finding", static_cast<long long>(pair));
+    worst = std::max(worst, served - found);
+    expect(served - found <= kRepairBound, where + ": " + word_name(word) + " served " +
+                                               std::to_string(served - found) + " cycles after its finding read");
+    if (later) {
+      ++after;
+      during += inside;
+      expect(pair < 0 || pair > served, where + ": pair of " + word_name(flagged) + " at " + std::to_string(pair) +
+                                            ", whose recurrence was taken after the finding of " + word_name(word) +
+                                            ", started before its spare write at " + std::to_string(served));
+    }
+  }
+
+  metric("pair_behind_recur_cycles", double(worst));
+  metric("pair_behind_recur_after_finding", double(after));
+  expect(after > 0, "no trial had the recurring error taken after the two-fault word's finding");
+  bench.check_counts("after pairs behind recurring errors");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -3445,6 +3747,8 @@ const NamedCase kCases[] = {
     {"pair_behind_repair",      100000, test_pair_behind_repair},
     {"lock_full_table",         100000, test_lock_full_table},
     {"chain_victim_unprepared", 100000, test_chain_victim_unprepared},
+    {"repair_held_resumes",     100000, test_repair_held_resumes},
+    {"pair_behind_recur",       100000, test_pair_behind_recur},
 };
 
 }  // namespace
