@@ -117,8 +117,16 @@ endef
 
 $(foreach bench,$(BENCHES),$(eval $(call bench_rules,$(bench))))
 
-# Run: one result line a test (status, bench, test, seed, reason). A test in
-# the known-failure list is reported as such and does not fail the target.
+# Run: one result line a test (status, bench, test, seed, reason, seconds).
+# A test in the known-failure list is reported as such and does not fail the
+# target.
+#
+# A run may take TEST_TIMEOUT seconds of processor time, and four times as
+# long on the wall clock, so that a run slowed by a loaded machine is not
+# taken for a hang.
+run_limited = ulimit -S -t $(1); timeout $$(( 4 * $(1) ))
+time_out    = $(if $(filter 124,$(1)),wall-clock time-out after $$(( 4 * $(2) )) s,processor time-out after $(2) s)
+
 test_name  = $(word 1,$(subst :, ,$(1)))
 test_seed  = $(or $(word 2,$(subst :, ,$(1))),1)
 test_known = $(filter $(1) $(call test_name,$(1)),$(BENCH_KNOWN_$(2)))
@@ -129,12 +137,14 @@ $(BUILD)/test/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).result: $(BUILD
 	if [ ! -f $(BUILD)/test/$(1)/built ]; then \
 	  rc=2; reason="testbench did not build"; \
 	else \
-	  timeout $(TEST_TIMEOUT) $$(call SIM_BINARY,$(BUILD)/test/$(1)/obj) \
+	  start=$$$$(date +%s); \
+	  ( $$(call run_limited,$(TEST_TIMEOUT)) $$(call SIM_BINARY,$(BUILD)/test/$(1)/obj) \
 	    +test=$(call test_name,$(2)) +seed=$(call test_seed,$(2)) \
-	    $$(call sim_seed_args,$(call test_seed,$(2))) > $$$$log 2>&1; \
-	  rc=$$$$?; \
+	    $$(call sim_seed_args,$(call test_seed,$(2))) ) > $$$$log 2>&1; \
+	  rc=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
 	  reason=$$$$(grep -m1 '^FAIL ' $$$$log | sed 's/^FAIL [^:]*: *//'); \
-	  if [ $$$$rc -eq 124 ]; then reason="wall-clock time-out after $(TEST_TIMEOUT) s"; fi; \
+	  if [ $$$$rc -eq 124 ]; then reason="$$(call time_out,124,$(TEST_TIMEOUT))"; fi; \
+	  if [ $$$$rc -eq 152 ]; then reason="$$(call time_out,152,$(TEST_TIMEOUT))"; fi; \
 	  if [ $$$$rc -eq 0 ] && ! grep -q '^PASS ' $$$$log; then rc=3; reason="no PASS line"; fi; \
 	  if [ $$$$rc -ne 0 ] && [ -z "$$$$reason" ]; then reason="exit code $$$$rc"; fi; \
 	fi; \
@@ -143,8 +153,8 @@ $(BUILD)/test/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).result: $(BUILD
 	else \
 	  status=$(if $(call test_known,$(2),$(1)),KNOWN,FAIL); \
 	fi; \
-	printf '%s\t%s\t%s\t%s\t%s\n' $$$$status $(1) $(call test_name,$(2)) \
-	  $(call test_seed,$(2)) "$$$$reason" > $$@; \
+	printf '%s\t%s\t%s\t%s\t%s\t%s\n' $$$$status $(1) $(call test_name,$(2)) \
+	  $(call test_seed,$(2)) "$$$$reason" "$$$${seconds:-0}" > $$@; \
 	printf '%-6s %-10s %s seed=%s %s\n' $$$$status $(1) $(call test_name,$(2)) \
 	  $(call test_seed,$(2)) "$$$$reason"
 
@@ -207,9 +217,9 @@ endef
 define cov_run_rule
 $(BUILD)/cov/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).dat: $(BUILD)/cov/$(1)/built
 	@test -f $(BUILD)/cov/$(1)/built || { echo "no coverage build of $(1)"; exit 1; }
-	@timeout $(TEST_TIMEOUT) $$(call SIM_BINARY,$(BUILD)/cov/$(1)/obj) \
+	@( $$(call run_limited,$(TEST_TIMEOUT)) $$(call SIM_BINARY,$(BUILD)/cov/$(1)/obj) \
 	  +test=$(call test_name,$(2)) +seed=$(call test_seed,$(2)) +cover \
-	  $$(call sim_seed_args,$(call test_seed,$(2))) $$(call cov_file_args,$$@) \
+	  $$(call sim_seed_args,$(call test_seed,$(2))) $$(call cov_file_args,$$@) ) \
 	  > $$(basename $$@).log 2>&1 || echo "coverage run $(1) $(2) failed"
 
 COVERAGE_DATA += $(BUILD)/cov/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).dat

@@ -1285,8 +1285,8 @@ table below.
 An exclusion that matches nothing fails the target, so a renamed function or
 cover property cannot leave a stale exclusion behind. A point is excluded
 only when no input can reach it, or when only a whole transparent pass
-reaches it. A whole pass takes about 1.05 million cycles, which does not fit
-the 1,200-s time-out of a test of ``make test`` and ``make coverage``, so
+reaches it. A whole pass takes about 1.05 million cycles, over 600 s of
+processor time in the simulator, which is too long for one test of CI, so
 such a point is left to a test of ``make march-pass``, outside CI, and its
 exclusion names that test. Every other point that the tests miss gets a
 test. The exclusions of this release are listed in the table below.
@@ -1681,8 +1681,9 @@ the machine loaded about three times over.
 With ``make -j2 formal`` the whole target takes under 4 minutes, most of it
 the control cover, which starts first. It fails on any
 status other than PASS, so an undecided induction, an unreached cover, a
-time-out or a tool that cannot run fails it. Each job runs under a time
-limit of 600 s (``FORMAL_TIMEOUT``).
+time-out or a tool that cannot run fails it. Each process of a job may take
+600 s of processor time (``FORMAL_TIMEOUT``), and the job four times as long
+on the wall clock.
 
 11.1 Remap CAM
 ==============

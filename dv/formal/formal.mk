@@ -26,14 +26,16 @@ formal_name = $(call formal_sby,$(1))_$(call formal_task,$(1))
 FORMAL_RESULTS := $(foreach job,$(FORMAL_JOBS),$(FORMAL_DIR)/$(call formal_name,$(job)).result)
 
 # Any status other than PASS fails the target, an undecided proof included.
+# Each process may take FORMAL_TIMEOUT seconds of processor time, and the
+# job four times as long on the wall clock.
 define formal_rule
 $(FORMAL_DIR)/$(call formal_name,$(1)).result: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	@rm -rf $$@ $(FORMAL_DIR)/$(call formal_name,$(1))
 	@echo "formal $(call formal_name,$(1))"
 	@start=$$$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f $(FORMAL_SRC)/$(call formal_sby,$(1)).sby \
-	  -d $(FORMAL_DIR)/$(call formal_name,$(1)) $(call formal_task,$(1)) \
+	( $$(call run_limited,$(FORMAL_TIMEOUT)) $(FORMAL_SBY) -f $(FORMAL_SRC)/$(call formal_sby,$(1)).sby \
+	  -d $(FORMAL_DIR)/$(call formal_name,$(1)) $(call formal_task,$(1)) ) \
 	  > $(FORMAL_DIR)/$(call formal_name,$(1)).log 2>&1; \
 	rc=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
 	status=$$$$(cut -d ' ' -f 1 $(FORMAL_DIR)/$(call formal_name,$(1))/status 2>/dev/null); \

@@ -26,6 +26,7 @@ TABLE = os.path.join(HERE, "mutants.tsv")
 ENABLED = os.path.join(HERE, "enabled.txt")
 WAIVERS = os.path.join(HERE, "waivers.txt")
 MAX_WAIVERS = 2
+TIME_OUTS = ("wall-clock time-out", "processor time-out")
 
 # Folders of the tree that a test build reads
 COPIED = ["Makefile", "rtl", "dv", "tools", "lint", "syn", "sw"]
@@ -155,14 +156,14 @@ def run_mutant(row, work, timeout, find_test=False):
             if test == row["test"]:
                 continue
             other, other_reason = run_test(tree, row["bench"], test, timeout, "build")
-            if other != "PASS" and not other_reason.startswith(("testbench did not build",
-                                                                "wall-clock time-out")):
+            if other != "PASS" and not other_reason.startswith(("testbench did not build",)
+                                                               + TIME_OUTS):
                 return row, "survived", f"test passed, {test} kills it: {other_reason}"
     if status == "PASS":
         return row, "survived", "test passed"
     if reason.startswith("testbench did not build"):
         return row, "dropped", "does not build"
-    if reason.startswith("wall-clock time-out"):
+    if reason.startswith(TIME_OUTS):
         return row, "survived", reason
     shutil.rmtree(tree, ignore_errors=True)
     return row, "killed", reason
