@@ -27,6 +27,14 @@ COV_EXCLUSIONS  := dv/coverage/exclusions.txt
 MUTANT_TIMEOUT  ?= 600
 PYTHON          ?= python3
 
+# Testbench C++ goes through ccache where it is installed. Mutant builds
+# then compile only their design, since the harness sources are the same in
+# every copy of the tree and the cache keys on paths below CCACHE_BASEDIR.
+OBJCACHE              ?= $(shell command -v ccache 2> /dev/null)
+export OBJCACHE
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+
 .PHONY: all check-tools lint test test-one list-tests coverage elab synth pnr equiv gate mutants model formal clean FORCE
 
 all: lint test elab
@@ -163,7 +171,24 @@ endef
 
 $(foreach bench,$(BENCHES),$(foreach test,$(BENCH_TESTS_$(bench)),$(eval $(call test_rule,$(bench),$(test)))))
 
-test: $(TEST_RESULTS)
+# Run order under make -j: the unmutated runs that the mutants wait for,
+# then the long runs of dv/tb/schedule.mk, then the top-level bench, so
+# that the target does not end on one long test.
+-include dv/tb/schedule.mk
+
+ifneq ($(filter mutants,$(MAKECMDGOALS)),)
+MUTANT_BASELINE := $(filter $(TEST_RESULTS),$(shell $(PYTHON) dv/mutants/run.py --build $(BUILD) --print-baseline))
+endif
+
+# $(call run_order,ALL,FIRST,NEXT): those of ALL in FIRST, then in NEXT,
+# then the rest, each once
+run_order  = $(call first_once,$(filter $(1),$(2) $(3)) $(1))
+first_once = $(if $(1),$(firstword $(1)) $(call first_once,$(filter-out $(firstword $(1)),$(1))))
+
+TEST_FIRST := $(MUTANT_BASELINE) $(patsubst %,$(BUILD)/test/%.result,$(LONG_RUNS))
+TEST_ORDER := $(call run_order,$(TEST_RESULTS),$(TEST_FIRST),$(filter $(BUILD)/test/top/%,$(TEST_RESULTS)))
+
+test: $(TEST_ORDER)
 	@mkdir -p $(BUILD)/test
 	@if [ -z "$(TEST_RESULTS)" ]; then \
 	  echo "no testbench found (dv/unit/*/unit.mk, dv/tb/top.mk)"; \
@@ -231,7 +256,10 @@ $(foreach bench,$(BENCHES),$(foreach test,$(BENCH_TESTS_$(bench)),$(eval $(call 
 # Three gates, all run before the target fails: lines and branches of rtl/
 # with the exclusions of COV_EXCLUSIONS, every cover property of the
 # RTL hit in some run, and every cover point of the top-level testbench.
-coverage: $(COVERAGE_DATA)
+COVERAGE_FIRST := $(patsubst %,$(BUILD)/cov/%.dat,$(LONG_RUNS))
+COVERAGE_ORDER := $(call run_order,$(COVERAGE_DATA),$(COVERAGE_FIRST),$(filter $(BUILD)/cov/top/%,$(COVERAGE_DATA)))
+
+coverage: $(COVERAGE_ORDER)
 	@$(COV_MERGE) $(BUILD)/cov/coverage.info $(wildcard $(COVERAGE_DATA))
 	@status=0; \
 	$(PYTHON) dv/coverage/gate.py --info $(BUILD)/cov/coverage.info \
@@ -392,8 +420,11 @@ gate-reset: $(GATE_NETLIST)
 # Mutants
 # ============================================================================
 
-mutants: FORCE
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD) --timeout $(MUTANT_TIMEOUT)
+# The unmutated runs of the mutants' tests are those of make test, built
+# and run once for both targets.
+mutants: $(MUTANT_BASELINE) FORCE
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD) --timeout $(MUTANT_TIMEOUT) --shared-baseline
+	@echo "=== make mutants passed"
 
 # ============================================================================
 # Protocol models

@@ -2184,6 +2184,20 @@ The table below lists the make targets, what each runs and when it joins CI.
 |                  | repair and host hold (section 8.3)                 |                  |
 +------------------+----------------------------------------------------+------------------+
 
+CI runs its six targets in one make with ``-k`` and a job slot for each
+core. The stages then share the slots, and the unmutated runs of the
+mutants' tests are the runs of ``make test``, so the top-level testbench is
+built once for both targets. The runs that the mutants wait for start
+first, then the long runs named in ``dv/tb/schedule.mk``, then the rest of
+the top-level tests. Where ccache is installed, the testbench C++ goes
+through it, so a mutant of the top level compiles its design again but not
+the harness. A stage passes only when it prints its closing line.
+
+Each run of ``make test`` and ``make coverage`` may take 1,200 s of
+processor time (``TEST_TIMEOUT``) and four times as long on the wall clock,
+so that a run slowed by other work on the machine does not fail as a hang.
+The runs of ``make mutants`` take 600 s (``MUTANT_TIMEOUT``) in the same way.
+
 -------------------
 13 Not yet covered
 -------------------

@@ -11,6 +11,10 @@ as a survivor. A row whose bench is eqy names an equivalence setup in
 dv/mutants/equiv instead of a test, and it is equivalent only when the
 proof of the unmutated tree against the mutant passes. The design itself
 holds no switch for any of this.
+
+Under make, the unmutated runs are the results of make test. Mutant builds
+share one compiler cache, where ccache is installed, so that a mutant
+compiles its design again but not the unchanged testbench C++.
 """
 
 import argparse
@@ -102,25 +106,53 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_test(tree, bench, test, timeout, build):
-    result = os.path.join(tree, build, "test", bench)
+def result_path(tree, build, bench, test):
     name, _, seed = test.partition(":")
-    seed = seed or "1"
+    return os.path.join(tree, build, "test", bench, f"{name}-{seed or '1'}.result")
+
+
+def read_result(path):
+    """Status, reason and seconds of one result line of make test."""
+    if not os.path.exists(path):
+        return "FAIL", "no result", 0
+    with open(path) as handle:
+        fields = handle.read().rstrip("\n").split("\t")
+    reason = fields[4] if len(fields) > 4 else ""
+    seconds = int(fields[5]) if len(fields) > 5 and fields[5].isdigit() else 0
+    return fields[0], reason, seconds
+
+
+def make_environment(build):
+    """Environment of the test builds in the copies.
+
+    The copies run their own make, so the job server of a calling make is
+    taken out. The compiler cache is keyed on paths relative to the tree,
+    which are the same in every copy."""
+    environment = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        environment.pop(name, None)
+    if "OBJCACHE" not in environment and shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+    environment.setdefault("CCACHE_DIR", os.path.join(ROOT, build, "ccache"))
+    environment.setdefault("CCACHE_BASEDIR", ROOT)
+    return environment
+
+
+ENVIRONMENT = os.environ
+
+
+def run_test(tree, bench, test, timeout, build):
     subprocess.run(["make", "-C", tree, "--no-print-directory", "-s", "test-one",
                     f"BENCH={bench}", f"TEST={test}", f"BUILD={build}",
                     f"TEST_TIMEOUT={timeout}"],
-                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
-    path = os.path.join(result, f"{name}-{seed}.result")
-    if not os.path.exists(path):
-        return "FAIL", "no result"
-    with open(path) as handle:
-        fields = handle.read().rstrip("\n").split("\t")
-    return fields[0], fields[4] if len(fields) > 4 else ""
+                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, env=ENVIRONMENT)
+    status, reason, _ = read_result(result_path(tree, build, bench, test))
+    return status, reason
 
 
 def bench_tests(tree, bench):
     output = subprocess.run(["make", "-C", tree, "-s", "--no-print-directory", "list-tests"],
-                            capture_output=True, text=True).stdout
+                            capture_output=True, text=True, env=ENVIRONMENT).stdout
     for line in output.split("\n"):
         words = line.split()
         if words and words[0] == bench:
@@ -189,9 +221,31 @@ def run_equiv(tree, work, setup, timeout):
     return "survived", "equivalence not proved"
 
 
-def run_baseline(bench, test, work, timeout):
+def run_baseline(bench, test, work, timeout, build, shared):
+    """The test on the unmutated tree: the result of make test where shared."""
+    if shared:
+        status, reason, _ = read_result(result_path(ROOT, build, bench, test))
+        if status in ("PASS", "FIXED"):
+            return "PASS", reason
+        if reason != "no result":
+            return status, reason
     tree = os.path.join(work, "baseline")
     return run_test(tree, bench, test, timeout, f"build-{bench}")
+
+
+def test_pairs(rows):
+    return sorted({(row["bench"], row["test"]) for row in rows if row["bench"] != "eqy"})
+
+
+# Top-level mutants rebuild the largest testbench, so they start first, and
+# within each group the longest test of the last make test goes first.
+def schedule(rows, build):
+    def cost(row):
+        if row["bench"] == "eqy":
+            return (1, 0)
+        _, _, seconds = read_result(result_path(ROOT, build, row["bench"], row["test"]))
+        return (0 if row["bench"] == "top" else 1, -seconds)
+    return sorted(rows, key=cost)
 
 
 # ============================================================================
@@ -209,6 +263,10 @@ def main():
     parser.add_argument("--units", help="units to run, in place of enabled.txt")
     parser.add_argument("--find-test", action="store_true",
                         help="try the other tests of the bench on a survivor")
+    parser.add_argument("--shared-baseline", action="store_true",
+                        help="take the unmutated runs from the results of make test")
+    parser.add_argument("--print-baseline", action="store_true",
+                        help="print the make test results that the enabled rows need")
     parser.add_argument("ids", nargs="*", help="run only these rows")
     options = parser.parse_args()
 
@@ -219,6 +277,11 @@ def main():
         return 1 if enabled else 0
     rows = [row for row in read_table(options.table)
             if row["unit"] in enabled and (not options.ids or row["id"] in options.ids)]
+    if options.print_baseline:
+        for bench, test in test_pairs(rows):
+            name, _, seed = test.partition(":")
+            print(f"{options.build}/test/{bench}/{name}-{seed or '1'}.result")
+        return 0
     print(f"mutants: units enabled: {' '.join(sorted(enabled)) or 'none'}")
     if not rows:
         print("mutants: no enabled rows")
@@ -226,18 +289,22 @@ def main():
 
     work = os.path.join(ROOT, options.build, "mutants")
     os.makedirs(work, exist_ok=True)
+    global ENVIRONMENT
+    ENVIRONMENT = make_environment(options.build)
 
     # Unmutated tests first, so that a kill means the fault was seen.
     copy_tree(os.path.join(work, "baseline"))
-    for bench, test in sorted({(row["bench"], row["test"]) for row in rows if row["bench"] != "eqy"}):
-        status, reason = run_baseline(bench, test, work, options.timeout)
+    for bench, test in test_pairs(rows):
+        status, reason = run_baseline(bench, test, work, options.timeout, options.build,
+                                      options.shared_baseline)
         if status != "PASS":
             print(f"mutants: {bench} {test} fails without a mutant: {reason}")
             return 1
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, work, options.timeout, options.find_test) for row in rows]
+        futures = [pool.submit(run_mutant, row, work, options.timeout, options.find_test)
+                   for row in schedule(rows, options.build)]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, reason = future.result()
             if outcome == "survived" and row["id"] in waivers:
