@@ -57,6 +57,7 @@ LINT_LIBRARIES_synth := $(addprefix -v ,$(MACRO_MODELS))
 LINT_LIBRARIES_sim   :=
 
 lint: $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
+	@echo "=== make lint passed"
 
 lint-verilator-%: FORCE
 	@echo "lint   verilator $*"
@@ -210,6 +211,7 @@ test: $(TEST_ORDER)
 	    exit (failed > 0) \
 	  }' > $(BUILD)/test/summary.txt; \
 	status=$$?; cat $(BUILD)/test/summary.txt; exit $$status
+	@echo "=== make test passed"
 
 # One test alone, as the mutant runner uses it: make test-one BENCH=b TEST=name:seed
 test-one: $(BUILD)/test/$(BENCH)/$(call test_name,$(TEST))-$(call test_seed,$(TEST)).result
@@ -276,6 +278,7 @@ coverage: $(COVERAGE_ORDER)
 	  }' > $(BUILD)/cov/cover_points.txt || status=1; \
 	cat $(BUILD)/cov/cover_points.txt; \
 	exit $$status
+	@echo "=== make coverage passed"
 
 # ============================================================================
 # Structural check
@@ -285,6 +288,7 @@ elab: FORCE
 	@echo "elab   $(TOP)"
 	@$(ELAB_CHECK) --top $(TOP) -I $(INCLUDE_DIR) $(call elab_macros,$(MACRO_MODELS)) \
 	  -f $(SYNTH_FILES)
+	@echo "=== make elab passed"
 
 # ============================================================================
 # Synthesis

@@ -111,6 +111,7 @@ formal: formal-tools
 	passed=$$(cat $(FORMAL_RESULTS) 2>/dev/null | wc -l); \
 	echo "$$passed of $(words $(FORMAL_JOBS)) formal jobs passed"; \
 	test $$status -eq 0 && test $$passed -eq $(words $(FORMAL_JOBS))
+	@echo "=== make formal passed"
 
 formal-tools:
 	@test -n "$(FORMAL_SBY)" && command -v $(FORMAL_SBY) > /dev/null || { echo "FAIL formal: proof tool '$(FORMAL_SBY)' not found"; exit 1; }

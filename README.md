@@ -126,12 +126,15 @@ three fakeram7_64x25 macros side by side, so the block has 56 macros.
 The tests run with:
 
 ```
-make lint test elab mutants coverage formal
+make -k -j$(nproc) lint test elab mutants coverage formal
 ```
 
-`.ci/run` installs what it needs and runs these targets. Its last run took
-42 minutes on 8 cores while other runs shared the machine (`make test` 9
-minutes, `make coverage` 13, `make mutants` 13), against an aim of 30.
+`.ci/run` installs what it needs, ccache included, and runs this command.
+The stages run side by side in one make, which builds the top-level
+testbench once for the tests and the mutants and starts the long runs
+first. Each line of its log carries the seconds since the start, and the
+log closes with the time at which each stage passed and the load of the
+machine during the run.
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
 transparent passes, one per fault family and one that wraps into the next
