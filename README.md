@@ -126,7 +126,7 @@ three fakeram7_64x25 macros side by side, so the block has 56 macros.
 The tests run with:
 
 ```
-make -k -j$(nproc) lint test elab mutants coverage formal
+make -k -j$(nproc) mutants coverage formal lint elab test
 ```
 
 `.ci/run` installs what it needs, ccache included, and runs this command.
@@ -134,7 +134,8 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run.
+machine during the run. The time of a whole run on this release is not
+measured (see the known issues).
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
 transparent passes, one per fault family and one that wraps into the next
@@ -232,3 +233,17 @@ tools/README.rst.
   case 14).
 - The whole-pass, fault-campaign and unit-layout figures above come from
   the build before the repair-path redesign.
+- The time of a whole `.ci/run` against the aim of 30 minutes is not
+  measured on this release. Its one run, with the stages in the order
+  lint, test, elab, mutants, coverage, formal, shared the 8 cores with
+  other work at a one-minute load average of 29 to 60 and got less than
+  one core on average (about 3,400 s of processor time in 4,080 s). It
+  was stopped after 68 minutes, with lint and elab passed, every
+  testbench and six of the seven coverage builds done and 46 tests
+  passed, none failed.
+  Mutants, proofs, coverage runs and most tests had not run. The last
+  run before these changes, with the stages one after another, took 42
+  minutes on a shared machine.
+- The long runs that start first are listed by hand in
+  `dv/tb/schedule.mk`, from the run times of one loaded `make test`. A new
+  long test starts in list order until it is added there.
