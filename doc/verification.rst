@@ -2190,8 +2190,9 @@ mutants' tests are the runs of ``make test``, so the top-level testbench is
 built once for both targets. The runs that the mutants wait for start
 first, then the long runs named in ``dv/tb/schedule.mk``, then the rest of
 the top-level tests. Where ccache is installed, the testbench C++ goes
-through it, so a mutant of the top level compiles its design again but not
-the harness. A stage passes only when it prints its closing line.
+through it, so that a mutant of the top level can take the harness objects
+of ``make test`` from the cache. A stage passes only when it prints its
+closing line.
 
 Each run of ``make test`` and ``make coverage`` may take 1,200 s of
 processor time (``TEST_TIMEOUT``) and four times as long on the wall clock,

@@ -244,6 +244,13 @@ tools/README.rst.
   Mutants, proofs, coverage runs and most tests had not run. The last
   run before these changes, with the stages one after another, took 42
   minutes on a shared machine.
+- Most harness compiles of the top-level mutant builds missed the compiler
+  cache (38 of 44 in `make mutants`), although a compile of the same file
+  by hand in a mutant's copy was a hit. Until the cause is found, each
+  top-level mutant compiles the testbench C++ again.
+- A coverage run that fails only prints a line, and `make coverage` fails
+  on it only through its gates. The same test fails `make test` in the
+  simulator, but a failure seen only under Verilator would pass.
 - The long runs that start first are listed by hand in
   `dv/tb/schedule.mk`, from the run times of one loaded `make test`. A new
   long test starts in list order until it is added there.
