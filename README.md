@@ -245,9 +245,10 @@ tools/README.rst.
   run before these changes, with the stages one after another, took 42
   minutes on a shared machine.
 - Most harness compiles of the top-level mutant builds missed the compiler
-  cache (38 of 44 in `make mutants`), although a compile of the same file
-  by hand in a mutant's copy was a hit. Until the cause is found, each
-  top-level mutant compiles the testbench C++ again.
+  cache (38 of 44 in `make mutants`), although a mutant's copy built alone
+  after the unchanged tree found all 13 harness objects in it (8.5 s of
+  processor time against 61 s). Until the cause is found, a top-level
+  mutant in `make mutants` can compile the testbench C++ again.
 - A coverage run that fails only prints a line, and `make coverage` fails
   on it only through its gates. The same test fails `make test` in the
   simulator, but a failure seen only under Verilator would pass.
