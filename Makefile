@@ -27,6 +27,14 @@ COV_EXCLUSIONS  := dv/coverage/exclusions.txt
 MUTANT_TIMEOUT  ?= 600
 PYTHON          ?= python3
 
+# Testbench C++ goes through ccache where it is installed. Mutant builds
+# then compile only their design, since the harness sources are the same in
+# every copy of the tree and the cache keys on paths below CCACHE_BASEDIR.
+OBJCACHE              ?= $(shell command -v ccache 2> /dev/null)
+export OBJCACHE
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+
 .PHONY: all check-tools lint test test-one list-tests coverage elab synth pnr equiv gate mutants model formal clean FORCE
 
 all: lint test elab
@@ -49,6 +57,7 @@ LINT_LIBRARIES_synth := $(addprefix -v ,$(MACRO_MODELS))
 LINT_LIBRARIES_sim   :=
 
 lint: $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
+	@echo "=== make lint passed"
 
 lint-verilator-%: FORCE
 	@echo "lint   verilator $*"
@@ -117,8 +126,16 @@ endef
 
 $(foreach bench,$(BENCHES),$(eval $(call bench_rules,$(bench))))
 
-# Run: one result line a test (status, bench, test, seed, reason). A test in
-# the known-failure list is reported as such and does not fail the target.
+# Run: one result line a test (status, bench, test, seed, reason, seconds).
+# A test in the known-failure list is reported as such and does not fail the
+# target.
+#
+# A run may take TEST_TIMEOUT seconds of processor time, and four times as
+# long on the wall clock, so that a run slowed by a loaded machine is not
+# taken for a hang.
+run_limited = ulimit -S -t $(1); timeout $$(( 4 * $(1) ))
+time_out    = $(if $(filter 124,$(1)),wall-clock time-out after $$(( 4 * $(2) )) s,processor time-out after $(2) s)
+
 test_name  = $(word 1,$(subst :, ,$(1)))
 test_seed  = $(or $(word 2,$(subst :, ,$(1))),1)
 test_known = $(filter $(1) $(call test_name,$(1)),$(BENCH_KNOWN_$(2)))
@@ -129,12 +146,14 @@ $(BUILD)/test/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).result: $(BUILD
 	if [ ! -f $(BUILD)/test/$(1)/built ]; then \
 	  rc=2; reason="testbench did not build"; \
 	else \
-	  timeout $(TEST_TIMEOUT) $$(call SIM_BINARY,$(BUILD)/test/$(1)/obj) \
+	  start=$$$$(date +%s); \
+	  ( $$(call run_limited,$(TEST_TIMEOUT)) $$(call SIM_BINARY,$(BUILD)/test/$(1)/obj) \
 	    +test=$(call test_name,$(2)) +seed=$(call test_seed,$(2)) \
-	    $$(call sim_seed_args,$(call test_seed,$(2))) > $$$$log 2>&1; \
-	  rc=$$$$?; \
+	    $$(call sim_seed_args,$(call test_seed,$(2))) ) > $$$$log 2>&1; \
+	  rc=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
 	  reason=$$$$(grep -m1 '^FAIL ' $$$$log | sed 's/^FAIL [^:]*: *//'); \
-	  if [ $$$$rc -eq 124 ]; then reason="wall-clock time-out after $(TEST_TIMEOUT) s"; fi; \
+	  if [ $$$$rc -eq 124 ]; then reason="$$(call time_out,124,$(TEST_TIMEOUT))"; fi; \
+	  if [ $$$$rc -eq 152 ]; then reason="$$(call time_out,152,$(TEST_TIMEOUT))"; fi; \
 	  if [ $$$$rc -eq 0 ] && ! grep -q '^PASS ' $$$$log; then rc=3; reason="no PASS line"; fi; \
 	  if [ $$$$rc -ne 0 ] && [ -z "$$$$reason" ]; then reason="exit code $$$$rc"; fi; \
 	fi; \
@@ -143,8 +162,8 @@ $(BUILD)/test/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).result: $(BUILD
 	else \
 	  status=$(if $(call test_known,$(2),$(1)),KNOWN,FAIL); \
 	fi; \
-	printf '%s\t%s\t%s\t%s\t%s\n' $$$$status $(1) $(call test_name,$(2)) \
-	  $(call test_seed,$(2)) "$$$$reason" > $$@; \
+	printf '%s\t%s\t%s\t%s\t%s\t%s\n' $$$$status $(1) $(call test_name,$(2)) \
+	  $(call test_seed,$(2)) "$$$$reason" "$$$${seconds:-0}" > $$@; \
 	printf '%-6s %-10s %s seed=%s %s\n' $$$$status $(1) $(call test_name,$(2)) \
 	  $(call test_seed,$(2)) "$$$$reason"
 
@@ -153,7 +172,24 @@ endef
 
 $(foreach bench,$(BENCHES),$(foreach test,$(BENCH_TESTS_$(bench)),$(eval $(call test_rule,$(bench),$(test)))))
 
-test: $(TEST_RESULTS)
+# Run order under make -j: the unmutated runs that the mutants wait for,
+# then the long runs of dv/tb/schedule.mk, then the top-level bench, so
+# that the target does not end on one long test.
+-include dv/tb/schedule.mk
+
+ifneq ($(filter mutants,$(MAKECMDGOALS)),)
+MUTANT_BASELINE := $(filter $(TEST_RESULTS),$(shell $(PYTHON) dv/mutants/run.py --build $(BUILD) --print-baseline))
+endif
+
+# $(call run_order,ALL,FIRST,NEXT): those of ALL in FIRST, then in NEXT,
+# then the rest, each once
+run_order  = $(call first_once,$(filter $(1),$(2) $(3)) $(1))
+first_once = $(if $(1),$(firstword $(1)) $(call first_once,$(filter-out $(firstword $(1)),$(1))))
+
+TEST_FIRST := $(MUTANT_BASELINE) $(patsubst %,$(BUILD)/test/%.result,$(LONG_RUNS))
+TEST_ORDER := $(call run_order,$(TEST_RESULTS),$(TEST_FIRST),$(filter $(BUILD)/test/top/%,$(TEST_RESULTS)))
+
+test: $(TEST_ORDER)
 	@mkdir -p $(BUILD)/test
 	@if [ -z "$(TEST_RESULTS)" ]; then \
 	  echo "no testbench found (dv/unit/*/unit.mk, dv/tb/top.mk)"; \
@@ -175,6 +211,7 @@ test: $(TEST_RESULTS)
 	    exit (failed > 0) \
 	  }' > $(BUILD)/test/summary.txt; \
 	status=$$?; cat $(BUILD)/test/summary.txt; exit $$status
+	@echo "=== make test passed"
 
 # One test alone, as the mutant runner uses it: make test-one BENCH=b TEST=name:seed
 test-one: $(BUILD)/test/$(BENCH)/$(call test_name,$(TEST))-$(call test_seed,$(TEST)).result
@@ -207,9 +244,9 @@ endef
 define cov_run_rule
 $(BUILD)/cov/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).dat: $(BUILD)/cov/$(1)/built
 	@test -f $(BUILD)/cov/$(1)/built || { echo "no coverage build of $(1)"; exit 1; }
-	@timeout $(TEST_TIMEOUT) $$(call SIM_BINARY,$(BUILD)/cov/$(1)/obj) \
+	@( $$(call run_limited,$(TEST_TIMEOUT)) $$(call SIM_BINARY,$(BUILD)/cov/$(1)/obj) \
 	  +test=$(call test_name,$(2)) +seed=$(call test_seed,$(2)) +cover \
-	  $$(call sim_seed_args,$(call test_seed,$(2))) $$(call cov_file_args,$$@) \
+	  $$(call sim_seed_args,$(call test_seed,$(2))) $$(call cov_file_args,$$@) ) \
 	  > $$(basename $$@).log 2>&1 || echo "coverage run $(1) $(2) failed"
 
 COVERAGE_DATA += $(BUILD)/cov/$(1)/$(call test_name,$(2))-$(call test_seed,$(2)).dat
@@ -221,7 +258,10 @@ $(foreach bench,$(BENCHES),$(foreach test,$(BENCH_TESTS_$(bench)),$(eval $(call 
 # Three gates, all run before the target fails: lines and branches of rtl/
 # with the exclusions of COV_EXCLUSIONS, every cover property of the
 # RTL hit in some run, and every cover point of the top-level testbench.
-coverage: $(COVERAGE_DATA)
+COVERAGE_FIRST := $(patsubst %,$(BUILD)/cov/%.dat,$(LONG_RUNS))
+COVERAGE_ORDER := $(call run_order,$(COVERAGE_DATA),$(COVERAGE_FIRST),$(filter $(BUILD)/cov/top/%,$(COVERAGE_DATA)))
+
+coverage: $(COVERAGE_ORDER)
 	@$(COV_MERGE) $(BUILD)/cov/coverage.info $(wildcard $(COVERAGE_DATA))
 	@status=0; \
 	$(PYTHON) dv/coverage/gate.py --info $(BUILD)/cov/coverage.info \
@@ -238,6 +278,7 @@ coverage: $(COVERAGE_DATA)
 	  }' > $(BUILD)/cov/cover_points.txt || status=1; \
 	cat $(BUILD)/cov/cover_points.txt; \
 	exit $$status
+	@echo "=== make coverage passed"
 
 # ============================================================================
 # Structural check
@@ -247,6 +288,7 @@ elab: FORCE
 	@echo "elab   $(TOP)"
 	@$(ELAB_CHECK) --top $(TOP) -I $(INCLUDE_DIR) $(call elab_macros,$(MACRO_MODELS)) \
 	  -f $(SYNTH_FILES)
+	@echo "=== make elab passed"
 
 # ============================================================================
 # Synthesis
@@ -382,8 +424,11 @@ gate-reset: $(GATE_NETLIST)
 # Mutants
 # ============================================================================
 
-mutants: FORCE
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD) --timeout $(MUTANT_TIMEOUT)
+# The unmutated runs of the mutants' tests are those of make test, built
+# and run once for both targets.
+mutants: $(MUTANT_BASELINE) FORCE
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD) --timeout $(MUTANT_TIMEOUT) --shared-baseline
+	@echo "=== make mutants passed"
 
 # ============================================================================
 # Protocol models

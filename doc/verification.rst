@@ -1354,8 +1354,8 @@ table below.
 An exclusion that matches nothing fails the target, so a renamed function or
 cover property cannot leave a stale exclusion behind. A point is excluded
 only when no input can reach it, or when only a whole transparent pass
-reaches it. A whole pass takes about 1.05 million cycles, which does not fit
-the 1,200-s time-out of a test of ``make test`` and ``make coverage``, so
+reaches it. A whole pass takes about 1.05 million cycles, over 600 s of
+processor time in the simulator, which is too long for one test of CI, so
 such a point is left to a test of ``make march-pass``, outside CI, and its
 exclusion names that test. Every other point that the tests miss gets a
 test. The exclusions of this release are listed in the table below.
@@ -1756,8 +1756,9 @@ the machine loaded about three times over.
 With ``make -j2 formal`` the whole target takes under 4 minutes, most of it
 the control cover, which starts first. It fails on any
 status other than PASS, so an undecided induction, an unreached cover, a
-time-out or a tool that cannot run fails it. Each job runs under a time
-limit of 600 s (``FORMAL_TIMEOUT``).
+time-out or a tool that cannot run fails it. Each process of a job may take
+600 s of processor time (``FORMAL_TIMEOUT``), and the job four times as long
+on the wall clock.
 
 11.1 Remap CAM
 ==============
@@ -2264,6 +2265,21 @@ The table below lists the make targets, what each runs and when it joins CI.
 | ``repair-seeds`` | ``repair_random`` on 16 seeds with the longest     | outside CI       |
 |                  | repair and host hold (section 8.3)                 |                  |
 +------------------+----------------------------------------------------+------------------+
+
+CI runs its six targets in one make with ``-k`` and a job slot for each
+core. The stages then share the slots, and the unmutated runs of the
+mutants' tests are the runs of ``make test``, so the top-level testbench is
+built once for both targets. The runs that the mutants wait for start
+first, then the long runs named in ``dv/tb/schedule.mk``, then the rest of
+the top-level tests. Where ccache is installed, the testbench C++ goes
+through it, so that a mutant of the top level can take the harness objects
+of ``make test`` from the cache. A stage passes only when it prints its
+closing line.
+
+Each run of ``make test`` and ``make coverage`` may take 1,200 s of
+processor time (``TEST_TIMEOUT``) and four times as long on the wall clock,
+so that a run slowed by other work on the machine does not fail as a hang.
+The runs of ``make mutants`` take 600 s (``MUTANT_TIMEOUT``) in the same way.
 
 -------------------
 13 Not yet covered
