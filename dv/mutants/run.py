@@ -97,13 +97,20 @@ def copy_tree(target):
 
 
 def locate(lines, row):
-    """Line index of the row's old text: at its number, else where it moved."""
+    """Line index of the row's old text: at its number, else where it moved to."""
     number = int(row["line"]) - 1
     if 0 <= number < len(lines) and code_part(lines[number]).strip() == row["old"]:
         return number
     matches = [index for index, line in enumerate(lines)
                if code_part(line).strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if not matches:
+        return None
+    # Text that stands in more than one place is taken at the place nearest
+    # its number, and left unplaced when two are equally near.
+    distance = sorted(abs(index - number) for index in matches)
+    if len(distance) > 1 and distance[0] == distance[1]:
+        return None
+    return min(matches, key=lambda index: abs(index - number))
 
 
 def result_path(tree, build, bench, test):
