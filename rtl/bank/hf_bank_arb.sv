@@ -558,6 +558,7 @@ module hf_bank_arb
              wb_pending_i && !waiter_grant |-> !(grant_host_rd_o || grant_host_wr_o))
   `HF_ASSERT(WaiterReadFirst_A, rd_waiter_ok && waiter_go |-> !grant_host_wr_o)
   `HF_ASSERT(PartialNeedsEntry_A, grant_host_wr_o && host_wr_partial_i |-> !wif_full_i)
+  `HF_ASSERT(PathKeepsRoom_A, grant_host_wr_o && host_wr_partial_i && path_offered |-> wr_waiter_q)
   `HF_ASSERT(
       HeldEntryKept_A,
       grant_host_wr_o && host_wr_partial_i && lock_valid_q && !wr_waiter_q |-> !wif_last_free_i)
