@@ -12,6 +12,7 @@
 #include "bench.h"
 #include "tests.h"
 #include "tests_campaign.h"
+#include "tests_cover.h"
 #include "tests_events.h"
 #include "tests_march.h"
 #include "tests_repair.h"
@@ -521,7 +522,7 @@ int main(int argc, char** argv) {
       int status = 1;
       known = march_test(name, *bench, status) || repair_test(name, *bench, status) ||
               scrub_test(name, *bench, status) || campaign_test(name, *bench, status) ||
-              events_test(name, *bench, status);
+              events_test(name, *bench, status) || cover_test(name, *bench, status);
       if (known && status != 0) reason = "test ended with status " + std::to_string(status);
     }
   } catch (const std::exception& error) {

@@ -61,4 +61,5 @@ endef
 -include dv/tb/repair.mk
 -include dv/tb/scrub.mk
 -include dv/tb/events.mk
+-include dv/tb/cover.mk
 -include dv/tb/campaign.mk

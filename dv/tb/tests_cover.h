@@ -1,0 +1,13 @@
+// ----------------------------------------------------------------------------
+// tests_cover.h : held reports, passed-over pairs and cut victim tests
+// ----------------------------------------------------------------------------
+
+#pragma once
+
+#include <string>
+
+class Bench;
+
+// Runs the named test on a bench that has not been reset yet, as
+// march_test does. Returns false when the name is not one of these tests.
+bool cover_test(const std::string& name, Bench& bench, int& status);
