@@ -286,12 +286,13 @@ void test_cover_march_reports_held(Bench& bench) {
   quiet_start(bench);
   const int      filler_bank  = 0;
   const int      filler_count = kDiagEntries;
-  const uint32_t pass_first   = 8;
+  const uint32_t pass_first   = 7;
   const uint32_t pass_count   = 24;
-  const int64_t  reads_after  = 150;  // pass start to the first finding read
+  const int64_t  reads_after  = 110;  // pass start to the first finding read
 
-  // one stuck cell at its current value on pass words from row 1 on, so
-  // that bank 0's element comes first
+  // One stuck cell at its current value on pass words from word 7 on. The
+  // two reports of word 7 fill hf_tmarch, so the report of word 8, in bank
+  // 0, waits in its engine while the engine runs the pairs of bank 0.
   std::vector<uint32_t> singles;
   for (uint32_t word = pass_first; word < pass_first + pass_count; ++word) {
     write_word(bench, word, bench.random());
@@ -391,6 +392,20 @@ void test_cover_march_reports_held(Bench& bench) {
   metric("cover_march_reports_held_queued", double(queued));
   expect(held > 0, "no pass report was held back at the intake, so the case was not built");
   expect(queued >= 3, "only " + std::to_string(queued) + " pass elements closed while the March was held back");
+
+  // a pair of bank 0 closed between the close of word 8's element and its report
+  const uint32_t own_word = word_index(filler_bank, 1);
+  auto           own      = elements_of(log, own_word);
+  int            behind   = 0;
+  for (size_t index = 0; index < fillers.size(); ++index) {
+    Pair pair = pair_of(log, fillers[index], asked[index]);
+    if (pair.found() && pair.close > own[0].close() && pair.close < shown[own_word]) ++behind;
+  }
+  std::printf("%s: element at %lld, report seen at %lld, %d pairs of bank %d closed in between\n",
+              word_name(own_word).c_str(), static_cast<long long>(own[0].start),
+              static_cast<long long>(shown[own_word]), behind, filler_bank);
+  expect(behind > 0, "no pair of bank " + std::to_string(filler_bank) + " closed while the report of " +
+                         word_name(own_word) + " waited");
 
   // every element and every pair with a failing bit counted
   uint32_t expected_fails = 2 * pass_count + uint32_t(filler_count);
@@ -649,7 +664,7 @@ std::vector<uint32_t> fill_with_singles(Bench& bench, int bank, int first_row) {
 void test_cover_chain_cut_victim_test(Bench& bench) {
   quiet_start(bench);
   const int bank      = 3;
-  const int max_delay = 24;
+  const int max_delay = 48;
   auto      singles   = fill_with_singles(bench, bank, 600);
   std::map<int, uint32_t> home_of;  // entry index to its word
   for (int index = 0; index < kSpareEntries; ++index) {
