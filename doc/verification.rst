@@ -800,6 +800,67 @@ checks, as the model predicts, that the merged event asks for a pair that
 proves one bit (``DIAG_LAST``), and that the read after the second pin gets
 a pair and a spare within 256 cycles.
 
+6.7 Cover-property tests
+========================
+
+The tests below are listed in ``dv/tb/cover.mk``. Each builds a case that a
+cover property of the RTL marks and that no other test reached, and checks
+its outcome at the ports. The last column gives the section of the
+interface specification.
+
++-----------------------------------+----------------------------------------------+---------+
+| Test                              | Case                                         | Section |
++===================================+==============================================+=========+
+| ``cover_march_reports_held``      | 32 two-fault words of bank 0 read            | 8.1,    |
+|                                   | uncorrectable take every diagnosis entry, so | 8.2,    |
+|                                   | the March is held back at the intake while   | 8.3     |
+|                                   | pass elements from word 7 on find one stuck  |         |
+|                                   | cell in each word. Every element and pair    |         |
+|                                   | report is counted, and every two-fault word  |         |
+|                                   | is served within its queued bound            |         |
++-----------------------------------+----------------------------------------------+---------+
+| ``cover_pair_passed_over``        | a word with one stuck cell and one soft flip | 8.2     |
+|                                   | read uncorrectable behind two soft double    |         |
+|                                   | errors of its bank, just before its pass     |         |
+|                                   | element locks it, while soft double errors   |         |
+|                                   | of the seven other banks are read around the |         |
+|                                   | merge of the element's report. 24 trials     |         |
++-----------------------------------+----------------------------------------------+---------+
+| ``cover_chain_cut_victim_test``   | multi-fault ``REMAP_ALLOC`` writes with the  | 8.1     |
+|                                   | CAM of bank 3 full of single-fault entries   |         |
+|                                   | and the bank saturated, each a growing delay |         |
+|                                   | after the spare write of the one before, so  |         |
+|                                   | that the chain lands before, during and      |         |
+|                                   | after the home-row test of the new second    |         |
+|                                   | victim                                       |         |
++-----------------------------------+----------------------------------------------+---------+
+
+``cover_march_reports_held`` passes only when a pass report is seen in
+``DIAG_LAST`` more than 52 cycles after the fifth read of its element and at
+least three pass elements closed before the first pass report was seen. The
+two reports of word 7 then wait in hf_tmarch, and the report of word 8, in
+bank 0, waits in its engine, so the test also requires a pair of bank 0 to
+close between word 8's element and its report. The March stalls meanwhile,
+because an engine whose report waits takes no new pass element.
+``MARCH_FAIL_COUNT`` must rise by two for each stuck word and by one for
+each pair, and no finding may be deferred or event dropped.
+
+``cover_pair_passed_over`` moves the offset of the word's reads and of the
+other banks' reads from trial to trial, because the cycle in which the
+report merges is not seen at the ports. A trial counts as built when the
+element closed more than 52 cycles before the word's own pair started, and
+the test fails when no trial is built. Every trial checks that the pairs of
+the word's bank run in the order of the reads, that every word gets its
+pair and that the pairs of one bank never overlap. The word is rewritten
+after each trial, and ``MARCH_FAIL_COUNT`` must rise by three for each trial
+(two pass elements and the pair).
+
+``cover_chain_cut_victim_test`` counts the accesses of the victim test
+ahead of the copy-back that opens the chain. A test the chain lands in must
+have made at least two accesses, since it ends at its next access, and at
+least one test must end with fewer than eight. Every allocation must end in
+the entry of the victim it cancelled, with its data.
+
 ----------------------------------
 7 Coverage and fault campaigns
 ----------------------------------
@@ -1363,6 +1424,30 @@ of the RTL is hit.
 |                                  | replaces an unrepaired record only when no entry |
 |                                  | is free, idle or a waiting single-fault word and |
 |                                  | 16 or more records are held.                     |
++----------------------------------+--------------------------------------------------+
+| ``hf_march_elem.ReportStall_C``  | Hit by ``cover_march_reports_held`` (section     |
+|                                  | 6.7). The March is held back at the intake while |
+|                                  | diagnosis has no room, so pass reports queue     |
+|                                  | behind each other and an engine's report is      |
+|                                  | refused.                                         |
++----------------------------------+--------------------------------------------------+
+| ``PairWithPassReport_C`` of      | Hit by ``cover_march_reports_held``. The report  |
+| ``hf_march_elem``                | of word 8 waits in bank 0's engine while the     |
+|                                  | engine runs the pair of a two-fault word.        |
++----------------------------------+--------------------------------------------------+
+| ``PairPassedOver_C`` of          | Hit by ``cover_pair_passed_over`` (section 6.7), |
+| ``hf_diag_dispatch``             | in the trials whose reads of the other banks     |
+|                                  | make a pair choice in the cycle the word's       |
+|                                  | element report merges.                           |
++----------------------------------+--------------------------------------------------+
+| ``hf_remap.ChainWaits_C``        | Not hit, and listed as a known miss.             |
+|                                  | ``cover_chain_cut_victim_test`` cuts victim      |
+|                                  | tests after 2 to 7 accesses, but the copy-back   |
+|                                  | always follows the cut test's last access in the |
+|                                  | next cycle, since the steps of an open sequence  |
+|                                  | have the top priority. No case in which the cut  |
+|                                  | test's last access waits was found from the      |
+|                                  | ports.                                           |
 +----------------------------------+--------------------------------------------------+
 
 9.3 Cover points of the testbench
@@ -2213,6 +2298,8 @@ The limits below hold for this release.
   and ``WifWaits`` prove.
 * The counters cannot reach saturation in simulation, so their saturating
   branch stays uncovered. No coverage exclusion is made.
+* ``hf_remap.ChainWaits_C`` is hit by no test and stays a known miss of
+  ``make coverage`` (section 9.2).
 * ``hf_tmarch.PassWrap_C`` is reached only by ``march_pass_wrap`` in
   ``make march-pass``, outside CI, and is excluded from the gate of
   ``make coverage`` (section 9.1).

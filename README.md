@@ -67,7 +67,7 @@ from the top-level tests on seed 1 unless stated.
 | Unit layouts at both corners, previous build | every net routed, no DRC violation, no negative slack | hf_axi_port, hf_scrub and hf_regs pass; hf_bank, hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -516, -359 and -264 ps) | `make pnr` |
 | Routed unit netlists against RTL, previous build | equal | 6 of 6 equal | `make equiv` |
 | Synthesized netlist, previous build | one top-level test, known control outputs after reset from X | both pass | `make gate` |
-| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.1%, branches 97.2%; 114 of 120 properties hit, 2 excluded and 4 known misses; 105 of 105 points | `make coverage` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.1%, branches 97.2%; 114 of 120 properties hit, 2 excluded and 4 known misses; 105 of 105 points (before the cover tests, which hit three of the misses) | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 10 of 10 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 1 proven equivalent, 2 waived, none surviving | `make mutants` |
 
@@ -213,12 +213,15 @@ tools/README.rst.
   equivalence check of every routed unit and the gate-level test and reset
   check of the synthesized netlist passed on that RTL. None of these has
   been run on this RTL.
-- Four reachable cover properties of the RTL are hit by no CI test and are
-  listed as known misses of the coverage gate (dv/coverage/exclusions.txt):
-  a pair choice that passes over an entry under update, a pair report and a
-  pass report waiting in one engine, an engine report refused by the
-  forwarding, and a remap chain waiting for its port behind a cut
-  background test.
+- One reachable cover property of the RTL, a remap chain waiting for its
+  port behind a cut background test (`hf_remap.ChainWaits_C`), is hit by no
+  CI test and is listed as a known miss of the coverage gate
+  (dv/coverage/exclusions.txt). `cover_chain_cut_victim_test` cuts victim
+  tests after 2 to 7 accesses, but the copy-back always follows the cut
+  test's last access in the next cycle, so the chain never waits. The three
+  other former known misses are hit by the tests of `dv/tb/cover.mk`, seen in
+  coverage runs of those tests alone. `make coverage` has not been run again
+  on this build.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
   the next, takes about 1,600 s in the simulator on a loaded machine, so it
   runs in `make march-pass` and not in CI, and the pass-wrap cover property
