@@ -380,7 +380,7 @@ void test_cover_march_reports_held(Bench& bench) {
                   static_cast<long long>(elements[0].start), static_cast<long long>(elements[1].start),
                   static_cast<long long>(shown[word]));
     }
-    longest       = std::max(longest, delay);
+    longest = std::max(longest, delay);
     held += delay > kReportBound ? 1 : 0;
   }
   int queued = 0;
