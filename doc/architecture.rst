@@ -1437,7 +1437,19 @@ entry never becomes older than a pending entry while it wants or runs a
 pair. The registered check can therefore only be stale for an entry renewed
 at the last edge, and such an entry is kept out for that one cycle.
 ``RepairAfterOlderPair_A`` checks every dispatch against the unregistered
-compare. The multi-fault entry whose pair report has just been merged is
+compare.
+
+A repair also waits while any pair of its bank runs, from the pick of the
+pair until the intake takes its merged report. A single-fault entry holds
+no pair back, and when a later report proves a second cell in its word it
+turns multi-fault with its age kept, so it can be older than a pair picked
+in between. Without the rule its repair would be dispatched at once, and its
+chain's first request would wait behind both elements of that pair, past
+the 16 cycles of T8 (protocol models, case 15). The bank's pair flag is a
+register, so the rule adds nothing to the choice, and
+``RepairNotBesidePair_A`` checks it. Such an entry waits at most for one
+pair and the 5 cycles to its pick, because no further pair of its bank is
+picked while it is pending with two failing bits. The multi-fault entry whose pair report has just been merged is
 older than every repair that waited behind it, so it is chosen first. An
 idle entry that a later finding makes pending is renewed (section 9.2), so
 it waits behind every older entry of its bank in diagnosis, as a new entry
@@ -1861,7 +1873,7 @@ and ``repair_queued_bank``, ``repair_behind_pass`` and
 Within a bank, findings are served in the order diagnosis takes them
 (section 9.3). A pair is not picked while an older pair runs or an older
 repair is pending or dispatched, and a repair is not dispatched while an
-older entry wants or runs a pair. Each item ahead of W therefore delays W by
+older entry wants a pair or any pair of its bank runs. Each item ahead of W therefore delays W by
 its whole run and by the cycles until diagnosis sees it end. A pair ahead
 costs at most T3 + T4 + T5 + T6 and the 5 cycles to the next pick, 66
 cycles. A repair ahead costs at most T7, T8 to T10 with both victims

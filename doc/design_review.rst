@@ -451,3 +451,11 @@ replays each case with the old rule, except case 2 and case 7.
 |       | waiting, while another element     |                             |                                     |
 |       | keeps the write-back out.          |                             |                                     |
 +-------+------------------------------------+-----------------------------+-------------------------------------+
+| M-9   | A single-fault entry turns         | A repair is not dispatched  | replay                              |
+|       | multi-fault with its age kept      | while any pair of its bank  | ``pipe_pair_chain_late_order``,     |
+|       | after a younger pair of its bank   | runs (architecture 9.3).    | ``RepairNotBesidePair_A``. No       |
+|       | was picked, is dispatched at once, |                             | top-level test builds the case.     |
+|       | and its chain waits 23 cycles      |                             |                                     |
+|       | behind both elements of the pair   |                             |                                     |
+|       | (case 15).                         |                             |                                     |
++-------+------------------------------------+-----------------------------+-------------------------------------+

@@ -799,7 +799,9 @@ diagnosis. Likewise a pair is not started while its bank runs a repair
 older word of its bank runs a pair or waits for a multi-fault repair. The pair of a word found while an earlier word's repair waits or
 runs therefore starts only after that repair has written its spare, and
 the order of section 8.1 holds. A single-fault word waiting for its repair
-holds no pair, because multi-fault repairs go before it.
+holds no pair, because multi-fault repairs go before it. A repair is not
+dispatched while a pair of its bank runs, because a single-fault entry that
+turns multi-fault keeps its age and can be older than that pair.
 
 A word whose pair proved no hard bit is flagged with the syndrome of the
 uncorrectable read that asked for the pair. Its later uncorrectable reads

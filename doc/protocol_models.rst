@@ -266,7 +266,7 @@ The table below lists what each model checks.
        of being offered, the arbiter's part of terms T4 and T8 of the repair
        budget. The count never restarts, so this is stricter than
        ``RepairStartBound_A``, which restarts it when a repair-path sequence
-       of another source passes first (case 15).
+       of another source passes first.
 
 Each pipeline run also has cover points, and a cover point that is never
 reached fails the run. They show that a held read waits for the close, that
@@ -316,8 +316,8 @@ Both models are cut down from the design, so the following are not checked:
 - A pass element parked by a pair is offered again as a new request, so its
   age and lock count start again from zero.
 - When a pair and a repair chain offer their first requests in one cycle,
-  which only case 15 allows, the model takes the pair first, where the
-  arbiter uses its round robin.
+  which only the replay of case 15 allows, the model takes the pair first,
+  where the arbiter uses its round robin.
 - AXI ordering, which the port keeps outside the bank.
 
 5 Results
@@ -326,8 +326,7 @@ Both models are cut down from the design, so the following are not checked:
 ``make model`` runs both models with the settled rules and replays each
 counterexample with its rule set back to the plan's. The pipeline model runs
 once per kind of maintenance work. A replay passes when the model fails with
-the expected property. The run of case 15 fails against the settled rules
-and is a known failure. The table below gives the results measured by
+the expected property. The table below gives the results measured by
 ``make model`` on the team machine (load average 30 to 45 on eight cores),
 with eight threads for the settled runs and one for the replays.
 
@@ -437,12 +436,17 @@ with eight threads for the settled runs and one for the replays.
      - fails, case 14
    * - pipe_pair_chain_late
      - none (an older entry turns multi-fault behind a younger pair)
+     - 1,144,253
+     - 17
+     - passes
+   * - pipe_pair_chain_late_order
+     - a repair waits only for older pairs
      - 160,889
-     - 2
-     - known failure, case 15
+     - 1
+     - fails, case 15
 
 The whole target took 10 minutes, most of it in translating and compiling
-the 20 cases. Before the reductions of section 2 the ownership model took
+the 20 cases, before the case 15 rule added a 21st. Before the reductions of section 2 the ownership model took
 436 seconds on the same machine under a load average of 45 to 65, and 223 to
 335 seconds in earlier runs. After them it took 53 to 72 seconds under a
 load average of 40 to 57. Times depend on the load, and a run past five
@@ -525,7 +529,8 @@ Decisions 9, 10, 12 and 13 settle what the redesign leaves open. Decision 11
 changes a figure of the redesign (the 2-cycle chain gap and with it the
 26-cycle pair term). Case 14 showed a fault in its budget that no rule of
 the bank fixes, and the order of service in diagnosis (architecture, section
-9.3) now removes it. Case 15 shows a path around that order, which is open.
+9.3) now removes it. Case 15 showed a path around that order, which the
+rule that a repair waits for every running pair of its bank closes.
 
 7 Counterexamples
 =================
@@ -734,10 +739,11 @@ When the arbiter's round robin takes R's first request ahead of element 0
 instead, the pair waits for the whole chain, which is worse. The wait does
 not break the 256-cycle bound of R, which needs no pair (T7 to T10, 87
 cycles, and at most one pair ahead), but it breaks the order that section
-9.3 states, and T8 of section 12.1 does not hold for R. The run is kept as a
-known failure of ``make model``. The fix belongs to diagnosis, for example
-holding a repair back while any entry of its bank runs a pair, and is not
-made here.
+9.3 states, and T8 of section 12.1 does not hold for R. Diagnosis now
+holds a repair back while any pair of its bank runs (architecture, section
+9.3). pipe_pair_chain_late checks the case under that rule with one host
+write and passes, and the replay pipe_pair_chain_late_order turns the rule
+off (``REPAIR_AFTER_PAIR``) and fails as above.
 
 8 Running
 =========

@@ -22,6 +22,7 @@ const
   CHAIN_KEEPS_BANK  : true;       -- no other sequence opens before a pending continuation
   DIAG_ORDER        : true;       -- a bank's pairs and repairs start in the order they were found
   LATE_MULTI        : false;      -- an older entry may turn multi-fault after a younger pair starts
+  REPAIR_AFTER_PAIR : true;       -- a repair waits while any pair of its bank runs
   PASS_ELEMENTS     : 1;
   PAIRS             : 0;
   CHAINS            : 0;
@@ -213,10 +214,12 @@ begin
   return false;
 end;
 
--- A repair is not dispatched while an older entry wants or runs a pair.
+-- A repair is not dispatched while an older entry wants or runs a pair, or
+-- while any pair of the bank runs.
 function repair_held() : boolean;
 begin
   if !DIAG_ORDER then return false; endif;
+  if REPAIR_AFTER_PAIR & pair_item = ItemRunning then return true; endif;
   if pair_item = ItemPending | pair_item = ItemRunning then return !chain_older; endif;
   return false;
 end;

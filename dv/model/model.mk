@@ -31,14 +31,11 @@ MODEL_SET_SIZE ?= 1073741824
 MODEL_CASES := own pipe pipe_writes pipe_pair pipe_pair_scrub pipe_chain pipe_pair_chain \
                own_raw own_element own_cancel own_rehome own_restore \
                pipe_held pipe_close pipe_pair_rmw pipe_chain_held pipe_chain_wait pipe_chain_bank \
-               pipe_pair_chain_order pipe_pair_chain_late
+               pipe_pair_chain_order pipe_pair_chain_late pipe_pair_chain_late_order
 
 # Cases that fail on the settled rules, each with its reason. They are
 # reported and do not fail the target.
-#   pipe_pair_chain_late: an older entry that turns multi-fault after a
-#   younger pair has started is dispatched at once, and its repair chain
-#   then waits behind the whole pair (protocol models, case 15).
-MODEL_KNOWN_FAIL := pipe_pair_chain_late
+MODEL_KNOWN_FAIL :=
 
 model_own_SRC               := hf_ownership.m
 
@@ -113,9 +110,15 @@ model_pipe_pair_chain_order_SRC    := hf_bank_pipe.m
 model_pipe_pair_chain_order_SET    := DIAG_ORDER=false PASS_ELEMENTS=0 PAIRS=1 CHAINS=1 SCRUB_SLOTS=0 HOST_WRITES=0
 model_pipe_pair_chain_order_EXPECT := repair start waited too long
 
+# An older entry that turns multi-fault after a younger pair has started,
+# and the same as before a repair waited for every running pair of its bank
+# (protocol models, case 15).
 model_pipe_pair_chain_late_SRC    := hf_bank_pipe.m
-model_pipe_pair_chain_late_SET    := LATE_MULTI=true PASS_ELEMENTS=0 PAIRS=1 CHAINS=1 SCRUB_SLOTS=0 HOST_WRITES=0
-model_pipe_pair_chain_late_EXPECT := repair start waited too long
+model_pipe_pair_chain_late_SET    := LATE_MULTI=true PASS_ELEMENTS=0 PAIRS=1 CHAINS=1 SCRUB_SLOTS=0 HOST_WRITES=1
+
+model_pipe_pair_chain_late_order_SRC    := hf_bank_pipe.m
+model_pipe_pair_chain_late_order_SET    := REPAIR_AFTER_PAIR=false LATE_MULTI=true PASS_ELEMENTS=0 PAIRS=1 CHAINS=1 SCRUB_SLOTS=0 HOST_WRITES=0
+model_pipe_pair_chain_late_order_EXPECT := repair start waited too long
 
 model_option = -e 's/^\(  $(word 1,$(subst =, ,$(1))) *:\) [^;]*;/\1 $(word 2,$(subst =, ,$(1)));/'
 

@@ -423,11 +423,43 @@ class ArrayLog {
 
   size_t mark() const { return accesses.size(); }
 
+  // Position of the first access later than the cycle
+  size_t after(int64_t cycle) const {
+    size_t index = accesses.size();
+    while (index > 0 && accesses[index - 1].cycle > cycle) --index;
+    return index;
+  }
+
+  // Cycle of the word's first read from position on, -1 for none
+  int64_t first_read(uint32_t word, size_t from = 0) const {
+    for (const Access& access : of_word(word, from, 0)) return access.cycle;
+    return -1;
+  }
+
   std::vector<Access> accesses;
 
  private:
   Bench&                                             bench_;
   std::function<void(int, int, bool, const Code72&)> previous_;
+};
+
+// Runs a step in every cycle, including the cycles of APB transfers.
+class EveryCycle {
+ public:
+  EveryCycle(Bench& bench, std::function<void()> step) : bench_(bench), previous_(bench.monitor) {
+    auto earlier = previous_;
+    bench.monitor = [earlier, step](Bench& state) {
+      if (earlier) earlier(state);
+      if (!state.in_reset) step();
+    };
+  }
+  ~EveryCycle() { bench_.monitor = previous_; }
+  EveryCycle(const EveryCycle&)            = delete;
+  EveryCycle& operator=(const EveryCycle&) = delete;
+
+ private:
+  Bench&                      bench_;
+  std::function<void(Bench&)> previous_;
 };
 
 // ============================================================================

@@ -47,24 +47,6 @@ std::string word_name(uint32_t word) {
   return "bank " + std::to_string(RefModel::bank_of(word)) + " row " + std::to_string(RefModel::row_of(word));
 }
 
-void write_word(Bench& bench, uint32_t word, uint64_t data) {
-  bench.submit(bench.make_write(bench.address_of(word), {data}, {0xFF}));
-}
-
-void stick(Bench& bench, uint32_t word, int bit, bool value) {
-  CellFault fault;
-  fault.kind  = FaultKind::StuckAt;
-  fault.bit   = bit;
-  fault.value = value;
-  bench.cells.inject(RefModel::bank_of(word), RefModel::row_of(word), fault);
-  bench.model.note_cells_changed(RefModel::bank_of(word), RefModel::row_of(word));
-}
-
-void flip(Bench& bench, uint32_t word, int bit) {
-  bench.cells.flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
-  bench.model.note_flip(RefModel::bank_of(word), RefModel::row_of(word), bit);
-}
-
 Code72 cells_of(Bench& bench, uint32_t word) {
   return bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word));
 }
@@ -101,11 +83,6 @@ void quiet_start(Bench& bench) {
 
 uint32_t read_register(Bench& bench, uint32_t address) { return bench.apb_read(address); }
 
-void expect_register(Bench& bench, uint32_t address, uint32_t value, const std::string& name) {
-  uint32_t seen = bench.apb_read(address);
-  expect(seen == value, name + " reads " + std::to_string(seen) + ", expected " + std::to_string(value));
-}
-
 struct DiagLast {
   int bank  = 0;
   int row   = 0;
@@ -133,83 +110,6 @@ std::map<int, CamEntry> valid_entries(Bench& bench, int bank) {
 }
 
 // ============================================================================
-// Array access log
-// ============================================================================
-
-struct Access {
-  int64_t cycle = 0;
-  int     bank  = 0;
-  int     row   = 0;
-  bool    write = false;
-  Code72  value;
-};
-
-class ArrayLog {
- public:
-  explicit ArrayLog(Bench& bench) : bench_(bench), previous_(bench.cells.observer) {
-    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
-      if (previous_) previous_(bank, row, write, value);
-      accesses.push_back({bench_.cycle, bank, row, write, value});
-    };
-  }
-  ~ArrayLog() { bench_.cells.observer = previous_; }
-
-  std::vector<Access> of_row(int bank, int row, int64_t after = -1) const {
-    std::vector<Access> result;
-    for (const auto& access : accesses) {
-      if (access.bank == bank && access.row == row && access.cycle > after) result.push_back(access);
-    }
-    return result;
-  }
-
-  std::vector<Access> of_word(uint32_t word, int64_t after = -1) const {
-    return of_row(RefModel::bank_of(word), RefModel::row_of(word), after);
-  }
-
-  // first read of the word's home row after the cycle
-  int64_t first_read(uint32_t word, int64_t after) const {
-    for (const auto& access : of_word(word, after)) {
-      if (!access.write) return access.cycle;
-    }
-    return -1;
-  }
-
-  // first spare write of the bank that holds the data
-  const Access* spare_write(int bank, uint64_t data, int64_t after = -1) const {
-    for (const auto& access : accesses) {
-      if (access.bank != bank || !access.write || access.row < kHomeRows || access.cycle <= after) continue;
-      Decoded read = hsiao::decode(access.value);
-      if (read.klass != EccClass::Uncorrectable && read.data == data) return &access;
-    }
-    return nullptr;
-  }
-
-  std::vector<Access> accesses;
-
- private:
-  Bench& bench_;
-
-  std::function<void(int, int, bool, const Code72&)> previous_;
-};
-
-// Runs a step in every cycle, including the cycles of APB transfers.
-class EveryCycle {
- public:
-  EveryCycle(Bench& bench, std::function<void()> step) : bench_(bench), previous_(bench.monitor) {
-    auto earlier = previous_;
-    bench.monitor = [earlier, step](Bench& state) {
-      if (earlier) earlier(state);
-      if (!state.in_reset) step();
-    };
-  }
-  ~EveryCycle() { bench_.monitor = previous_; }
-
- private:
-  Bench&                      bench_;
-  std::function<void(Bench&)> previous_;
-};
-
-// ============================================================================
 // Elements and pairs
 // ============================================================================
 
@@ -225,7 +125,7 @@ struct Element {
 std::vector<Element> elements_of(const ArrayLog& log, uint32_t word, int64_t after = -1) {
   const Code72 odd{0xAAAAAAAAAAAAAAAAULL, 0xAA};
   const Code72 even{0x5555555555555555ULL, 0x55};
-  auto accesses = log.of_word(word, after);
+  auto accesses = log.of_word(word, log.after(after));
   std::map<int64_t, const Access*> writes;
   for (const auto& access : accesses) {
     if (access.write) writes[access.cycle] = &access;
@@ -341,7 +241,7 @@ void test_cover_march_reports_held(Bench& bench) {
       if (elements_of(log, word).size() < 2) return false;
     }
     for (size_t index = 0; index < fillers.size(); ++index) {
-      if (log.spare_write(filler_bank, filler_data[index]) == nullptr) return false;
+      if (log.spare_write(filler_bank, {filler_data[index]}) == nullptr) return false;
     }
     return true;
   };
@@ -418,8 +318,8 @@ void test_cover_march_reports_held(Bench& bench) {
   // each two-fault word within its queued bound, in the order of its finding
   int64_t worst = 0;
   for (size_t index = 0; index < fillers.size(); ++index) {
-    int64_t       found  = log.first_read(fillers[index], asked[index]);
-    const Access* served = log.spare_write(filler_bank, filler_data[index]);
+    int64_t       found  = log.first_read(fillers[index], log.after(asked[index]));
+    const Access* served = log.spare_write(filler_bank, {filler_data[index]});
     expect(found >= 0 && served != nullptr, "no finding read or spare write of " + word_name(fillers[index]));
     int64_t bound   = kRepairBound + (kPairCost + kRepairCost) * int64_t(index);
     int64_t latency = served->cycle - found;
@@ -526,7 +426,7 @@ void test_cover_pair_passed_over(Bench& bench) {
     int64_t  start  = bench.cycle;
     int64_t  t0     = -1;
     wait_for(bench, [&]() {
-      t0 = log.first_read(before, -1);
+      t0 = log.first_read(before);
       return t0 >= 0;
     }, 4000, where + ": pass element of " + word_name(before));
     int64_t due = t0 + 2 * int64_t(kMarchInterval);
@@ -566,7 +466,7 @@ void test_cover_pair_passed_over(Bench& bench) {
 
     // W's first element after its read, and the pairs of its bank in the
     // order of the reads
-    int64_t found    = log.first_read(round.word, asked);
+    int64_t found    = log.first_read(round.word, log.after(asked));
     Pair    first    = pair_of(log, round.ahead[0], asked);
     Pair    second   = pair_of(log, round.ahead[1], asked);
     Pair    own_pair = pair_of(log, round.word, asked);
@@ -720,7 +620,7 @@ void test_cover_chain_cut_victim_test(Bench& bench) {
   auto served = [&](int index, int64_t after) {
     const Access* moved = nullptr;
     wait_for(bench, [&]() {
-      moved = log.spare_write(bank, values[size_t(index)], after);
+      moved = log.spare_write(bank, {values[size_t(index)]}, log.after(after));
       return moved != nullptr;
     }, 3000, "spare write of " + word_name(targets[size_t(index)]));
     expect(moved->row == kHomeRows + index, word_name(targets[size_t(index)]) + " written to spare row " +
@@ -746,7 +646,7 @@ void test_cover_chain_cut_victim_test(Bench& bench) {
 
     // the copy-back of entry trial + 1 opens with a read of its spare
     int64_t chain = -1;
-    for (const auto& access : log.of_row(bank, kHomeRows + trial + 1, next_written)) {
+    for (const auto& access : log.of_row(bank, kHomeRows + trial + 1, log.after(next_written))) {
       if (!access.write) {
         chain = access.cycle;
         break;
@@ -758,7 +658,7 @@ void test_cover_chain_cut_victim_test(Bench& bench) {
     int     accesses = 0;
     int64_t first    = -1;
     int64_t last     = -1;
-    for (const auto& access : log.of_word(victim, requested)) {
+    for (const auto& access : log.of_word(victim, log.after(requested))) {
       if (access.cycle >= chain) break;
       if (first < 0) first = access.cycle;
       ++accesses;

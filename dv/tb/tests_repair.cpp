@@ -90,23 +90,6 @@ int64_t optional_register(Bench& bench, uint32_t address) {
 // Array access log
 // ============================================================================
 
-// Runs a step in every cycle, including the cycles of APB transfers.
-class EveryCycle {
- public:
-  EveryCycle(Bench& bench, std::function<void()> step) : bench_(bench), previous_(bench.monitor) {
-    auto earlier = previous_;
-    bench.monitor = [earlier, step](Bench& state) {
-      if (earlier) earlier(state);
-      if (!state.in_reset) step();
-    };
-  }
-  ~EveryCycle() { bench_.monitor = previous_; }
-
- private:
-  Bench&                      bench_;
-  std::function<void(Bench&)> previous_;
-};
-
 // Groups of maintenance accesses to one word's rows. A group ends at a gap
 // of more than 5 cycles or at a host access, which cannot pass under a lock.
 struct Sequence {

@@ -80,6 +80,7 @@ module hf_diag_dispatch
 
   // A bank stays busy from dispatch until the CAM takes its completion
   logic [NumBanks-1:0] busy_d, busy_q;
+  logic [NumBanks-1:0] pair_busy_d, pair_busy_q;
   entry_vec_t bank_free;
   entry_vec_t eligible;
   entry_vec_t candidate;
@@ -99,9 +100,13 @@ module hf_diag_dispatch
   end
 
   // A bank also waits while a fault-table set of its own is on the way, so
-  // that the migration reads through the new pair
+  // that the migration reads through the new pair, and while it runs a pair.
+  // An entry that turns multi-fault keeps its age, so it can be older than a
+  // pair picked while it was a single-fault entry, and its chain would then
+  // wait behind both elements of that pair.
   for (genvar i = 0; i < DiagEntries; i++) begin : g_candidate
-    assign bank_free[i] = !busy_q[entry_bank_i[i]] && !bank_hold_i[entry_bank_i[i]];
+    assign bank_free[i] = !busy_q[entry_bank_i[i]] && !pair_busy_q[entry_bank_i[i]] &&
+                          !bank_hold_i[entry_bank_i[i]];
   end
 
   // A repair waits while an older entry of its bank wants or runs a pair.
@@ -220,7 +225,6 @@ module hf_diag_dispatch
   // its merged report. The oldest entry of a bank that wants a pair is
   // chosen a cycle ahead of its request, as for repairs, and a picked entry
   // leaves the wanted set at once.
-  logic [NumBanks-1:0] pair_busy_d, pair_busy_q;
   logic [NumBanks-1:0] pair_valid_d, pair_valid_q;
   row_t       [NumBanks-1:0] pair_row_q;
   entry_vec_t                pair_free;
@@ -354,6 +358,7 @@ module hf_diag_dispatch
   `HF_ASSERT(PickBankFree_A, (pick_bank & busy_q) == '0)
   `HF_ASSERT(CommandWhileBusy_A, (rep_valid_q & ~busy_q) == '0)
   `HF_ASSERT(RepairAfterOlderPair_A, (pick & pair_older) == '0)
+  `HF_ASSERT(RepairNotBesidePair_A, (pick_bank & pair_busy_q) == '0)
   `HF_ASSERT(DoneWhileBusy_A, done_valid_i |-> busy_q[done_bank_i] && !rep_valid_q[done_bank_i])
   `HF_ASSERT(DiagPickOnePerBank_A, diag_pick_twice == '0)
   `HF_ASSERT(PairAfterOlderRepair_A,
