@@ -58,6 +58,51 @@ if {[llength $block_inputs] > 0} {
 if {[llength $block_outputs] > 0} {
   set_output_delay -clock clk -max $block_port_delay $block_outputs
 }
+
+# A bank takes a host beat in the cycle it is offered, to keep the read
+# latency at five cycles, and an initialization row in the cycle it is
+# offered, so its host and init readies follow their valids through the
+# arbitration. The AXI port and the boot March drive these valids from
+# registers and take the readies into registers, so the far side gets a
+# quarter of the period on each side and the bank the half between. The
+# sending units use the same split from their side.
+set through_port_share 0.25
+set through_near_delay [expr {round($through_port_share * $clock_period)}]
+set through_far_delay  [expr {round((1.0 - $through_port_share) * $clock_period)}]
+
+set bank_through_inputs  [get_ports -quiet {host_rd_*_i host_wr_*_i init_valid_i init_req_i}]
+set bank_through_outputs [get_ports -quiet {host_rd_ready_o host_wr_ready_o init_ready_o}]
+set axi_through_outputs  [get_ports -quiet {host_rd_valid_o host_rd_o host_wr_valid_o host_wr_o}]
+set axi_through_inputs   [get_ports -quiet {host_rd_ready_i host_wr_ready_i}]
+
+# The boot March's port names are shared with the scrub, so they are picked
+# by init_done_o, which only hf_tmarch drives.
+set boot_through_outputs {}
+set boot_through_inputs  {}
+if {[llength [get_ports -quiet init_done_o]] > 0} {
+  set boot_through_outputs [get_ports -quiet {mnt_valid_o mnt_req_o}]
+  set boot_through_inputs  [get_ports -quiet {mnt_ready_i}]
+}
+
+if {[llength $bank_through_inputs] > 0} {
+  set_input_delay -clock clk -max $through_near_delay $bank_through_inputs
+}
+if {[llength $bank_through_outputs] > 0} {
+  set_output_delay -clock clk -max $through_near_delay $bank_through_outputs
+}
+if {[llength $axi_through_outputs] > 0} {
+  set_output_delay -clock clk -max $through_far_delay $axi_through_outputs
+}
+if {[llength $axi_through_inputs] > 0} {
+  set_input_delay -clock clk -max $through_far_delay $axi_through_inputs
+}
+if {[llength $boot_through_outputs] > 0} {
+  set_output_delay -clock clk -max $through_far_delay $boot_through_outputs
+}
+if {[llength $boot_through_inputs] > 0} {
+  set_input_delay -clock clk -max $through_far_delay $boot_through_inputs
+}
+
 set_input_delay  -clock clk -min $port_hold_delay $data_inputs
 set_output_delay -clock clk -min [expr {-$port_hold_delay}] $data_outputs
 
