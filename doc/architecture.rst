@@ -1853,9 +1853,12 @@ The sum is 193 cycles, 63 under the bound. A word found by a March element
 with two or more failing bits needs no pair, and the element lists the pair
 in the fault table before it releases the word. Its repair then costs T7 to
 T10 (87 cycles) after its report is taken. The report waits in the March's
-pass lane behind pair reports and earlier pass reports, and that wait is
-bounded but not derived term by term, so this case is checked by the
-repair-latency tests only.
+pass lane behind pair reports and earlier pass reports of every bank, and at
+the intake it ranks with the other sources. A count of that wait, with up to
+ten reports ahead of it in the lane and each taken within the intake wait of
+section 9.1, exceeds 500 cycles, so this case does not meet the bound by
+construction. It is a known issue, and the repair-latency tests measure it
+under their traffic only.
 
 Of the arbiter's terms, the proofs at small sizes cover the hold bounds,
 the chain gap, the chain wait of 6 and the repair-start wait of 16 for every
@@ -1873,8 +1876,9 @@ and ``repair_queued_bank``, ``repair_behind_pass`` and
 Within a bank, findings are served in the order diagnosis takes them
 (section 9.3). A pair is not picked while an older pair runs or an older
 repair is pending or dispatched, and a repair is not dispatched while an
-older entry wants a pair or any pair of its bank runs. Each item ahead of W therefore delays W by
-its whole run and by the cycles until diagnosis sees it end. A pair ahead
+older entry wants a pair or any pair of its bank runs. Each item ahead of W
+therefore delays W by its whole run and by the cycles until diagnosis sees
+it end. A pair ahead
 costs at most T3 + T4 + T5 + T6 and the 5 cycles to the next pick, 66
 cycles. A repair ahead costs at most T7, T8 to T10 with both victims
 unprepared, the intake wait of its completion (42) and the 5 cycles to the
