@@ -507,6 +507,7 @@ module hf_march_elem
   logic      start;
   logic      start_pair;
   logic      park;
+  logic      park_new;
   logic      resume;
   elem_cmd_t pair_first;
 
@@ -517,10 +518,13 @@ module hf_march_elem
   assign pair_first   = '{row: pair_row, second: 1'b0, diag: 1'b1};
 
   // Pass elements wait for their own report register, so the March stalls
-  // rather than drops
+  // rather than drops. The ready leaves registers only, so a pass element
+  // can be taken in the cycle a pair arrives, and it is parked behind the
+  // pair at once.
   assign pass_free    = !pass_rpt_valid_q && !(done_valid_q && !done_pair_q);
-  assign elem_ready_o = !run_q && !pair_due && !parked_q && pass_free;
+  assign elem_ready_o = !run_q && !pair_wait_q && !parked_q && pass_free;
   assign accept       = elem_valid_i && elem_ready_o;
+  assign park_new     = accept && pair_accept;
 
   assign park         = run_q && (step_q == StepRead1) && !cmd_q.diag && !grant && pair_due;
 
@@ -638,6 +642,9 @@ module hf_march_elem
       if (park) begin
         parked_q     <= 1'b1;
         parked_cmd_q <= cmd_q;
+      end else if (park_new) begin
+        parked_q     <= 1'b1;
+        parked_cmd_q <= elem_i;
       end else if (resume) begin
         parked_q <= 1'b0;
       end
@@ -660,6 +667,12 @@ module hf_march_elem
   `HF_ASSERT(PairRptMerged_A, pair_rpt_valid_o |-> pair_rpt_o.diag && pair_rpt_o.second)
   `HF_ASSERT(PairRptAtClose_A, close && pair_second |-> ##2 pair_rpt_valid_o && !$past
                                (pair_rpt_valid_o))
+  // A pass element with a failing bit offers its report two cycles after
+  // its close, because the engine took it only with the register free
+  `HF_ASSERT(
+      PassRptAtClose_A,
+      close && !owner_q.diag && ((fail_zero_acc | fail_one_acc) != '0) |-> ##2 elem_rpt_valid_o && !$past
+      (elem_rpt_valid_o))
 
   // A pass element that has not passed L may be replaced by element 0 of a
   // pair, and is parked
