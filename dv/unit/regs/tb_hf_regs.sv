@@ -69,12 +69,14 @@ module tb_hf_regs;
   scrub_interval_t                  scrub_interval;
   logic                             irq;
 
+  logic                             alloc_valid;
+  alloc_req_t                       alloc;
+  logic                             alloc_ready;
+
   // Outputs that this bench does not look at
   logic                             detect_only;
   logic                             init_go;
   policy_e                          policy;
-  logic                             alloc_valid;
-  alloc_req_t                       alloc;
   logic                             march_enable;
   interval_t                        march_interval;
   bank_t                            remap_bank;
@@ -105,7 +107,7 @@ module tb_hf_regs;
       .policy_o          (policy),
       .alloc_valid_o     (alloc_valid),
       .alloc_o           (alloc),
-      .alloc_ready_i     (1'b1),
+      .alloc_ready_i     (alloc_ready),
       .repair_done_i     (repair_done),
       .unrepaired_i      (unrepaired),
       .march_enable_o    (march_enable),
@@ -149,6 +151,7 @@ module tb_hf_regs;
   int unsigned errors;
   int unsigned checks;
   int unsigned reads_checked;
+  int unsigned refused_writes;
   int unsigned records_read;
   int unsigned records_dropped;
   int unsigned full_pops_with_push;
@@ -283,6 +286,7 @@ module tb_hf_regs;
       RegMarchStatus: return 32'h1;
       RegScrubCtrl:   return scrub_ctrl_word();
       RegScrubStatus: return {scrub_pass_count, 16'd0};
+      RegRemapAlloc:  return {alloc_valid, 31'd0};
       RegIrqStatus:   return word_t'(status_view());
       RegIrqEnable:   return word_t'(model_enable);
       RegLogStatus:   return word_t'(model_log.size());
@@ -328,8 +332,10 @@ module tb_hf_regs;
         $sformatf("scrub controls %0b %0b %0d", scrub_patrol_en, scrub_demand_en, scrub_interval));
     if (access) begin
       expect_that(pready, "PREADY low in an access phase");
-      expect_that(pslverr == !is_mapped(paddr), $sformatf(
+      expect_that(pslverr == (!is_mapped(paddr) || (write && paddr == RegRemapAlloc && alloc_valid)),
+                  $sformatf(
                   "PSLVERR %0b on %s of 0x%03h", pslverr, write ? "write" : "read", paddr));
+      if (write && paddr == RegRemapAlloc && pslverr) refused_writes++;
       if (!write) begin
         reads_checked++;
         expect_that(
@@ -874,6 +880,38 @@ module tb_hf_regs;
     apb_read(RegLogData0, data);
   endtask
 
+  // Allocation requests held by diagnosis, a refused write, and release
+  task automatic test_alloc();
+    word_t first;
+    word_t second;
+    first  = 32'h0001_0000 | (word_t'(3) << 12) | word_t'(12'h5A5);
+    second = (word_t'(6) << 12) | word_t'(12'h0C3);
+    alloc_ready = 1'b0;
+    apb_write(RegRemapAlloc, first);
+    idle();
+    expect_that(alloc_valid && alloc.bank == 3 && alloc.row == 12'h5A5 && alloc.multi,
+                "first allocation not offered as written");
+    expect_register(RegRemapAlloc, 32'h8000_0000, "REMAP_ALLOC with a request waiting");
+    apb_write(RegRemapAlloc, second);
+    idle(3);
+    expect_that(alloc_valid && alloc.bank == 3 && alloc.row == 12'h5A5 && alloc.multi,
+                "refused write changed the waiting request");
+    alloc_ready = 1'b1;
+    idle();
+    expect_that(!alloc_valid, "request still offered after it was taken");
+    expect_register(RegRemapAlloc, 32'h0, "REMAP_ALLOC after the request was taken");
+    apb_write(RegRemapAlloc, second);
+    idle();
+    expect_that(!alloc_valid, "request offered while taken at once");
+    alloc_ready = 1'b0;
+    apb_write(RegRemapAlloc, second);
+    idle();
+    expect_that(alloc_valid && alloc.bank == 6 && alloc.row == 12'h0C3 && !alloc.multi,
+                "second allocation not offered as written");
+    alloc_ready = 1'b1;
+    idle();
+  endtask
+
   // Everything at random against the model
   task automatic test_random();
     for (int unsigned cycle = 0; cycle < RandomCycles; cycle++) begin
@@ -923,6 +961,7 @@ module tb_hf_regs;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = '0;
+    alloc_ready = 1'b1;
     pwdata = '0;
     pstrb = '0;
     scrub_pass_count = '0;
@@ -936,11 +975,13 @@ module tb_hf_regs;
       "counters": test_counters();
       "reset":    test_reset();
       "random":   test_random();
+      "alloc":    test_alloc();
       default:    finish_test($sformatf("unknown test %s", test_name));
     endcase
 
     idle(2);
     if (reads_checked == 0) finish_test("no read was checked");
+    if (test_name == "alloc" && refused_writes == 0) finish_test("no allocation write was refused");
     if (test_name == "log" && full_pops_with_push == 0) finish_test("no pop met a push at full");
     if (test_name == "random" && (records_read == 0 || records_dropped == 0)) begin
       finish_test($sformatf(
