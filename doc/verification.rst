@@ -195,7 +195,9 @@ top level only.
 |                | place, a pop meeting a push on a full log, every interrupt       |
 |                | source with its lane clear and an event meeting its clear, the   |
 |                | counters with summed bank pulses, reset with a transfer in       |
-|                | flight, and a random mix of all of these.                        |
+|                | flight, an allocation request held by diagnosis with a second    |
+|                | write refused and the request kept, and a random mix of these.   |
++----------------+------------------------------------------------------------------+
 | hf_scrub       | Every slot outcome against behavioural banks with an array and   |
 |                | fault model (clean, corrected, recurring, uncorrectable, known   |
 |                | pair, write-back lost to a host write), request fields and       |

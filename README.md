@@ -38,13 +38,13 @@ tests.
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline: priority table, one sequence per bank, chain continuations, the slot kept for a waiting chain or repair start with no new partial write ahead of it, word lock taken only on a write table with room, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub watch, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
+| Bank pipeline: priority table, one sequence per bank, chain continuations taken in the close cycle, the slot kept for a waiting chain or repair start with no new partial write ahead of it, word lock taken only on a write table with room, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub port with a registered request and ready, scrub steps to the physical row with a watch on it, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
-| Remap CAM: RC2F and RC1F allocation, spare test, migration, re-home, tested-ahead entries, per-pass free-spare test, two victims prepared ahead of need, cancellation as one back-to-back chain (copy-back with a home-row check, test of the freed spare, migration), a repair that takes the place of a waiting background test | built, tested |
+| Remap CAM: RC2F and RC1F allocation, spare test, migration, re-home, tested-ahead entries, per-pass free-spare test, two victims prepared ahead of need, cancellation as one back-to-back chain (copy-back with a home-row check, test of the freed spare, migration), a victim whose preparation was cut tested on the chain within its bound, a repair that takes the place of a waiting background test | built, tested |
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release; diagnostic pairs in each bank's engine as one chain with one merged report, ahead of pass elements that have not started | built, tested |
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
-| Patrol and demand scrub: patrol walk at a set interval, 4-entry demand queue of corrected host reads and handed-over uncorrectable words, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested |
-| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, per-bank diagnostic pairs before repair, pair reports first at the intake, intake wait bound of 42 cycles, findings of a bank served in the order taken, dispatch and replacement, flag with its syndrome and hold-off, scrub findings, deferral of findings without room, error-log records | built, tested |
+| Patrol and demand scrub: patrol walk at a registered interval, 4-entry demand queue of corrected host reads and handed-over uncorrectable words, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested |
+| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, per-bank diagnostic pairs before repair, pair reports first at the intake, intake wait bound of 42 cycles, findings of a bank served in the order taken, no repair dispatched beside a running pair of its bank, held repairs renewed in age when released, dispatch and replacement, flag with its syndrome and hold-off, scrub findings, deferral of findings without room, error-log records | built, tested |
 | APB4 registers: controls, status, eleven event counters, remap read-out, allocation requests for restore, `init_hold_i` strap, 32-record error log, nine interrupt sources with enables | built, tested |
 
 ## Measured results
@@ -55,22 +55,44 @@ from the top-level tests on seed 1 unless stated.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
-| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.84 beats per cycle with single-beat bursts (0.92 read and 0.92 write), 1.92 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
-| One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the previous build | `make march-pass` |
-| One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the previous build | `make march-pass` |
-| One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%), on the previous build | `make march-pass` |
-| Two-fault word served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 219 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
-| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 88 under back-to-back beats to the word, 73 in the built worst case, 87 with a freed spare failing on the chain, 115 during a flood of corrected reads; four words of one bank at once 66, 133, 200 and 267 against their queued bounds of 256, 482, 708 and 934 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_queued_bank`) |
+| Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.83 beats per cycle with single-beat bursts (0.92 read and 0.91 write), 1.92 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
+| One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the build before the repair-path redesign | `make march-pass` |
+| One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the build before the repair-path redesign | `make march-pass` |
+| One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%), on the build before the repair-path redesign | `make march-pass` |
+| Two-fault word found by a read, served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 223 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
+| Two-fault word found by a pass element, derived worst case | within 256 cycles | not met by construction, see the known issues | derivation |
+| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 42 found by a read, 72 with the CAM full, 88 under back-to-back beats to the word, 77 in the built worst case, 86 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 88 and 100 at worst in the random repair test; four words of one bank at once 65, 131, 197 and 263 against their queued bounds of 256, 486, 716 and 946 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`, `repair_queued_bank`) |
 | Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 37 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 10 | `make test` (`lock_full_table`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +56 ps estimated after buffering and clock tree, -192 ps before buffering | `make synth` |
-| Cells and macros | 56 macros | 333,329 cells, 56 macros | `make synth` |
-| Unit layouts at both corners, previous build | every net routed, no DRC violation, no negative slack | hf_axi_port, hf_scrub and hf_regs pass; hf_bank, hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -516, -359 and -264 ps) | `make pnr` |
-| Routed unit netlists against RTL, previous build | equal | 6 of 6 equal | `make equiv` |
-| Synthesized netlist, previous build | one top-level test, known control outputs after reset from X | both pass | `make gate` |
-| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.1%, branches 97.2%; 114 of 120 properties hit, 2 excluded and 4 known misses; 105 of 105 points | `make coverage` |
-| Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
-| Mutants of the unit shares in CI | killed, at most two waived | 64 killed, 1 proven equivalent, 2 waived, none surviving | `make mutants` |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | @SYNTH_AFTER@ ps estimated after buffering and clock tree, @SYNTH_BEFORE@ ps before buffering | `make synth` |
+| Cells and macros | 56 macros | @CELLS@ cells, @MACROS@ macros | `make synth` |
+| Unit layouts at both corners | every net routed, no DRC violation, no negative slack | hf_bank, hf_axi_port, hf_scrub and hf_regs pass; hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -355 and -288 ps), table below | `make pnr` |
+| Routed unit netlists against RTL | equal | @EQUIV@ | `make equiv` |
+| Synthesized netlist | one top-level test, known control outputs after reset from X | @GATE@ | `make gate` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | @COVERAGE@ | `make coverage` |
+| Formal proofs at small sizes | every proof and cover task passes | @FORMAL@ | `make formal` |
+| Mutants of the unit shares in CI | killed, at most two waived | @MUTANTS@ | `make mutants` |
+| Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected; the ownership model 53 to 72 s under load | `make model` |
+
+The table below gives the unit layouts of `make pnr` on this build, each
+unit laid out alone from syn/config.mk and syn/hf_bisr.sdc. The block is
+past the cell count of one layout, so each unit is its own top, with the
+port budget that the SDC states once with its reason. A port between two
+units gives each side half the period. The host and init ports of a bank
+take a beat in the cycle it is offered, to keep the read latency at five
+cycles and the initialization at a row a cycle, so their readies follow
+their valids through the bank. The AXI port and the boot March drive and
+take these ports at registers, and the SDC gives them a quarter of the
+period on each side and the bank the half between. Slack is in ps.
+
+| Unit | Cells | Macros | Area (um2) | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Time |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| hf_bank | 44,044 | 7 | 19,168 | 42.2% | +21.0 | +47.6 | +340.5 | +21.2 | 0 | 0 | 821 s |
+| hf_axi_port | 9,884 | 0 | 1,458 | 44.8% | +162.8 | +22.6 | +353.0 | +12.4 | 0 | 0 | 264 s |
+| hf_diag | 55,058 | 0 | 7,004 | 45.1% | -355.1 | +74.5 | -201.9 | +33.7 | 0 | 0 | 116 s |
+| hf_tmarch | 15,074 | 0 | 1,874 | 51.1% | -287.7 | +13.8 | -164.3 | +9.2 | 0 | 0 | 113 s |
+| hf_scrub | 5,614 | 0 | 718 | 53.9% | +139.4 | +23.7 | +655.7 | +17.9 | 0 | 0 | 258 s |
+| hf_regs | 9,855 | 0 | 1,427 | 43.9% | +300.6 | +30.8 | +435.0 | +21.0 | 0 | 0 | 273 s |
 
 The whole-pass figures come from the build before the repair-path
 redesign, and have not been measured on this one. They come from one pass
@@ -135,8 +157,7 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run. The time of a whole run on this release is not
-measured (see the known issues).
+machine during the run. @CITIME@
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
 transparent passes, one per fault family and one that wraps into the next
@@ -159,33 +180,39 @@ tools/README.rst.
 
 ## Known issues
 
+- A word found by a pass element with two failing bits needs no pair, but
+  its report waits in the March's pass lane behind pair reports and earlier
+  pass reports of every bank, and at the diagnosis intake it ranks with the
+  other sources. Counted term by term, with up to ten reports ahead of it
+  each taken within the 42-cycle intake wait, that wait exceeds 500 cycles,
+  so this case does not meet the 256-cycle bound by construction
+  (doc/architecture.rst, section 12.1). The tests measure 23 cycles under
+  their traffic. Multi-fault pass reports need a priority of their own in
+  the lane and at the intake.
+- The intake readies of hf_diag and the report readies of hf_tmarch depend
+  on their valids in the same cycle, so both units miss the port budget of
+  a unit layout on those input-to-output paths (see the layout figures
+  above).
+- Before buffering, the worst register-to-register path misses 2,353 ps by
+  192 ps in `make synth`, against an aim of +150 ps. It runs inside each
+  bank from a row bit of the scrub port register, which drives about 80
+  loads unbuffered, through the remap lookup and the arbitration to the
+  watch row and the in-flight write table. The estimate after buffering
+  meets the clock by 56 ps.
+- No top-level test builds the case of protocol models case 15 (an entry
+  that turns multi-fault after a younger pair of its bank was picked). The
+  rule that removes it is checked by `RepairNotBesidePair_A` and by the
+  pipeline model, whose replay without the rule fails.
 - `lock_full_table` does not catch the pair's element 0 meeting a full
   in-flight write table at its lock, because write-backs rank above host
   writes and the table is full in only one cycle of every 8 under its
   filler writes. That case is covered by the proofs of the repair-start
   and chain waits only.
-- Mutant rows m67 and m70 of the bank arbiter can no longer be placed by
-  the mutant runner, which reports their lines as gone. Their text now
-  appears on two lines of the arbiter and neither is at the recorded line
-  number, and the table is append-only, so they stay in it unrun.
-- A word found by a March element with two failing bits waits for its
-  report in the March's pass lane behind pair reports and earlier pass
-  reports. That wait is bounded but not derived term by term, so this case
-  of the repair bound is checked by the tests only.
-- Back-to-back repair commands can cut the preparation of a remap victim,
-  whose home-row test then runs on the repair path. `ChainLength_A` leaves
-  out such a chain. Its derived worst case is within the budget (219
-  cycles), but it is not asserted (design review, V-6).
-- `DispatchBound_A` can fire when an older multi-fault entry whose repair
-  came back aborted becomes pending within 9 cycles of a word's merged
-  report, because that entry keeps its age and goes first.
-- The random repair test prints, on every seed, a few multi-fault words
-  served later than the queued bound (3,856 cycles at worst, on seed 1).
-  These are words read uncorrectable through a full
-  4-row fault table or with single-fault repairs ahead, which the bound
-  leaves out, and they have not been traced one by one.
+- While a repair start or a chain link waits, every partial host write to
+  its bank waits too, up to 16 cycles for a start and 6 for a link. The
+  cost to host throughput during repairs is not measured.
 - The delay of a row handed over to the demand scrub is stated in terms of
-  the wait of a scrub read at its bank, which no section yet bounds with a
+  the wait of a scrub read at its bank, which no section bounds with a
   figure. The tests measure 142 to 144 cycles from its read to its spare
   write.
 - An uncorrectable row that finds its bank's event queue and then the
@@ -204,64 +231,26 @@ tools/README.rst.
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- Before buffering, the worst register-to-register path misses 2,353 ps by
-  192 ps in `make synth`, against an aim of +150 ps. It runs inside each
-  bank from a row bit of the scrub port register, which drives about 80
-  loads unbuffered, through the remap lookup and the arbitration to the
-  watch row and the in-flight write table. The estimate after buffering
-  meets the clock by 56 ps.
-- The scrub port of each bank has a registered request and ready. The init
-  port and the host ports of hf_bank still pass from an input to an output
-  in one cycle (doc/architecture.rst, section 4.8), and they miss the port
-  budget of a unit layout by up to 575 ps in the synthesis of hf_bank alone.
-  The boot March and the initialization sweep count each answer three cycles
-  after their grant and must issue a row a cycle to finish within 4,200
-  cycles, and the host accept must be decided in the cycle the beat is
-  offered for the 5-cycle read latency. The intake readies of hf_diag and
-  the report readies of hf_tmarch are also still combinational.
-- The unit layouts of `make pnr` were run on the RTL before the repair-path
-  redesign. There, hf_axi_port, hf_scrub and hf_regs met timing at both
-  corners with no DRC violation, and hf_bank, hf_diag and hf_tmarch missed
-  setup at both corners after two attempts, each on input-to-output ready
-  paths (worst -516 ps, -359 ps and -264 ps at the slow corner). The
-  equivalence check of every routed unit and the gate-level test and reset
-  check of the synthesized netlist passed on that RTL. None of these has
-  been run on this RTL.
-- Four reachable cover properties of the RTL are hit by no CI test and are
-  listed as known misses of the coverage gate (dv/coverage/exclusions.txt):
-  a pair choice that passes over an entry under update, a pair report and a
-  pass report waiting in one engine, an engine report refused by the
-  forwarding, and a remap chain waiting for its port behind a cut
-  background test.
+- `hf_remap_ctl.ChainWaits_C`, a remap chain waiting for its port behind a
+  cut background test, is hit by no CI test and is a known miss of the
+  coverage gate. `cover_chain_cut_victim_test` cuts victim tests at every
+  access, but the copy-back always follows the cut test's last access in
+  the next cycle.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
   the next, takes about 1,600 s in the simulator on a loaded machine, so it
   runs in `make march-pass` and not in CI, and the pass-wrap cover property
   is left to it.
-- The ownership model of `make model` ran 335 s on a loaded machine, past
-  its five-minute limit, and the pipeline model has no diagnosis, so it
-  keeps the pair-against-chain case as a failing replay (protocol models,
-  case 14).
-- The whole-pass, fault-campaign and unit-layout figures above come from
-  the build before the repair-path redesign.
-- The time of a whole `.ci/run` against the aim of 30 minutes is not
-  measured on this release. Its one run, with the stages in the order
-  lint, test, elab, mutants, coverage, formal, shared the 8 cores with
-  other work at a one-minute load average of 29 to 60 and got less than
-  one core on average (about 3,400 s of processor time in 4,080 s). It
-  was stopped after 68 minutes, with lint and elab passed, every
-  testbench and six of the seven coverage builds done and 46 tests
-  passed, none failed.
-  Mutants, proofs, coverage runs and most tests had not run. The last
-  run before these changes, with the stages one after another, took 42
-  minutes on a shared machine.
-- Most harness compiles of the top-level mutant builds missed the compiler
-  cache (38 of 44 in `make mutants`), although a mutant's copy built alone
-  after the unchanged tree found all 13 harness objects in it (8.5 s of
-  processor time against 61 s). Until the cause is found, a top-level
-  mutant in `make mutants` can compile the testbench C++ again.
-- A coverage run that fails only prints a line, and `make coverage` fails
-  on it only through its gates. The same test fails `make test` in the
-  simulator, but a failure seen only under Verilator would pass.
-- The long runs that start first are listed by hand in
-  `dv/tb/schedule.mk`, from the run times of one loaded `make test`. A new
-  long test starts in list order until it is added there.
+- The ownership model of `make model` leaves out host requests that wait
+  on a lock: the host offers a request only when the bank can take it, and
+  the invariant that a lock owner can always move stands in for the
+  progress check of those waits. The pipeline model checks a pair and a
+  repair chain of one bank with one host write only, because two host
+  writes take it past its five-minute limit.
+- `remap_ctl:cover` of `make formal` took 352 s alone and more than its
+  600-second processor-time limit on a machine under a load average of 60.
+- Some harness compiles of the top-level mutant builds miss the compiler
+  cache although the unchanged tree's objects are in it, and the cause is
+  not found, so a mutant may compile the testbench C++ again.
+- The runs of `make test` under Verilator for `make coverage` report a
+  failing test but do not fail the coverage target, which gates the counts
+  only. The same tests are run and gated by `make test` in the simulator.
