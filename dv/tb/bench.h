@@ -358,6 +358,22 @@ inline void expect_register(Bench& bench, uint32_t address, uint32_t value, cons
   expect(result.data == value, name + " read " + hex32(result.data) + ", expected " + hex32(value));
 }
 
+struct DiagLast {
+  int bank  = 0;
+  int row   = 0;
+  int count = 0;
+  int klass = 0;
+};
+
+inline DiagLast decode_diag_last(uint32_t raw) {
+  DiagLast last;
+  last.bank  = int((raw & HF_BISR_DIAG_LAST_BANK_MASK) >> HF_BISR_DIAG_LAST_BANK_SHIFT);
+  last.row   = int((raw & HF_BISR_DIAG_LAST_ROW_MASK) >> HF_BISR_DIAG_LAST_ROW_SHIFT);
+  last.count = int((raw & HF_BISR_DIAG_LAST_COUNT_MASK) >> HF_BISR_DIAG_LAST_COUNT_SHIFT);
+  last.klass = int((raw & HF_BISR_DIAG_LAST_CLASS_MASK) >> HF_BISR_DIAG_LAST_CLASS_SHIFT);
+  return last;
+}
+
 // ============================================================================
 // Array log
 // ============================================================================
@@ -382,9 +398,13 @@ inline bool is_pattern(const Code72& value) {
 // Every array access of the design with its cycle.
 class ArrayLog {
  public:
-  explicit ArrayLog(Bench& bench) : bench_(bench), previous_(bench.cells.observer) {
-    bench.cells.observer = [this](int bank, int row, bool write, const Code72& value) {
+  // A log of home-row reads only keeps the patrol's reads apart when the
+  // March is off and no host traffic runs.
+  explicit ArrayLog(Bench& bench, bool home_reads_only = false)
+      : bench_(bench), previous_(bench.cells.observer) {
+    bench.cells.observer = [this, home_reads_only](int bank, int row, bool write, const Code72& value) {
       if (previous_) previous_(bank, row, write, value);
+      if (home_reads_only && (write || row >= kHomeRows)) return;
       accesses.push_back({bench_.cycle, bank, row, write, value});
     };
   }

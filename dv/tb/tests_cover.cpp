@@ -83,22 +83,6 @@ void quiet_start(Bench& bench) {
 
 uint32_t read_register(Bench& bench, uint32_t address) { return bench.apb_read(address); }
 
-struct DiagLast {
-  int bank  = 0;
-  int row   = 0;
-  int count = 0;
-  int klass = 0;
-};
-
-DiagLast decode_diag_last(uint32_t raw) {
-  DiagLast last;
-  last.bank  = int((raw & HF_BISR_DIAG_LAST_BANK_MASK) >> HF_BISR_DIAG_LAST_BANK_SHIFT);
-  last.row   = int((raw & HF_BISR_DIAG_LAST_ROW_MASK) >> HF_BISR_DIAG_LAST_ROW_SHIFT);
-  last.count = int((raw & HF_BISR_DIAG_LAST_COUNT_MASK) >> HF_BISR_DIAG_LAST_COUNT_SHIFT);
-  last.klass = int((raw & HF_BISR_DIAG_LAST_CLASS_MASK) >> HF_BISR_DIAG_LAST_CLASS_SHIFT);
-  return last;
-}
-
 // Valid entries of a bank by logical row
 std::map<int, CamEntry> valid_entries(Bench& bench, int bank) {
   std::map<int, CamEntry> rows;

@@ -157,22 +157,6 @@ std::vector<uint32_t> allocate(Bench& bench, int bank, int count, bool multi, in
   return words;
 }
 
-struct DiagLast {
-  int bank  = 0;
-  int row   = 0;
-  int count = 0;
-  int klass = 0;
-};
-
-DiagLast decode_diag_last(uint32_t raw) {
-  DiagLast last;
-  last.bank  = int((raw & HF_BISR_DIAG_LAST_BANK_MASK) >> HF_BISR_DIAG_LAST_BANK_SHIFT);
-  last.row   = int((raw & HF_BISR_DIAG_LAST_ROW_MASK) >> HF_BISR_DIAG_LAST_ROW_SHIFT);
-  last.count = int((raw & HF_BISR_DIAG_LAST_COUNT_MASK) >> HF_BISR_DIAG_LAST_COUNT_SHIFT);
-  last.klass = int((raw & HF_BISR_DIAG_LAST_CLASS_MASK) >> HF_BISR_DIAG_LAST_CLASS_SHIFT);
-  return last;
-}
-
 uint32_t diag_last_value(uint32_t word, int count, int klass) {
   return (uint32_t(RefModel::bank_of(word)) << HF_BISR_DIAG_LAST_BANK_SHIFT) |
          (uint32_t(RefModel::row_of(word)) << HF_BISR_DIAG_LAST_ROW_SHIFT) |

@@ -98,51 +98,6 @@ Code72 cells_of(Bench& bench, uint32_t word) {
 // Array accesses
 // ============================================================================
 
-struct Access {
-  int64_t cycle = 0;
-  int     bank  = 0;
-  int     row   = 0;
-  bool    write = false;
-  Code72  value;
-};
-
-class ArrayLog {
- public:
-  explicit ArrayLog(Bench& bench, bool home_reads_only = false)
-      : bench_(bench), previous_(bench.cells.observer) {
-    bench.cells.observer = [this, home_reads_only](int bank, int row, bool write, const Code72& value) {
-      if (previous_) previous_(bank, row, write, value);
-      if (home_reads_only && (write || row >= kHomeRows)) return;
-      accesses.push_back({bench_.cycle, bank, row, write, value});
-    };
-  }
-  ~ArrayLog() { bench_.cells.observer = previous_; }
-
-  std::vector<Access> of(int bank, int row, size_t from = 0, int kind = -1) const {
-    std::vector<Access> result;
-    for (size_t index = from; index < accesses.size(); ++index) {
-      const Access& access = accesses[index];
-      if (access.bank != bank || access.row != row) continue;
-      if (kind >= 0 && access.write != (kind == 1)) continue;
-      result.push_back(access);
-    }
-    return result;
-  }
-  std::vector<Access> reads(uint32_t word, size_t from = 0) const {
-    return of(RefModel::bank_of(word), RefModel::row_of(word), from, 0);
-  }
-  std::vector<Access> writes(uint32_t word, size_t from = 0) const {
-    return of(RefModel::bank_of(word), RefModel::row_of(word), from, 1);
-  }
-  size_t mark() const { return accesses.size(); }
-
-  std::vector<Access> accesses;
-
- private:
-  Bench& bench_;
-  std::function<void(int, int, bool, const Code72&)> previous_;
-};
-
 // With the March off and no host traffic every home-row read is a patrol
 // read. The word after the last one read is returned, plus the distance.
 uint32_t word_ahead_of_patrol(Bench& bench, uint32_t distance, int64_t window = 64) {
@@ -900,8 +855,8 @@ void test_recur(Bench& bench) {
   size_t before = log.mark();
   read = read_word(bench, word);
   expect(read.resp == RespOkay && read.data == data, "repaired word read " + hex64(read.data));
-  expect(log.of(3, 2222, before).empty(), "read of the repaired word used its home row");
-  expect(!log.of(3, kHomeRows + entry, before).empty(), "read of the repaired word did not use its spare");
+  expect(log.of_row(3, 2222, before).empty(), "read of the repaired word used its home row");
+  expect(!log.of_row(3, kHomeRows + entry, before).empty(), "read of the repaired word did not use its spare");
 }
 
 // Two flips: the slot reports the word, counts it and writes nothing.
@@ -965,7 +920,7 @@ void test_mapped_word(Bench& bench) {
   expect(read.resp == RespOkay && read.data == data, "corrected read from the spare failed");
   bench.ticks(100);
   expect(bench.cells.peek(5, spare) == hsiao::encode(data), "spare not clean after the demand slot");
-  expect(log.of(5, RefModel::row_of(word), mark).empty(), "scrub of a mapped word touched its home row");
+  expect(log.of_row(5, RefModel::row_of(word), mark).empty(), "scrub of a mapped word touched its home row");
   expect(cells_of(bench, word) == home, "home row of a mapped word changed");
   expect_count(bench, reg::kScrubCeCount, 1, "SCRUB_CE_COUNT");
   auto records = pop_log(bench);
@@ -1713,7 +1668,7 @@ void test_save_restore(Bench& bench) {
     read = read_word(bench, word);
     expect(read.resp == RespOkay && read.data == data, "restored " + where_of(word) + " read back " +
                                                            hex64(read.data));
-    expect(log.of(saved.bank, saved.row, mark).empty(), "restored " + where_of(word) + " used its home row");
+    expect(log.of_row(saved.bank, saved.row, mark).empty(), "restored " + where_of(word) + " used its home row");
   }
 }
 
