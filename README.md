@@ -64,14 +64,14 @@ from the top-level tests on seed 1 unless stated.
 | Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 42 found by a read, 72 with the CAM full, 88 under back-to-back beats to the word, 77 in the built worst case, 86 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 88 and 100 at worst in the random repair test; four words of one bank at once 65, 131, 197 and 263 against their queued bounds of 256, 486, 716 and 946 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`, `repair_queued_bank`) |
 | Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 37 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 10 | `make test` (`lock_full_table`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | @SYNTH_AFTER@ ps estimated after buffering and clock tree, @SYNTH_BEFORE@ ps before buffering | `make synth` |
-| Cells and macros | 56 macros | @CELLS@ cells, @MACROS@ macros | `make synth` |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +7.9 ps estimated after buffering and clock tree, -370.6 ps before buffering | `make synth` |
+| Cells and macros | 56 macros | 333,376 cells, 56 macros | `make synth` |
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack | hf_bank, hf_axi_port, hf_scrub and hf_regs pass; hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -355 and -288 ps), table below | `make pnr` |
-| Routed unit netlists against RTL | equal | @EQUIV@ | `make equiv` |
-| Synthesized netlist | one top-level test, known control outputs after reset from X | @GATE@ | `make gate` |
-| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | @COVERAGE@ | `make coverage` |
-| Formal proofs at small sizes | every proof and cover task passes | @FORMAL@ | `make formal` |
-| Mutants of the unit shares in CI | killed, at most two waived | @MUTANTS@ | `make mutants` |
+| Routed unit netlists against RTL | equal | 6 of 6 equal, the macros as black boxes | `make equiv` |
+| Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 13 s, reset from X in 27 s) | `make gate` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.4%; 117 of 120 properties hit, 2 excluded and 1 known miss; 105 of 105 points | `make coverage` |
+| Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
+| Mutants of the unit shares in CI | killed, at most two waived | 74 killed, 2 proven equivalent, 2 waived, none surviving; m57, which the CI run could not place, was placed and killed alone afterwards | `make mutants` |
 | Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected; the ownership model 53 to 72 s under load | `make model` |
 
 The table below gives the unit layouts of `make pnr` on this build, each
@@ -110,14 +110,14 @@ gate counts toward the unit whose registers or macros it feeds.
 
 | Unit | Cells |
 |---|---|
-| hf_axi_port | 15,574 |
-| hf_bank, each of 8 | 30,556 to 30,733 |
-| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, scrub port register, glue | 11,584, 13,176, 3,397, 830, 645, 542, 559 |
-| hf_tmarch | 13,383 |
-| hf_scrub | 4,653 |
-| hf_diag | 45,663 |
-| hf_regs (with the 32-record error log) | 6,976 |
-| top-level glue and port logic | 2,096 |
+| hf_axi_port | 15,298 |
+| hf_bank, each of 8 | 30,732 to 30,883 |
+| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, scrub port register, glue | 11,675, 13,220, 3,301, 834, 783, 539, 531 |
+| hf_tmarch | 13,294 |
+| hf_scrub | 4,546 |
+| hf_diag | 44,845 |
+| hf_regs (with the 32-record error log) | 7,021 |
+| top-level glue and port logic | 2,093 |
 
 The fault campaign of `make campaign` is printed and not gated. It places
 Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
@@ -157,7 +157,12 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run. @CITIME@
+machine during the run. Its last run took 1,663 s (28 minutes) on 8 cores
+while other work shared the machine at a mean one-minute load of 12, with
+255 tests passed and none failed. Elab was done at 136 s, lint at 1,188 s,
+the tests at 1,203 s, the mutants at 1,372 s, coverage at 1,417 s and the
+proofs at 1,663 s.
+
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
 transparent passes, one per fault family and one that wraps into the next
@@ -194,11 +199,13 @@ tools/README.rst.
   a unit layout on those input-to-output paths (see the layout figures
   above).
 - Before buffering, the worst register-to-register path misses 2,353 ps by
-  192 ps in `make synth`, against an aim of +150 ps. It runs inside each
-  bank from a row bit of the scrub port register, which drives about 80
-  loads unbuffered, through the remap lookup and the arbitration to the
-  watch row and the in-flight write table. The estimate after buffering
-  meets the clock by 56 ps.
+  371 ps in `make synth`, against an aim of +150 ps, and the estimate after
+  buffering meets the clock by 8 ps. It runs from the write issue register
+  of hf_axi_port through a bank's host write acceptance to the flags of the
+  remap CAM that mark a prepared victim's home row as tested. The worst
+  path of the build before was 192 ps short. The host write acceptance now
+  also depends on whether a repair-path request is offered, which is the
+  likely cause and has not been confirmed.
 - No top-level test builds the case of protocol models case 15 (an entry
   that turns multi-fault after a younger pair of its bank was picked). The
   rule that removes it is checked by `RepairNotBesidePair_A` and by the
