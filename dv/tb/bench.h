@@ -374,6 +374,27 @@ inline DiagLast decode_diag_last(uint32_t raw) {
   return last;
 }
 
+// Keeps ten host reads and ten host writes outstanding to random words of a
+// bank other than those to avoid, and notes every word written. One write in
+// four is partial when partial is set.
+inline void keep_bank_busy(Bench& bench, int bank, const std::set<uint32_t>& avoid, std::set<uint32_t>& written,
+                           bool partial) {
+  while (bench.axi.reads_pending() < 10) {
+    uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+    if (!avoid.count(word)) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
+  }
+  while (bench.axi.writes_pending() < 10) {
+    uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+    if (avoid.count(word)) continue;
+    if (partial) {
+      write_word(bench, word, bench.random(), bench.random_below(4) ? 0xFF : uint8_t(0x0F));
+    } else {
+      write_word(bench, word, bench.random());
+    }
+    written.insert(word);
+  }
+}
+
 // ============================================================================
 // Array log
 // ============================================================================

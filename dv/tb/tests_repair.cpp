@@ -1090,19 +1090,11 @@ void back_to_back_free(Bench& bench, const Timing& timing, std::vector<int64_t>&
   std::vector<uint64_t> data(2);
   for (size_t index = 0; index < 2; ++index) prepare_two_fault(bench, targets[index], data[index]);
   std::set<uint32_t> written;
+  std::set<uint32_t> avoid(targets.begin(), targets.end());
   bool saturate = true;
   auto pressure = [&]() {
     if (!saturate) return;
-    while (bench.axi.reads_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (word != targets[0] && word != targets[1]) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
-    }
-    while (bench.axi.writes_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (word == targets[0] || word == targets[1]) continue;
-      write_word(bench, word, bench.random());
-      written.insert(word);
-    }
+    keep_bank_busy(bench, bank, avoid, written, false);
   };
   ArrayLog   log(bench);
   EveryCycle driver(bench, pressure);
@@ -1157,16 +1149,7 @@ void test_repair_untested_target(Bench& bench) {
   bool saturate = true;
   auto pressure = [&]() {
     if (!saturate) return;
-    while (bench.axi.reads_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (!avoid.count(word)) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
-    }
-    while (bench.axi.writes_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (avoid.count(word)) continue;
-      write_word(bench, word, bench.random());
-      written.insert(word);
-    }
+    keep_bank_busy(bench, bank, avoid, written, false);
   };
 
   ArrayLog   log(bench);
@@ -2244,16 +2227,7 @@ int64_t serve_under_traffic(Bench& bench, uint32_t target, uint64_t data, const 
   bool saturate = true;
   auto pressure = [&]() {
     if (!saturate) return;
-    while (bench.axi.reads_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (!avoid.count(word)) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
-    }
-    while (bench.axi.writes_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (avoid.count(word)) continue;
-      write_word(bench, word, bench.random(), bench.random_below(4) ? 0xFF : uint8_t(0x0F));
-      written.insert(word);
-    }
+    keep_bank_busy(bench, bank, avoid, written, true);
   };
   EveryCycle driver(bench, pressure);
   bench.ticks(60 + int64_t(bench.random_below(40)));
@@ -2776,16 +2750,7 @@ void test_chain_background_waiting(Bench& bench) {
   bool saturate = true;
   auto pressure = [&]() {
     if (!saturate) return;
-    while (bench.axi.reads_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (!avoid.count(word)) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
-    }
-    while (bench.axi.writes_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (avoid.count(word)) continue;
-      write_word(bench, word, bench.random(), bench.random_below(4) ? 0xFF : uint8_t(0x0F));
-      written.insert(word);
-    }
+    keep_bank_busy(bench, bank, avoid, written, true);
   };
   ArrayLog   log(bench);
   EveryCycle driver(bench, pressure);
@@ -3296,16 +3261,7 @@ void test_chain_victim_unprepared(Bench& bench) {
   bool saturate = true;
   auto pressure = [&]() {
     if (!saturate) return;
-    while (bench.axi.reads_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (!avoid.count(word)) bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 9));
-    }
-    while (bench.axi.writes_pending() < 10) {
-      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
-      if (avoid.count(word)) continue;
-      write_word(bench, word, bench.random(), bench.random_below(4) ? 0xFF : uint8_t(0x0F));
-      written.insert(word);
-    }
+    keep_bank_busy(bench, bank, avoid, written, true);
   };
   ArrayLog   log(bench);
   EveryCycle driver(bench, pressure);
