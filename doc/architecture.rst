@@ -94,6 +94,79 @@ spare, and the sweep then overwrites them with zeros through the new
 mapping (design rule, S-5). The sweep start is latched in hf_tmarch, so a
 later write of ``GO`` neither stops nor restarts it.
 
+A sweep request sets neither ``first`` nor ``lock``, so it opens no
+sequence, and a bank takes it in any slot that no other source claims, at
+the rank of other maintenance (section 4.2). During the sweep only the remap
+competes with it, because no element, scrub slot or host beat starts before
+``INIT_DONE``. A remap sequence holds the bank's sweep write in each slot in
+which it makes an access, since its steps, chain continuations and repair
+starts rank above the sweep, and in each slot in which it holds the lock on
+the row that the sweep is writing. The banks advance in lockstep, so each
+such slot in any bank delays the whole sweep by one cycle, and at worst the
+delays of different banks do not overlap. The interface specification
+(section 3.4) allows 4,200 cycles without repairs. Repairs run during the
+sweep for allocations through ``REMAP_ALLOC``, written before ``GO`` or
+after it, and for rows that the boot March found failing, whose single-fault
+repairs are dispatched when the boot March has finished (section 7.4). The table below
+gives the delay of each sequence that a repair can cause during the sweep,
+in its bank.
+
++------+--------------------------------------------------------------+--------+
+| Term | Sequence                                                     | Cycles |
++======+==============================================================+========+
+| M    | migration: locked read at slot 0 and spare write at slot 4,  | 2 or 5 |
+|      | and slots 1 to 3 as well when it locks the sweep's row       |        |
++------+--------------------------------------------------------------+--------+
+| P    | test of the target spare on the repair path, when the test   | 11     |
+|      | of that entry had not started at the decision                |        |
++------+--------------------------------------------------------------+--------+
+| N    | test of the next free spare at the pointer, off the repair   | 8      |
+|      | path                                                         |        |
++------+--------------------------------------------------------------+--------+
+| V    | home-row tests of victims once at most one entry is free:    | 16     |
+|      | two new victims, or one new victim and a test that the       |        |
+|      | command cut, 8 accesses each                                 |        |
++------+--------------------------------------------------------------+--------+
+| K    | a victim skipped in a cancellation: its home-row test on the | 16     |
+|      | path when it was not prepared (11), and the copy-back        |        |
+|      | accesses at slots 0 to 3 with the lock held to the close at  |        |
+|      | slot 4 (5)                                                   |        |
++------+--------------------------------------------------------------+--------+
+| C    | the victim cancelled: its home-row test (11), the copy-back  | 36     |
+|      | to its home write at slot 8 with the lock held from slot 0   |        |
+|      | (9), the freed-spare test (11) and the migration (5)         |        |
++------+--------------------------------------------------------------+--------+
+
+The terms combine as follows.
+
+* A repair that finds a free entry costs M, then N while two or more
+  entries stay free or V once at most one does (section 6.3), and P ahead of
+  M when its target is untested. Without a failing test, P arises only
+  before the first test at a pointer after reset. The test that follows an
+  earlier repair of the bank is offered within 2 cycles of the remap's
+  report being taken, while the next command of the bank follows only after
+  diagnosis has taken that report, updated its entry and chosen again
+  (section 9.3), so the test has started by then and runs on (section 6.3).
+  P and V therefore never meet, because V needs at most one free entry, and
+  so many repairs after reset. The worst cases are P + M + N = 24 and
+  M + V = 21 cycles.
+* A cancellation in a bank with s single-fault entries costs K for each
+  victim skipped, C for the one cancelled and V after it, at most
+  16 (s - 1) + 36 + 16 = 16 s + 36 cycles. During the sweep a victim can
+  be skipped without any fault. Until the sweep reaches its row, its spare
+  holds the home-row contents that a migration copied before the sweep
+  (section 6.2), often an uncorrectable word. Such victims join the
+  multi-fault region, so one multi-fault repair that finds the CAM full can
+  move most single-fault entries of its bank there.
+* A spare test that fails adds the test that follows it: the next pointer
+  test after a background one (8), a further target test after one on the
+  repair path (11), or, for a freed spare in a cancellation, the next
+  victim, which leaves the home-row test, copy-back and freed-spare test of
+  the failed one behind it (11 + 9 + 11 = 31).
+
+No test of ``make test`` runs repairs during the sweep, so these figures are
+derived, not measured.
+
 -------------
 3 AXI port
 -------------

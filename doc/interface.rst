@@ -195,11 +195,20 @@ both low                           at reset release
                                    boot March has finished
 =================================  ==================================================
 
-The sweep finishes within 4,200 cycles of its start. ``STATUS.INIT_DONE``
-then reads 1, and from then on the AXI port accepts transfers and the
-transparent March may start. No AXI handshake completes while
-``STATUS.INIT_DONE`` reads 0. The APB port is fully served before and during
-the sweep.
+The sweep finishes within 4,200 cycles of its start when every spare test
+passes and no repair runs during it. A repair runs until diagnosis has taken
+its outcome and the spare tests that follow it have ended, so allocations
+written to ``REMAP_ALLOC`` before ``GO``, and the repairs of rows that the
+boot March found failing, can still run when the sweep starts. Each repair
+that runs during the sweep can add up to 24 cycles when it finds a free entry
+in its bank. One that needs a cancellation can add up to 16 cycles for each
+single-fault entry of its bank and 36 more, because a victim whose spare the
+sweep has not yet written can read uncorrectable and is then skipped (section
+8.1). Each spare test that fails during the sweep can add up to 31 cycles.
+When the sweep has finished, ``STATUS.INIT_DONE`` reads 1, and from then on
+the AXI port accepts transfers and the transparent March may start. No AXI
+handshake completes while ``STATUS.INIT_DONE`` reads 0. The APB port is fully
+served before and during the sweep.
 
 While the sweep is held, the block writes no home row. Spare rows may be
 tested and written, by the spare tests of the remap and by the migrations of
