@@ -1024,10 +1024,10 @@ backgrounds on the 64 spare rows before it touches any home row, and no
 repair starts while the spare rows are under test. A failing spare row is
 retired. A failing home row is reported to diagnosis with its failing bits,
 and the boot March waits while a report waits. The initialization sweep
-follows. ``MARCH_STATUS.BOOT_RAN`` reads 1 and ``BOOT_DONE`` rises when the
-boot March has finished. With the strap low, ``BOOT_RAN`` reads 0 and
-``BOOT_DONE`` 1. The boot March has no specified duration, and without faults
-it takes roughly 100,000 cycles.
+follows. From cycle 1, ``MARCH_STATUS.BOOT_RAN`` reads the strap and
+``PASS_COUNT`` reads 0. ``BOOT_DONE`` reads 1 when the strap was low, and
+otherwise rises when the boot March has finished. The boot March has no
+specified duration, and without faults it takes roughly 100,000 cycles.
 
 8.5 Remap table save and restore
 ================================
@@ -1172,7 +1172,7 @@ Offset  Name                Access        Reset         Fields
 0x018   INIT_CTRL           RW            0x00000000    [0] GO, starts a held initialization sweep
 0x01C   REPAIR_CTRL         RW            0x00000001    [0] POLICY, 0 UE_ONLY, 1 SPARE_WHILE_LAST
 0x020   MARCH_CTRL          RW            0x00010001    [0] ENABLE, [31:8] INTERVAL in cycles
-0x024   MARCH_STATUS        RO            0x00000000    [0] BOOT_DONE, [1] BOOT_RAN,
+0x024   MARCH_STATUS        RO            section 8.4   [0] BOOT_DONE, [1] BOOT_RAN,
                                                         [31:16] PASS_COUNT
 0x028   REMAP_INDEX         RW            0x00000000    [2:0] BANK, [13:8] ENTRY
 0x02C   REMAP_ENTRY         RO            0x3F000000    [11:0] ROW, [13:12] STATE, [14] MULTI,
