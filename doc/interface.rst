@@ -1035,7 +1035,8 @@ specified duration, and without faults it takes roughly 100,000 cycles.
 Software saves the remap table of a bank by reading ``REMAP_CHANGES``, then
 every entry through ``REMAP_INDEX`` and ``REMAP_ENTRY``, then
 ``REMAP_CHANGES`` again. Equal counts mean that no entry or pointer changed
-during the save. A completed allocation advances the count by one.
+during the save. The count advances by one in each cycle in which an entry
+or a pointer of the bank changes.
 
 Software restores a table after a reset with ``init_hold_i`` high. For each
 valid saved entry it writes ``REMAP_ALLOC`` with the bank, the row and the
@@ -1179,7 +1180,7 @@ Offset  Name                Access        Reset         Fields
                                                         [15] CANCELLABLE, [23:16] RC2F, [31:24] RC1F
 0x030   REMAP_CHANGES       RO            0x00000000    [15:0] change count of the bank
 0x034   REMAP_ALLOC         RW            0x00000000    write: [11:0] ROW, [14:12] BANK, [16] MULTI,
-                                                        read: [31] BUSY
+                                                        read: [31] BUSY, other bits zero
 0x038   REPAIR_COUNT        RO, W clears  0x00000000    [31:0] completed repairs
 0x03C   UNREPAIRED_COUNT    RO, W clears  0x00000000    [31:0] multi-fault words left unrepaired
 0x040   MARCH_FAIL_COUNT    RO, W clears  0x00000000    [31:0] element reports with a failing bit
