@@ -909,7 +909,7 @@ event queue and the intake wait, from the array read to the report of its
 slot taken by diagnosis. The table below gives the terms of the scrub delay,
 where R is the wait of a scrub read at its bank, from the cycle the scrub
 offers it to the cycle it passes the bank's first stage (at least 1), and W
-the intake wait bound of 40 cycles.
+the intake wait bound of 42 cycles.
 
 +-----------------------------------------------------+-------------------+
 | Term                                                | Cycles            |

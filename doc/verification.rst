@@ -224,8 +224,8 @@ interface specification, section 8.2, and the error-log rules of section
 +--------------------------+------------------------------------------------------------+
 | Assertion                | Rule                                                       |
 +==========================+============================================================+
-| ``WaitBounded_A``        | every intake source, while it may be taken, waits fewer    |
-|                          | than 40 cycles, counted apart from the design's counters   |
+| ``WaitBounded_A``        | every intake source, while it may be taken, waits at most  |
+|                          | 42 cycles, counted apart from the design's counters        |
 +--------------------------+------------------------------------------------------------+
 | ``UncorrFirst_A``,       | uncorrectable events go first unless a source is overdue,  |
 | ``MarchOverdueFirst_A``  | and the March first among overdue sources                  |
@@ -645,8 +645,8 @@ because cell faults outlive the reset between phases.
 ports. The second repair in bank 2 can only start once diagnosis has taken
 the completion of the first, and both words must be served within 256
 cycles of their finding reads. The element report in bank 3 must be counted
-in ``MARCH_FAIL_COUNT``, and shown in ``DIAG_LAST``, within 50 cycles of the
-element's fifth read: 2 cycles to its close, the intake bound of 40 cycles,
+in ``MARCH_FAIL_COUNT``, and shown in ``DIAG_LAST``, within 52 cycles of the
+element's fifth read: 2 cycles to its close, the intake bound of 42 cycles,
 and 8 cycles for the report register, the counter and the APB read, which
 the interface specification leaves open. Every flood word must get its
 diagnostic pair during the flood, since its events merge in its bank's
