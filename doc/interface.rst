@@ -625,7 +625,9 @@ wherever requests can meet.
 Each bank has a 64-entry remap CAM. Entry i owns spare row 4,096 + i and is
 free, valid or retired. A valid entry holds a logical row, a class
 (multi-fault or single-fault) and a cancellable flag, and the bank serves
-that logical row from the spare. The two ends of the CAM are filled as in
+that logical row from the spare. A new single-fault entry is cancellable
+unless its home row has already been found with two or more failing bits,
+and a multi-fault entry never is. The two ends of the CAM are filled as in
 the remap CAM strategy cited in section 1. RC2F is the next entry for a multi-fault word and
 counts up from 0, and RC1F the next entry for a single-fault word and counts
 down from 63. The rules below hold at every clock edge and are visible
@@ -781,12 +783,12 @@ how each finding is handled.
 |                                | to ``REMAP_ALLOC``.                                      |
 +--------------------------------+----------------------------------------------------------+
 
-Under the policy UE_ONLY only multi-fault words are repaired. Under
-SPARE_WHILE_LAST single-fault words are also repaired while the remap CAM
-has a free entry, and a multi-fault word may cancel a single-fault one. A
-mapped word whose home row is later proven multi-fault loses its
-cancellable flag. Each bank runs one repair at a time, and multi-fault words
-go before single-fault ones.
+Under the policy UE_ONLY only multi-fault words and software allocations
+are repaired. Under SPARE_WHILE_LAST single-fault words are also repaired
+while the remap CAM has a free entry. Under either policy a multi-fault word
+may cancel a single-fault entry. A mapped word whose home row is later
+proven multi-fault loses its cancellable flag. Each bank runs one repair at
+a time, and multi-fault words go before single-fault ones.
 
 Each bank runs one diagnostic pair at a time, and pairs of different banks
 run at the same time. Within a bank, pairs are requested in the order in
