@@ -190,9 +190,10 @@ Every accepted AW takes one of eight write slots, and its tag travels with
 each of its beats. A slot counts the beats not yet accepted by a bank and the
 partial beats whose read has not been checked, and it collects the error
 flag from the read-modify-write responses. B responses leave in slot order,
-which is AW order, when the oldest slot has no beat pending. Narrow beats of
-one burst that fall in the same word are merged in the issue register before
-the word is offered.
+which is AW order, when the oldest slot has no beat pending. Consecutive
+narrow beats of one burst that fall in the same word are merged in the issue
+register before the word is offered, and a beat that leaves the word closes
+it.
 
 --------
 

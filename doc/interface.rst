@@ -266,12 +266,12 @@ WRAP        1, 3, 7 or 15          0 to 3  AXI4 rules. An unaligned start addres
 Any other combination is unsupported and answered as in section 5.5.
 
 A narrow read beat returns the whole 64-bit word, and byte lanes outside the
-addressed bytes carry the memory contents. Narrow write beats of one burst
-that fall in the same word are merged into one word access with the strobes
-OR-ed. A write access with all eight strobes set is a full write. Any other
-strobe pattern, all zero included, makes the access a read-modify-write. A
-read-modify-write with all strobes low still reads and checks the word and
-writes it back unchanged.
+addressed bytes carry the memory contents. Consecutive narrow write beats
+of one burst that fall in the same word are merged into one word access with
+the strobes OR-ed. A write access with all eight strobes set is a full
+write. Any other strobe pattern, all zero included, makes the access a
+read-modify-write. A read-modify-write with all strobes low still reads and
+checks the word and writes it back unchanged.
 
 A set AxLOCK is treated as a normal access and answered OKAY, never EXOKAY.
 
