@@ -482,8 +482,8 @@ wherever requests can meet.
 | Read and write to one word, both | Either order. Each read beat returns the whole old     |
 | outstanding                      | word or the whole new word, never a mix of the two.    |
 +----------------------------------+--------------------------------------------------------+
-| Read whose AR handshake follows  | The read sees that write.                              |
-| the B handshake of a write       |                                                        |
+| Read whose AR handshake follows  | The read sees that write. A read whose AR handshake is |
+| the B handshake of a write       | in the same cycle may see either value.                |
 +----------------------------------+--------------------------------------------------------+
 | Two writes to one word, full or  | They take effect in AW acceptance order. A partial     |
 | partial                          | write merges into the word as the earlier write left   |
@@ -506,9 +506,11 @@ wherever requests can meet.
 | sweep                            |                                                        |
 +----------------------------------+--------------------------------------------------------+
 | Host beat on a word locked by a  | The beat waits, and it passes within 12 cycles of the  |
-| March element or a repair        | first cycle it waited, counting the cycle in which the |
-| sequence                         | lock was taken if the beat was offered then. This      |
-|                                  | holds for a read and a write that wait together too.   |
+| March element or a repair        | first cycle the lock refused it, counting the cycle in |
+| sequence                         | which the lock was taken if the beat was offered then. |
+|                                  | Cycles it waited before that for other accesses to its |
+|                                  | bank are contention (section 5.3). This holds for a    |
+|                                  | read and a write that wait together too.               |
 |                                  | It passes before any new lock on that word is taken.   |
 |                                  | When a read and a write both wait on the word, the     |
 |                                  | read passes first.                                     |
