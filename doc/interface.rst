@@ -692,16 +692,20 @@ bits while it read uncorrectable) does not keep its place. When it reads
 correctable again, its repair ranks as a new finding taken at that event.
 A finding is ahead of a word when diagnosis
 took it before the word's own finding event, or when it is such a later
-finding of a word found earlier. The 256 cycles hold for a word whose
-finding event diagnosis takes while no diagnostic pair or repair of its bank
-is pending or ahead of it. A word with p pairs and r repairs of its bank
-ahead of it, and still pending at its finding read, is served within 256 +
-66 p + 164 r cycles. For example, when a host read finds a word of a bank
-uncorrectable and a scrub read finds another word of the bank one cycle
-later, and diagnosis takes the scrub's finding first, the scrub's word is
-served first and the host's word within 256 + 66 + 164 cycles. Two cases
-are outside these figures, a flagged word read again with the flag's
-syndrome and a row handed to the demand scrub, and section 8.2 gives both.
+finding of a word found earlier. The 256 cycles above are the target for
+every such word. The block meets them for a word whose finding event
+diagnosis takes while no diagnostic pair or repair of its bank is pending or
+ahead of it. A word with p pairs and r repairs of its bank ahead of it, and
+still pending at its finding read, is served within 256 + 66 p + 164 r
+cycles. Whenever p + r is greater than zero this bound misses the target,
+because the pairs and repairs of one bank are served one after another. For
+example, when a host read finds a word of a bank uncorrectable and a scrub
+read finds another word of the bank one cycle later, and diagnosis takes the
+scrub's finding first, the scrub's word is served first. The host's word is
+served within 486 cycles (256 + 66 + 164), which misses the target by up to
+230 cycles. Two cases are outside these figures, a flagged word read again
+with the flag's syndrome and a row handed to the demand scrub, and section
+8.2 gives both.
 
 A multi-fault word that finds the CAM full with no victim left is not
 repaired. It stays in its home row, read through the fault table. Such a
