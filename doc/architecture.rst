@@ -1344,7 +1344,7 @@ the uncorrectable host event in the intake register.
 Any other uncorrectable read with the flag's syndrome that diagnosis takes
 within the hold-off asks for no pair, whatever has happened to the word
 since, including two flipped cells that have become hard faults. This is
-the one exception to the repair bound, and the interface specification
+an exception to the repair bound, and the interface specification
 (section 8.2) states it.
 
 The flag also ends with a hold-off. A free-running 16-bit counter divides
@@ -1726,7 +1726,10 @@ The table below gives each target and how the design meets it.
 | spare within 256 cycles, no      | merged report taken first at the intake, repair    |
 | write lost                       | starts above aged maintenance, chains back to      |
 |                                  | back, victims and spares prepared ahead, every     |
-|                                  | term asserted (12.1)                               |
+|                                  | term asserted (12.1). Met for a word found by a    |
+|                                  | read with nothing of its bank ahead. A word queued |
+|                                  | behind pairs or repairs of its bank misses it      |
+|                                  | (12.2)                                             |
 +----------------------------------+----------------------------------------------------+
 | Host held on a locked word 12    | one sequence per bank of 12 cycles at most, held   |
 | cycles at most                   | host beats right below the sequence, a held read   |
@@ -1742,9 +1745,11 @@ cycles (40 ms at 425 MHz).
 12.1 Repair bound
 =================
 
-A word found with two hard faults is served from a spare within 256 cycles
-of the array read that found it (interface specification, section 8.1). The
-bound holds by construction. The table below gives the worst case of every
+A word found with two hard faults must be served from a spare within 256
+cycles of the array read that found it (interface specification, section
+8.1). For a word found by a read with no pair or repair of its bank pending
+or ahead of it, the bound holds by construction. Section 12.2 gives the miss
+of a word queued behind them. The table below gives the worst case of every
 step for a word W found by an uncorrectable host read, together with the
 assertion that fails any simulation in which that step alone takes longer.
 The case is the longest one: W has no fault-table entry, so it needs a
@@ -1886,6 +1891,15 @@ next pick, 164 cycles. A word with p pairs and r repairs of its bank ahead
 of it is therefore served within 256 + 66 p + 164 r cycles. No word waits
 without bound, since every item ahead ends and the number ahead is at most
 the 32 entries of the diagnosis CAM.
+
+This bound misses the 256-cycle target whenever p + r is greater than zero.
+The miss grows with the queue, because a bank serves its pairs and repairs
+one after another, and with the CAM full a single repair ahead can cost 164
+cycles. Four two-fault words of one bank found in consecutive beats with the
+CAM full have 0, 1, 2 and 3 pairs and repairs ahead, and their derived worst
+cases are 256, 486, 716 and 946 cycles. ``repair_queued_bank`` measures 65,
+131, 197 and 263 cycles for them in ``make test``. The first three words
+are within the target and the fourth misses it.
 
 The exceptions are stated in the interface specification, section 8.2. A
 word flagged by a pair that proved no bit, and read uncorrectable again with
