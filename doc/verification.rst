@@ -1328,9 +1328,14 @@ cancelled entries are checked at the end. The metrics are
 
 ``repair_queued_bank`` reads four two-fault words of bank 3 uncorrectable in
 consecutive beats with the CAM full. A word with p pairs and r repairs of
-its bank ahead of it must be served within 256 + 66 p + 160 r cycles
-(``repair_bound`` in ``dv/tb/bench.h``). The order in which diagnosis took
-the findings is read from the error log, whose records leave in that order.
+its bank ahead of it must be served within 256 + 66 p + 164 r cycles
+(``repair_bound`` in ``dv/tb/bench.h``). This is the design's derived worst
+case, not the target, and it misses the 256 cycles of the interface
+specification (section 8.1) whenever p + r is greater than zero.
+``repair_queued_bank_target`` checks the 256 cycles for every word of the
+same case and is a known failure on the fourth word. The order in which
+diagnosis took the findings is read from the error log, whose records leave
+in that order.
 The words taken earlier and served after the finding read count as one pair
 and one repair each, and the words must be served in the order taken. The
 test also checks that ``EVENT_DROP_COUNT`` does not rise, that
@@ -1628,9 +1633,10 @@ measures it.
 | locked word                      | ``lock_hold_back_to_back``,      |                        |
 |                                  | ``march_host_hold``              |                        |
 +----------------------------------+----------------------------------+------------------------+
-| two-fault word served from a     | tests of section 8 in ``make     | measured               |
-| spare within 256 cycles, no      | test``                           |                        |
-| write lost                       |                                  |                        |
+| two-fault word served from a     | tests of section 8 in ``make     | measured, missed for a |
+| spare within 256 cycles, no      | test``                           | word queued behind     |
+| write lost                       |                                  | pairs or repairs of    |
+|                                  |                                  | its bank (section 8.2) |
 +----------------------------------+----------------------------------+------------------------+
 | March pass detects 99% of        | ``march_pass_*`` in ``make       | measured on one whole  |
 | stuck-at and transition and 90%  | march-pass``, ``march_cov_*`` in | pass, no scrub         |
