@@ -260,8 +260,11 @@ the architecture document.
 |        |         | repair go first, and pairs of   | is stated for a word with       |                                  |
 |        |         | other banks run ahead of W's,   | nothing of its bank ahead, with |                                  |
 |        |         | since pairs run one at a time   | a cost for each pair and repair |                                  |
-|        |         | block-wide. W is served at      | ahead (7.1, 9.3, 12.2).         |                                  |
-|        |         | about 290 cycles.               |                                 |                                  |
+|        |         | block-wide. W is served at      | ahead (7.1, 9.3, 12.2). With    |                                  |
+|        |         | about 290 cycles.               | X's pair and repair ahead, W's  |                                  |
+|        |         |                                 | wait is bounded at 486 cycles,  |                                  |
+|        |         |                                 | which misses the 256 cycles. It |                                  |
+|        |         |                                 | is a known miss.                |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | R2-2   | high    | Word F reads uncorrectable      | The queue merges events of one  | ``events_three_rows``,           |
 |        |         | twice and fills the 2-entry     | row, and an uncorrectable row   | ``events_three_rows_demand_full``|
@@ -312,17 +315,17 @@ the architecture document.
 |        |         | cycle 0 and a scrub patrol read | counts the pairs and repairs    | ``repair_queued_bank``.          |
 |        |         | finds Y of the bank at cycle 1, | taken ahead of it (interface    |                                  |
 |        |         | both with two stuck cells and   | 8.1, 8.2). Y is ahead of W, so  |                                  |
-|        |         | the CAM full. Y's event is      | W's case is a queued one. A     |                                  |
-|        |         | granted first, so Y's pair and  | repair is not dispatched while  |                                  |
-|        |         | repair run before W's and W is  | an older entry of its bank      |                                  |
-|        |         | served at 264. A pass element   | wants or runs a pair (9.3,      |                                  |
-|        |         | that W's pair waits behind, or  | ``RepairAfterOlderPair_A``). An |                                  |
-|        |         | a multi-fault ``REMAP_ALLOC``   | idle entry woken by a finding   |                                  |
-|        |         | written during W's pair,        | is renewed as the youngest      |                                  |
-|        |         | likewise has its repair         | (9.2, ``RenewYoungest_A``).     |                                  |
-|        |         | dispatched ahead of W's, and so |                                 |                                  |
-|        |         | does a word whose diagnosis     |                                 |                                  |
-|        |         | entry was idle and older than   |                                 |                                  |
+|        |         | the CAM full. Y's event is      | W's case is a queued one. Its   |                                  |
+|        |         | granted first, so Y's pair and  | bound of 486 cycles limits W's  |                                  |
+|        |         | repair run before W's and W is  | wait but misses the 256 cycles, |                                  |
+|        |         | served at 264. A pass element   | a known miss. A repair is not   |                                  |
+|        |         | that W's pair waits behind, or  | dispatched while an older entry |                                  |
+|        |         | a multi-fault ``REMAP_ALLOC``   | of its bank wants or runs a     |                                  |
+|        |         | written during W's pair,        | pair (9.3,                      |                                  |
+|        |         | likewise has its repair         | ``RepairAfterOlderPair_A``). An |                                  |
+|        |         | dispatched ahead of W's, and so | idle entry woken by a finding   |                                  |
+|        |         | does a word whose diagnosis     | is renewed as the youngest      |                                  |
+|        |         | entry was idle and older than   | (9.2, ``RenewYoungest_A``).     |                                  |
 |        |         | W's when the element proves two |                                 |                                  |
 |        |         | bits in it.                     |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
