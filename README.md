@@ -59,9 +59,10 @@ from the top-level tests on seed 1 unless stated.
 | One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the build before the repair-path redesign | `make march-pass` |
 | One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the build before the repair-path redesign | `make march-pass` |
 | One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%), on the build before the repair-path redesign | `make march-pass` |
-| Two-fault word found by a read, served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 223 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
+| Two-fault word found by a read with nothing of its bank ahead, served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 223 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
 | Two-fault word found by a pass element, derived worst case | within 256 cycles | not met by construction, see the known issues | derivation |
-| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 42 found by a read, 72 with the CAM full, 88 under back-to-back beats to the word, 77 in the built worst case, 86 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 88 and 100 at worst in the random repair test; four words of one bank at once 65, 131, 197 and 263 against their queued bounds of 256, 486, 716 and 946 | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`, `repair_queued_bank`) |
+| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 42 found by a read, 72 with the CAM full, 88 under back-to-back beats to the word, 77 in the built worst case, 86 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 88 and 100 at worst in the random repair test | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`) |
+| Two-fault word queued behind pairs and repairs of its bank | within 256 cycles | 65, 131, 197 and 263 cycles for four words of one bank found in consecutive beats with the CAM full. Derived worst case 256 + 66 p + 164 r for p pairs and r repairs ahead (946 for the fourth word). Missed, see the known issues | `make test` (`repair_queued_bank`, `repair_queued_bank_target`) |
 | Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 37 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 10 | `make test` (`lock_full_table`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +7.9 ps estimated after buffering and clock tree, -370.6 ps before buffering | `make synth` |
@@ -194,6 +195,15 @@ tools/README.rst.
   (doc/architecture.rst, section 12.1). The tests measure 23 cycles under
   their traffic. Multi-fault pass reports need a priority of their own in
   the lane and at the intake.
+- A two-fault word queued behind diagnostic pairs or repairs of its bank
+  misses the 256-cycle repair target. Its derived worst case is 256 +
+  66 p + 164 r cycles for p pairs and r repairs ahead (architecture,
+  section 12.2), which is 946 cycles for the fourth of four words of one
+  bank found in consecutive beats with the CAM full. `repair_queued_bank`
+  measures 263 cycles for that word, and `repair_queued_bank_target`, which
+  checks 256 cycles for each of the four, is a known failure. A bank serves
+  its pairs and repairs one after another, so the miss grows with the
+  queue.
 - The intake readies of hf_diag and the report readies of hf_tmarch depend
   on their valids in the same cycle, so both units miss the port budget of
   a unit layout on those input-to-output paths (see the layout figures
@@ -227,8 +237,8 @@ tools/README.rst.
   EVENT_DROP_COUNT, and is found again by its next read, scrub slot or pass
   element (interface specification, section 8.2).
 - A flagged word read uncorrectable with the flag's syndrome gets no pair
-  until its hold-off of 65,537 to 131,072 cycles has ended, the one
-  exception to the repair bound (interface specification, section 8.2).
+  until its hold-off of 65,537 to 131,072 cycles has ended, an exception
+  to the repair bound (interface specification, section 8.2).
 - A multi-fault finding that finds all 32 diagnosis entries busy is
   deferred, counted in DEFERRED_COUNT and logged, and found again on the
   next pass. It is not reported as unrepaired even when no spare of its
