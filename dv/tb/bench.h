@@ -72,8 +72,9 @@ constexpr uint32_t kIrqEnableReset  = HF_BISR_IRQ_ENABLE_RESET;
 // Repair bound
 // ============================================================================
 
-// The bound of the specification, the sum of the terms of its budget, and
-// the cost of each pair and each repair of the bank pending ahead of a word
+// Target of the specification, the sum of the terms of its budget, and the
+// cost of each pair and each repair of the bank pending ahead of a word. A
+// bound with these costs added is the design's worst case, past the target.
 namespace repair_bound {
 constexpr int64_t kBase       = 256;
 constexpr int64_t kDerived    = 223;
