@@ -517,6 +517,10 @@ interface specification.
 |                              | in the order diagnosis took the findings,   |             |
 |                              | no event lost, one merged report per pair   |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``repair_queued_bank_target``| the same case with every word held to 256   | 8.1         |
+|                              | cycles without queue terms, known to fail   |             |
+|                              | on the fourth word                          |             |
++------------------------------+---------------------------------------------+-------------+
 | ``repair_flagged_syndrome``  | a word flagged by a pair that proved no     | 8.1, 8.2    |
 |                              | bit, rewritten, then read uncorrectable     |             |
 |                              | with two stuck cells and a new syndrome,    |             |
@@ -1337,6 +1341,14 @@ test also checks that ``EVENT_DROP_COUNT`` does not rise, that
 ``SCRUB_UE_COUNT`` is within the hand-off the model predicts, and that
 ``MARCH_FAIL_COUNT`` rises by one merged report per pair. The metrics are
 ``repair_queued_bank_word<k>_cycles`` and ``repair_queued_bank_cycles``.
+
+``repair_queued_bank_target`` runs the same case with the same checks, but
+holds every word to 256 cycles, the bound of section 8.1 of the interface
+specification without its queue terms. The words of one bank are served one
+after another, so the fourth word, with three pairs and three repairs ahead
+of it, misses that bound, and the test is listed as a known failure. Its
+metrics are ``repair_queued_bank_target_word<k>_cycles`` and
+``repair_queued_bank_target_cycles``.
 
 8.3 Random seeds
 ================

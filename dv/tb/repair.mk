@@ -6,14 +6,17 @@ TOP_TB_CPP     += dv/tb/tests_repair.cpp
 
 TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repair_worst_case:1 \
                   march_reports_busy:1 repair_untested_target:1 repair_queued_bank:1 \
-                  repair_flagged_syndrome:1 pairs_two_banks:1 pair_parks_pass:1 \
-                  pair_report_overtakes:1 chain_victims_home_faulty:1 \
+                  repair_queued_bank_target:1 repair_flagged_syndrome:1 pairs_two_banks:1 \
+                  pair_parks_pass:1 pair_report_overtakes:1 chain_victims_home_faulty:1 \
                   chain_freed_spare_faulty:1 chain_copy_uncorrectable:1 \
                   repair_behind_pass:1 repair_behind_alloc:1 chain_background_waiting:1 \
                   pair_behind_repair:1 repair_behind_pass_idle:1 lock_full_table:1 \
                   chain_victim_unprepared:1 repair_held_resumes:1 pair_behind_recur:1
 
-TOP_KNOWN_FAIL +=
+# The design serves the words queued in one bank one after another, so a
+# word with pairs and repairs of its bank ahead of it misses the 256 cycles
+# of the repair bound without queue terms.
+TOP_KNOWN_FAIL += repair_queued_bank_target
 
 # ============================================================================
 # Random repair seeds

@@ -1617,10 +1617,11 @@ int record_position(const std::vector<Record>& records, uint32_t kind, uint32_t 
 // with the CAM full. Each word is served within the queued bound of the
 // specification: the base bound and a cost for every pair and every repair
 // of the bank whose finding diagnosis took ahead of its own and that was
-// still pending at its finding read. The words are served in the order
-// diagnosis took their findings. No event may be lost, and each pair gives
-// one merged report.
-void test_repair_queued_bank(Bench& bench) {
+// still pending at its finding read. Without queue terms every word is held
+// to the base bound alone. The words are served in the order diagnosis took
+// their findings. No event may be lost, and each pair gives one merged
+// report. A word past its bound fails the test after the other checks.
+void run_queued_bank(Bench& bench, bool queue_terms, const std::string& name) {
   quiet_start(bench);
   const int bank    = 3;
   auto      singles = allocate(bench, bank, 64, false, 2000);
@@ -1687,7 +1688,8 @@ void test_repair_queued_bank(Bench& bench) {
     expect(taken[size_t(index)] >= 0, word_name(words[size_t(index)]) + " has no uncorrectable-read record");
   }
 
-  int64_t worst = 0;
+  int64_t     worst = 0;
+  std::string missed;
   for (int index = 0; index < count; ++index) {
     int ahead = 0;
     for (int other = 0; other < count; ++other) {
@@ -1695,7 +1697,8 @@ void test_repair_queued_bank(Bench& bench) {
       bool pending = served[size_t(other)] < 0 || served[size_t(other)] > found[size_t(index)];
       ahead += other != index && earlier && pending;
     }
-    int64_t bound = kRepairBound + kQueuedPairCost * ahead + kQueuedRepairCost * ahead;
+    int64_t bound = kRepairBound;
+    if (queue_terms) bound += kQueuedPairCost * ahead + kQueuedRepairCost * ahead;
     std::printf("%s: array read at %lld, served at %lld, %d pairs and %d repairs ahead, bound %lld\n",
                 word_name(words[size_t(index)]).c_str(), static_cast<long long>(found[size_t(index)]),
                 static_cast<long long>(served[size_t(index)]), ahead, ahead, static_cast<long long>(bound));
@@ -1703,11 +1706,15 @@ void test_repair_queued_bank(Bench& bench) {
                                        "of the four reads");
     int64_t latency = served[size_t(index)] - found[size_t(index)];
     worst = std::max(worst, latency);
-    metric("repair_queued_bank_word" + std::to_string(index) + "_cycles", double(latency));
-    expect(latency <= bound, word_name(words[size_t(index)]) + " served " + std::to_string(latency) +
-                                 " cycles after its finding read, queued bound " + std::to_string(bound));
+    metric(name + "_word" + std::to_string(index) + "_cycles", double(latency));
+    if (latency > bound && missed.empty()) {
+      missed = word_name(words[size_t(index)]) + " served " + std::to_string(latency) +
+               " cycles after its finding read, " +
+               (queue_terms ? "queued bound " + std::to_string(bound)
+                            : "bound " + std::to_string(bound) + " without queue terms");
+    }
   }
-  metric("repair_queued_bank_cycles", double(worst));
+  metric(name + "_cycles", double(worst));
 
   // served in the order diagnosis took the findings
   for (int index = 0; index < count; ++index) {
@@ -1733,7 +1740,12 @@ void test_repair_queued_bank(Bench& bench) {
   bench.read_back(words);
   bench.read_back(singles);
   bench.check_counts("after four queued repairs");
+  expect(missed.empty(), missed);
 }
+
+void test_repair_queued_bank(Bench& bench) { run_queued_bank(bench, true, "repair_queued_bank"); }
+
+void test_repair_queued_bank_target(Bench& bench) { run_queued_bank(bench, false, "repair_queued_bank_target"); }
 
 // ============================================================================
 // Flagged word with new faults
@@ -3656,6 +3668,7 @@ const NamedCase kCases[] = {
     {"repair_untested_target",  200000, test_repair_untested_target},
     {"repair_worst_case",       200000, test_repair_worst_case},
     {"repair_queued_bank",      100000, test_repair_queued_bank},
+    {"repair_queued_bank_target", 100000, test_repair_queued_bank_target},
     {"repair_flagged_syndrome", 100000, test_repair_flagged_syndrome},
     {"pairs_two_banks",         100000, test_pairs_two_banks},
     {"pair_parks_pass",         100000, test_pair_parks_pass},
