@@ -456,6 +456,16 @@ source to the top-level build.
 |                                   | and every other word counted           |             |
 |                                   | unrepaired at least once or deferred   |             |
 +-----------------------------------+----------------------------------------+-------------+
+| ``restore_during_boot_march``     | a multi-fault entry of bank 3 restored | 3.4, 8.4,   |
+|                                   | in cycle 20 with both straps high.     | 8.5         |
+|                                   | ``BUSY`` clears within the intake      |             |
+|                                   | wait, the entry takes RC2F once the    |             |
+|                                   | spare rows are marched, no home row is |             |
+|                                   | written from ``BOOT_DONE`` to ``GO``,  |             |
+|                                   | and after the sweep the word reads     |             |
+|                                   | zero and is written and read in its    |             |
+|                                   | spare                                  |             |
++-----------------------------------+----------------------------------------+-------------+
 | ``march_transition_restore``,     | the restore cases of section 6.2 on    | DR-2, S-4   |
 | ``march_correctable_restore``     | chosen words                           |             |
 +-----------------------------------+----------------------------------------+-------------+

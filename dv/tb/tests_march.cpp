@@ -1232,6 +1232,180 @@ void test_boot_cam_overflow(Bench& bench) { run_stuck_column(bench, 70, "cam_ove
 void test_boot_cam_records(Bench& bench) { run_stuck_column(bench, 64 + 40, "cam_records"); }
 
 // ============================================================================
+// Restore during the boot March
+// ============================================================================
+
+// Both straps are high, and a saved multi-fault entry is restored in cycle
+// 20 while the boot March is still on the spare rows. Diagnosis takes the
+// request at once, and its repair waits until the spares are done. The boot
+// March itself writes home rows, so the held window without home-row writes
+// is taken to run from BOOT_DONE to GO.
+void test_restore_during_boot_march(Bench& bench) {
+  constexpr int      kBank        = 3;
+  constexpr int      kRow         = 1234;
+  constexpr int64_t  kIntakeBound = 42;
+  constexpr int64_t  kSweepBound  = 4200;
+  const uint32_t     word         = word_index(kBank, kRow);
+  const uint32_t     request      = (uint32_t(kRow) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
+                                    (uint32_t(kBank) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
+                                    HF_BISR_REMAP_ALLOC_MULTI_MASK;
+
+  // reset with both straps high
+  ArrayLog log(bench);
+  bench.top->boot_march_en_i = 1;
+  bench.top->init_hold_i     = 1;
+  bench.assert_reset();
+  bench.ticks(5);
+  bench.release_reset(true);
+
+  // request with its setup phase in cycle 20
+  while (bench.cycle < bench.release_cycle + 19) bench.tick();
+  auto written = bench.apb(true, reg::kRemapAlloc, request);
+  expect(!written.slverr, "REMAP_ALLOC write in cycle 20 answered PSLVERR");
+  int64_t  requested = bench.cycle;
+  uint32_t first     = bench.apb_read(reg::kRemapAlloc);
+  std::printf("REMAP_ALLOC reads %s in cycle %lld\n", hex32(first).c_str(),
+              static_cast<long long>(bench.cycle - bench.release_cycle));
+  if (first & HF_BISR_REMAP_ALLOC_BUSY_MASK) {
+    wait_for(bench, [&]() { return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0; },
+             kIntakeBound + 4, "BUSY reading 0 after the request");
+  }
+  metric("restore_boot_busy_cycles", double(bench.cycle - requested));
+
+  // repair once the spare rows are done
+  int64_t  start   = bench.cycle;
+  uint32_t repairs = 0;
+  while ((repairs = bench.apb_read(reg::kRepairCount)) == 0) {
+    expect(bench.cycle - start < 300000, "restored entry not allocated within 300,000 cycles");
+    bench.ticks(16);
+  }
+  expect(repairs == 1, "REPAIR_COUNT " + std::to_string(repairs) + " after one request");
+  int64_t spares_done = -1;
+  for (const Access& access : log.accesses) {
+    if (access.bank == kBank && access.write && access.row < kHomeRows) {
+      spares_done = access.cycle;
+      break;
+    }
+  }
+  expect(spares_done >= 0, "the boot March wrote no home row of bank 3 before the repair");
+  for (const Access& access : log.accesses) {
+    if (access.cycle >= spares_done) break;
+    if (access.bank != kBank) continue;
+    expect(access.row != kRow, "home row 1234 of bank 3 accessed in cycle " + std::to_string(access.cycle) +
+                                   ", while the boot March was on the spare rows");
+    expect(!access.write || access.row < kHomeRows || is_pattern(access.value),
+           "spare row " + std::to_string(access.row) + " of bank 3 written with data in cycle " +
+               std::to_string(access.cycle) + ", while the boot March was on the spare rows");
+  }
+
+  // entry at RC2F, the pointers and the change counts
+  for (int bank = 0; bank < kBanks; ++bank) {
+    auto table = read_cam_table(bench, bank);
+    check_table(table, bank, "after the restore");
+    for (const auto& entry : table) {
+      std::string name = "bank " + std::to_string(bank) + " entry " + std::to_string(entry.index);
+      bool        ours = bank == kBank && entry.index == 0;
+      expect(entry.state == (ours ? HF_BISR_REMAP_STATE_VALID : HF_BISR_REMAP_STATE_FREE),
+             name + " is " + state_name(entry.state));
+      expect(entry.rc2f == (bank == kBank ? 1 : 0) && entry.rc1f == 63,
+             name + " shows RC2F " + std::to_string(entry.rc2f) + " and RC1F " + std::to_string(entry.rc1f));
+      if (ours) {
+        expect(entry.row == uint32_t(kRow) && entry.multi,
+               name + " maps row " + std::to_string(entry.row) + (entry.multi ? " multi" : " single"));
+      }
+    }
+    expect_count(bench, reg::kRemapChanges, bank == kBank ? 1 : 0, "REMAP_CHANGES of bank " + std::to_string(bank));
+  }
+  int64_t migrated = -1;
+  for (const Access& access : log.accesses) {
+    if (access.bank == kBank && access.row == kHomeRows && access.write) migrated = access.cycle;
+  }
+  expect(migrated > spares_done, "spare row of entry 0 not written after the spare rows were marched");
+  metric("restore_boot_migration_after_spares_cycles", double(migrated - spares_done));
+
+  // one REPAIRED record, nothing else
+  expect_register(bench, reg::kIrqStatus, HF_BISR_IRQ_REPAIRED | HF_BISR_IRQ_LOG_PENDING,
+                  "IRQ_STATUS after the restore");
+  expect(!bench.top->irq_o, "irq_o high with only UNREPAIRED enabled");
+  auto records = pop_log(bench);
+  expect(records.size() == 1 && records[0].kind == HF_BISR_LOG_REPAIRED && records[0].bank == kBank &&
+             records[0].row == kRow && records[0].entry == 0 && !records[0].spare && records[0].bit == 0 &&
+             records[0].syndrome == 0 && records[0].count == 0,
+         "error log after the restore, expected one REPAIRED record of bank 3 row 1234 entry 0:" + listing(records));
+  expect_count(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect_count(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT");
+
+  // boot March done, the sweep still held
+  int64_t boot_done = -1;
+  for (;;) {
+    expect(bench.cycle - start < 300000, "BOOT_DONE not set within 300,000 cycles");
+    uint32_t march = bench.apb_read(reg::kMarchStatus);
+    expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
+    if (march & HF_BISR_MARCH_STATUS_BOOT_DONE_MASK) {
+      expect((march & 3) == 3, "MARCH_STATUS " + hex32(march) + " once BOOT_DONE is set");
+      boot_done = bench.cycle;
+      break;
+    }
+    bench.ticks(16);
+  }
+  for (int poll = 0; poll < 500; ++poll) {
+    expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
+  }
+  for (const Access& access : log.accesses) {
+    if (!access.write || access.row >= kHomeRows) continue;
+    expect(access.cycle < boot_done, "bank " + std::to_string(access.bank) + " home row " +
+                                         std::to_string(access.row) + " written in cycle " +
+                                         std::to_string(access.cycle) + ", after BOOT_DONE and before GO");
+    expect(is_pattern(access.value), "bank " + std::to_string(access.bank) + " home row " +
+                                         std::to_string(access.row) + " written with data in cycle " +
+                                         std::to_string(access.cycle) + ", while the sweep was held");
+  }
+
+  // sweep after GO, through the new mapping
+  Code72 home = bench.cells.peek(kBank, kRow);
+  size_t mark = log.mark();
+  bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
+  int64_t go = bench.cycle;
+  bench.wait_init_done(kSweepBound + 100);
+  metric("restore_boot_init_after_go_cycles", double(bench.cycle - go));
+  expect(bench.cycle - go <= kSweepBound, "sweep took " + std::to_string(bench.cycle - go) + " cycles after GO");
+  uint32_t march = bench.apb_read(reg::kMarchStatus);
+  expect((march & 3) == 3, "MARCH_STATUS " + hex32(march) + " after the sweep");
+  expect(log.of_row(kBank, kRow, mark, 1).empty(), "the sweep wrote home row 1234 of bank 3");
+  auto spare_writes = log.of_row(kBank, kHomeRows, mark, 1);
+  expect(!spare_writes.empty() && spare_writes.back().value == hsiao::encode(0),
+         "the sweep did not write zero into the spare row of entry 0");
+  expect(bench.cells.peek(kBank, kRow) == home, "home row 1234 of bank 3 changed by the sweep");
+
+  // the word reads zero from its spare, and the rest of memory too
+  mark       = log.mark();
+  auto probe = bench.make_read(bench.address_of(word));
+  bench.submit(probe);
+  bench.drain();
+  expect(probe->beat_resp[0] == RespOkay && probe->beat_data[0] == 0,
+         "bank 3 row 1234 read " + hex64(probe->beat_data[0]) + " resp " + std::to_string(probe->beat_resp[0]) +
+             ", expected zero with OKAY");
+  expect(log.of_row(kBank, kRow, mark).empty(), "the read of bank 3 row 1234 used its home row");
+  expect_zero_memory(bench, {}, "restore_boot");
+
+  // written and read back through the spare
+  uint64_t data = bench.random();
+  mark          = log.mark();
+  bench.submit(bench.make_write(bench.address_of(word), {data}, {0xFF}));
+  bench.drain();
+  auto check = bench.make_read(bench.address_of(word));
+  bench.submit(check);
+  bench.drain();
+  expect(check->beat_resp[0] == RespOkay && check->beat_data[0] == data,
+         "bank 3 row 1234 read " + hex64(check->beat_data[0]) + " after writing " + hex64(data));
+  expect(log.of_row(kBank, kRow, mark).empty(), "the write or read of bank 3 row 1234 used its home row");
+  bench.read_back({word}, [](uint32_t) { return kHomeRows; });
+  bench.check_counts("after the restore during the boot March");
+  bench.top->boot_march_en_i = 0;
+  bench.top->init_hold_i     = 0;
+}
+
+// ============================================================================
 // Transparent element on chosen words
 // ============================================================================
 
@@ -1716,6 +1890,7 @@ const NamedCase kCases[] = {
     {"boot_march_stuck_column", 800000, test_boot_stuck_column},
     {"boot_march_cam_overflow", 800000, test_boot_cam_overflow},
     {"boot_march_cam_records",  800000, test_boot_cam_records},
+    {"restore_during_boot_march", 400000, test_restore_during_boot_march},
     {"march_transition_restore", 100000, test_transition_restore},
     {"march_correctable_restore", 100000, test_correctable_restore},
     {"march_coupling_idempotent", 100000, test_coupling_idempotent},
