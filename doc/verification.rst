@@ -1342,7 +1342,7 @@ cancelled entries are checked at the end. The metrics are
 
 ``repair_queued_bank`` reads four two-fault words of bank 3 uncorrectable in
 consecutive beats with the CAM full. A word with p pairs and r repairs of
-its bank ahead of it must be served within 256 + 66 p + 160 r cycles
+its bank ahead of it must be served within 256 + 66 p + 164 r cycles
 (``repair_bound`` in ``dv/tb/bench.h``). The order in which diagnosis took
 the findings is read from the error log, whose records leave in that order.
 The words taken earlier and served after the finding read count as one pair
