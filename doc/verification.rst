@@ -456,6 +456,16 @@ source to the top-level build.
 |                                   | and every other word counted           |             |
 |                                   | unrepaired at least once or deferred   |             |
 +-----------------------------------+----------------------------------------+-------------+
+| ``restore_during_boot_march``     | a multi-fault entry of bank 3 restored | 3.4, 8.4,   |
+|                                   | in cycle 20 with both straps high.     | 8.5         |
+|                                   | ``BUSY`` clears within the intake      |             |
+|                                   | wait, the entry takes RC2F once the    |             |
+|                                   | spare rows are marched, no home row is |             |
+|                                   | written from ``BOOT_DONE`` to ``GO``,  |             |
+|                                   | and after the sweep the word reads     |             |
+|                                   | zero and is written and read in its    |             |
+|                                   | spare                                  |             |
++-----------------------------------+----------------------------------------+-------------+
 | ``march_transition_restore``,     | the restore cases of section 6.2 on    | DR-2, S-4   |
 | ``march_correctable_restore``     | chosen words                           |             |
 +-----------------------------------+----------------------------------------+-------------+
@@ -516,6 +526,10 @@ interface specification.
 |                              | CAM full, each within the queued bound and  |             |
 |                              | in the order diagnosis took the findings,   |             |
 |                              | no event lost, one merged report per pair   |             |
++------------------------------+---------------------------------------------+-------------+
+| ``repair_queued_bank_target``| the same case with every word held to 256   | 8.1         |
+|                              | cycles without queue terms, known to fail   |             |
+|                              | on the fourth word                          |             |
 +------------------------------+---------------------------------------------+-------------+
 | ``repair_flagged_syndrome``  | a word flagged by a pair that proved no     | 8.1, 8.2    |
 |                              | bit, rewritten, then read uncorrectable     |             |
@@ -1331,17 +1345,23 @@ consecutive beats with the CAM full. A word with p pairs and r repairs of
 its bank ahead of it must be served within 256 + 66 p + 164 r cycles
 (``repair_bound`` in ``dv/tb/bench.h``). This is the design's derived worst
 case, not the target, and it misses the 256 cycles of the interface
-specification (section 8.1) whenever p + r is greater than zero.
-``repair_queued_bank_target`` checks the 256 cycles for every word of the
-same case and is a known failure on the fourth word. The order in which
-diagnosis took the findings is read from the error log, whose records leave
-in that order.
+specification (section 8.1) whenever p + r is greater than zero. The order
+in which diagnosis took the findings is read from the error log, whose
+records leave in that order.
 The words taken earlier and served after the finding read count as one pair
 and one repair each, and the words must be served in the order taken. The
 test also checks that ``EVENT_DROP_COUNT`` does not rise, that
 ``SCRUB_UE_COUNT`` is within the hand-off the model predicts, and that
 ``MARCH_FAIL_COUNT`` rises by one merged report per pair. The metrics are
 ``repair_queued_bank_word<k>_cycles`` and ``repair_queued_bank_cycles``.
+
+``repair_queued_bank_target`` runs the same case with the same checks, but
+holds every word to the target of 256 cycles (interface specification,
+section 8.1). The words of one bank are served one
+after another, so the fourth word, with three pairs and three repairs ahead
+of it, misses that bound, and the test is listed as a known failure. Its
+metrics are ``repair_queued_bank_target_word<k>_cycles`` and
+``repair_queued_bank_target_cycles``.
 
 8.3 Random seeds
 ================
