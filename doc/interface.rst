@@ -210,7 +210,8 @@ the AXI port accepts transfers and the transparent March may start. No AXI
 handshake completes while ``STATUS.INIT_DONE`` reads 0. The APB port is fully
 served before and during the sweep.
 
-While the sweep is held, the block writes no home row. Spare rows may be
+While the sweep is held after the boot March, if any, has finished, the
+block writes no home row. Spare rows may be
 tested and written, by the spare tests of the remap and by the migrations of
 a restore. Software restores a saved remap table in this window and then
 writes ``GO``. A restore migration copies whatever the home row holds, even
@@ -706,9 +707,11 @@ correctable again, its repair ranks as a new finding taken at that event.
 A finding is ahead of a word when diagnosis
 took it before the word's own finding event, or when it is such a later
 finding of a word found earlier. The 256 cycles above are the target for
-every such word. The block meets them for a word whose finding event
-diagnosis takes while no diagnostic pair or repair of its bank is pending or
-ahead of it. A word with p pairs and r repairs of its bank ahead of it, and
+every such word. The block meets them for a word found by a read whose
+finding event diagnosis takes while no diagnostic pair or repair of its bank
+is pending or ahead of it. A word found by a transparent pass element has
+no bound within 256 cycles, because its report can wait in the March's
+report queue behind the reports of other banks. A word with p pairs and r repairs of its bank ahead of it, and
 still pending at its finding read, is served within 256 + 66 p + 164 r
 cycles. Whenever p + r is greater than zero this bound misses the target,
 because the pairs and repairs of one bank are served one after another. For
@@ -840,7 +843,7 @@ the bank queue (the merges of the table below, in either order) counts as
 seen readable. When diagnosis takes it, the flag is cleared first, so the
 event asks for a pair whatever its syndrome.
 
-The one exception to the 256-cycle bound of section 8.1 is any uncorrectable
+A further case outside the 256-cycle bound of section 8.1 is any uncorrectable
 read with the flag's syndrome whose event diagnosis takes within the
 hold-off, and which has not been seen readable as above. This holds whatever
 has happened to the word since the flag was set. A word rewritten by full
