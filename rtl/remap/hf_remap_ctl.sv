@@ -557,17 +557,18 @@ module hf_remap_ctl
 
   // Command accepted to the first request of its chain offered, or to its
   // report. Cycles in which the decision waits for the table to settle, or
-  // for the verdict of a pointer test that had started, are counted apart.
+  // for the verdict of a pointer test that had started, are not counted.
   // The first follows a change of the table in the cycle of acceptance or
   // pointer steps past retired entries, and the second needs a free entry,
   // so neither occurs with the CAM full. A chain that follows a background
   // test cut at its next access carries the chain flag and may come one
-  // cycle later.
+  // cycle later. A command written during the boot March is held until the
+  // spare rows are done, for thousands of cycles, so the count leaves the
+  // held cycles out and saturates.
   localparam int unsigned OfferW = 8;
 
   logic              offer_open_q;
   logic [OfferW-1:0] offer_age_q;
-  logic [OfferW-1:0] offer_held_q;
   logic              offer_done;
   logic              offer_held;
   logic [OfferW-1:0] offer_limit;
@@ -583,21 +584,17 @@ module hf_remap_ctl
     if (!rst_ni) begin
       offer_open_q <= 1'b0;
       offer_age_q  <= '0;
-      offer_held_q <= '0;
     end else if (accept) begin
       offer_open_q <= 1'b1;
-      offer_age_q  <= OfferW'(1);
-      offer_held_q <= OfferW'(offer_held);
+      offer_age_q  <= OfferW'(!offer_held);
     end else if (offer_open_q && offer_done) begin
       offer_open_q <= 1'b0;
-    end else if (offer_open_q) begin
-      offer_age_q  <= (offer_age_q != '1) ? offer_age_q + 1'b1 : offer_age_q;
-      offer_held_q <= offer_held_q + OfferW'(offer_held);
+    end else if (offer_open_q && !offer_held && (offer_age_q != '1)) begin
+      offer_age_q <= offer_age_q + 1'b1;
     end
   end
 
-  `HF_ASSERT(RemapOfferBound_A,
-             offer_open_q && offer_done |-> offer_age_q - offer_held_q <= offer_limit)
+  `HF_ASSERT(RemapOfferBound_A, offer_open_q && offer_done |-> offer_age_q <= offer_limit)
 
   // Chain length: from the grant of the first access of the chain to the
   // spare write of its migration, at most ChainBase, plus ChainFailure for
