@@ -602,14 +602,14 @@ module hf_remap_ctl
   // path. A decision taken again inside the chain leaves the bound. Each
   // link counts the arbiter's gap up to ChainGap cycles, the bound that the
   // arbiter keeps for a request with the chain flag. Cycles past it belong
-  // to the arbiter's own check of that gap.
+  // to the arbiter's own check of that gap and are not counted.
   localparam int unsigned ChainW = 9;
   localparam int unsigned FailW = 4;
+  localparam int unsigned LinkW = $clog2(ChainGap + 1);
 
   logic              chain_open_q;
   logic [ChainW-1:0] chain_age_q;
-  logic [ChainW-1:0] chain_excess_q;
-  logic [ChainW-1:0] link_wait_q;
+  logic [ LinkW-1:0] link_wait_q;
   logic [ FailW-1:0] chain_fail_q;
   logic [ FailW-1:0] chain_home_q;
   logic              chain_off_q;
@@ -618,6 +618,7 @@ module hf_remap_ctl
   logic              chain_off;
   logic              home_tested;
   logic              link_waits;
+  logic              link_late;
 
   assign chain_start = mnt_valid_i && mnt_ready_i && mnt_req_i.first && mnt_req_i.repair &&
                        !chain_open_q;
@@ -625,30 +626,28 @@ module hf_remap_ctl
   assign chain_off = chain_open_q && (state_q == CtlDecide);
   assign home_tested = (state_q == CtlHomeTest) && seq_verdict_i;
   assign link_waits = mnt_valid_i && mnt_req_i.chain && !mnt_ready_i;
+  assign link_late = link_waits && (link_wait_q == LinkW'(ChainGap));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chain_open_q   <= 1'b0;
-      chain_age_q    <= '0;
-      chain_excess_q <= '0;
-      link_wait_q    <= '0;
-      chain_fail_q   <= '0;
-      chain_home_q   <= '0;
-      chain_off_q    <= 1'b0;
+      chain_open_q <= 1'b0;
+      chain_age_q  <= '0;
+      link_wait_q  <= '0;
+      chain_fail_q <= '0;
+      chain_home_q <= '0;
+      chain_off_q  <= 1'b0;
     end else if (chain_start) begin
-      chain_open_q   <= 1'b1;
-      chain_age_q    <= ChainW'(1);
-      chain_excess_q <= '0;
-      link_wait_q    <= '0;
-      chain_fail_q   <= '0;
-      chain_home_q   <= '0;
-      chain_off_q    <= chain_off;
+      chain_open_q <= 1'b1;
+      chain_age_q  <= ChainW'(1);
+      link_wait_q  <= '0;
+      chain_fail_q <= '0;
+      chain_home_q <= '0;
+      chain_off_q  <= chain_off;
     end else if (chain_open_q && (chain_end || (state_q == CtlReport))) begin
       chain_open_q <= 1'b0;
     end else if (chain_open_q) begin
-      chain_age_q    <= (chain_age_q != '1) ? chain_age_q + 1'b1 : chain_age_q;
-      link_wait_q    <= link_waits ? link_wait_q + 1'b1 : '0;
-      chain_excess_q <= chain_excess_q + ChainW'(link_waits && (link_wait_q >= ChainW'(ChainGap)));
+      chain_age_q  <= (chain_age_q != '1) ? chain_age_q + ChainW'(!link_late) : chain_age_q;
+      link_wait_q  <= link_waits ? link_wait_q + LinkW'(!link_late) : '0;
       chain_fail_q <= (chain_fail_q != '1) ? chain_fail_q + FailW'(failure) : chain_fail_q;
       chain_home_q <= (chain_home_q != '1) ? chain_home_q + FailW'(home_tested) : chain_home_q;
       chain_off_q  <= chain_off_q || chain_off;
@@ -663,7 +662,7 @@ module hf_remap_ctl
 
   `HF_ASSERT(
       ChainLength_A,
-      chain_open_q && chain_end && seq_commit_i && !chain_off_q |-> (ChainW + FailW + 1)'(chain_age_q - chain_excess_q) <= chain_bound)
+      chain_open_q && chain_end && seq_commit_i && !chain_off_q |-> (ChainW + FailW + 1)'(chain_age_q) <= chain_bound)
 
   `HF_COVER(Cancel_C, state_q == CtlCopy && seq_commit_i)
   `HF_COVER(VictimSkipped_C, cam_fire_o && cam_cmd_o.op == CamSkip)
