@@ -846,9 +846,12 @@ set, one cycle later but at priority 3. The acceptance figure grows by one
 cycle when a home-row report or a table change lands in the cycle of
 acceptance, by one cycle per retired entry that a pointer still steps past
 while a free entry exists, and by the rest of a pointer test that had
-started. ``RemapOfferBound_A`` counts these cycles apart. None of them occurs
-with the CAM full, so the remap part of the chain start is 2 cycles, or 3
-cycles to a continuation.
+started. ``RemapOfferBound_A`` leaves these cycles out of its count. None of
+them occurs with the CAM full, so the remap part of the chain start is 2
+cycles, or 3 cycles to a continuation. A command restored during the boot
+March waits under ``hold_i`` until the spare rows are done (interface
+specification, sections 8.4 and 8.5), for thousands of cycles, and the check
+leaves that wait out as well.
 
 The failure figure is the worst of the three cases: a freed spare
 that fails (24), a copy-back whose home reads fail (11) and a copy-back whose
