@@ -204,6 +204,18 @@ tools/README.rst.
   checks 256 cycles for each of the four, is a known failure. A bank serves
   its pairs and repairs one after another, so the miss grows with the
   queue.
+- A multi-fault repair that finds its bank's CAM full before the
+  initialization sweep has reached the restored words skips their entries as
+  victims, because each such spare still holds the home-row contents that
+  the restore copied, often an uncorrectable word. The skipped entries join
+  the multi-fault region for good, so the bank keeps no cancellable
+  single-fault entry. A probe with one multi-fault allocation on a full
+  restored CAM measured about 950 cycles for that repair and 5,052 cycles
+  for the sweep (interface specification, section 3.4). No test of
+  `make test` builds this case.
+- No test of `make test` runs repairs during the initialization sweep, so
+  the figures that section 3.4 of the interface specification gives for
+  them are derived (architecture, section 2), not measured.
 - The intake readies of hf_diag and the report readies of hf_tmarch depend
   on their valids in the same cycle, so both units miss the port budget of
   a unit layout on those input-to-output paths (see the layout figures
