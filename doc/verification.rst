@@ -1737,23 +1737,23 @@ all passed.
 +------------------------------------------------------+------------+
 
 The table below gives the coverage of one whole transparent pass, from
-``make march-pass`` on seed 1 (section 7.2). Each test placed 4,209 faults:
-3,697 in home rows, 16 in the spares of mapped words and 496 in free spares.
+``make march-pass`` on seed 1 (section 7.2). Each test placed 4,214 faults:
+3,718 in home rows and the spares of mapped words, and 496 in free spares.
 
 +----------------------+---------------+--------+---------+-------------------------------+
 | Family               | Detected      | Target | Misses  | Missed faults                 |
 +======================+===============+========+=========+===============================+
-| stuck-at             | 99.90%        | 99%    | 4       | free pointer entries          |
+| stuck-at             | 99.86%        | 99%    | 6       | free pointer entries          |
 +----------------------+---------------+--------+---------+-------------------------------+
-| transition           | 99.90%        | 99%    | 4       | free pointer entries          |
+| transition           | 99.86%        | 99%    | 6       | free pointer entries          |
 +----------------------+---------------+--------+---------+-------------------------------+
-| coupling, all kinds  | 98.84%        | 90%    | 49      | as below                      |
+| coupling, all kinds  | 98.69%        | 90%    | 55      | as below                      |
 +----------------------+---------------+--------+---------+-------------------------------+
 | inversion            | 99.65%        | 90%    | 5       | free pointer entries          |
 +----------------------+---------------+--------+---------+-------------------------------+
-| idempotent           | 97.05%        | 90%    | 42      | 41 in free spares that the    |
+| idempotent           | 96.65%        | 90%    | 48      | 45 in free spares that the    |
 |                      |               |        |         | spare test cannot sensitize,  |
-|                      |               |        |         | 1 free pointer entry          |
+|                      |               |        |         | 3 free pointer entries        |
 +----------------------+---------------+--------+---------+-------------------------------+
 | state                | 99.85%        | 90%    | 2       | free pointer entries          |
 +----------------------+---------------+--------+---------+-------------------------------+
@@ -1774,32 +1774,31 @@ Figure                        UE_ONLY       SWL           UE_ONLY       SWL
 hard arrivals applied         14            14            2             2
 of which in spare rows        1             1             0             0
 hard arrivals skipped         0             0             0             0
-soft arrivals applied         15,563        15,574        15,579        15,576
-soft arrivals skipped         48            37            32            35
+soft arrivals applied         15,569        15,578        15,582        15,574
+soft arrivals skipped         42            33            29            37
 silent wrong data             0             0             0             0
 flags beyond the model        0             0             0             0
-flagged read beats            556           512           443           455
+flagged read beats            483           480           459           403
 of which with a hard cell     3             0             0             0
-words with a flagged read     284           252           242           252
-refused partial writes        40            41            37            35
-HOST_UE_COUNT                 596           553           480           490
-MARCH_FAIL_COUNT              32            26            4             2
-REPAIR_COUNT                  0             13            0             1
-entries valid                 0             13            0             1
+words with a flagged read     250           271           247           233
+refused partial writes        41            23            34            31
+HOST_UE_COUNT                 524           503           493           434
+MARCH_FAIL_COUNT              23            19            3             2
+REPAIR_COUNT                  0             13            0             2
+entries valid                 0             13            0             2
 entries retired               1             1             0             0
 UNREPAIRED_COUNT              0             0             0             0
 UNREPAIRED records            0             0             0             0
 DEFERRED_COUNT                0             0             0             0
-SCRUB_CE_COUNT                8,179         8,236         8,222         8,247
-SCRUB_UE_COUNT                190           194           157           171
-records dropped               9,615         9,525         9,266         9,356
+SCRUB_CE_COUNT                8,137         8,114         8,205         8,215
+SCRUB_UE_COUNT                185           179           163           141
+records dropped               8,881         8,731         8,787         8,719
 ============================  ============  ============  ============  ============
 
 No configuration returned silently wrong data, and every flagged response
 was explained by the cells of its word. SPARE_WHILE_LAST moved 13 words to
-spares at 10^-10 and 1 at 10^-11, as many as the March found with one hard
-cell (two element reports each). UE_ONLY moved none, because no word
-collected two hard cells. Nearly all
+spares at 10^-10 and 2 at 10^-11. UE_ONLY moved none, because diagnosis
+found no word with two hard cells. Nearly all
 flagged reads are double soft errors in words without a hard cell, which
 the compressed time produces (section 7.3) and which are the same under
 both policies. No multi-fault word was left unrepaired. The log figures

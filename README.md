@@ -56,9 +56,9 @@ from the top-level tests on seed 1 unless stated.
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
 | Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.83 beats per cycle with single-beat bursts (0.92 read and 0.91 write), 1.92 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
-| One transparent pass, stuck-at faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the build before the repair-path redesign | `make march-pass` |
-| One transparent pass, transition faults detected | 99% | 99.9% (4,209 faults, 4 misses), on the build before the repair-path redesign | `make march-pass` |
-| One transparent pass, intra-word coupling faults detected | 90% | 98.8% (4,209 faults, 49 misses; inversion 99.7%, idempotent 97.1%, state 99.9%), on the build before the repair-path redesign | `make march-pass` |
+| One transparent pass, stuck-at faults detected | 99% | 99.86% (4,214 faults, 6 misses) | `make march-pass` |
+| One transparent pass, transition faults detected | 99% | 99.86% (4,214 faults, 6 misses) | `make march-pass` |
+| One transparent pass, intra-word coupling faults detected | 90% | 98.69% (4,214 faults, 55 misses; inversion 99.65%, idempotent 96.65%, state 99.85%) | `make march-pass` |
 | Two-fault word found by a read with nothing of its bank ahead, served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 223 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
 | Two-fault word found by a pass element, derived worst case | within 256 cycles | not met by construction, see the known issues | derivation |
 | Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 42 found by a read, 72 with the CAM full, 88 under back-to-back beats to the word, 77 in the built worst case, 86 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 88 and 100 at worst in the random repair test | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`) |
@@ -95,9 +95,9 @@ period on each side and the bank the half between. Slack is in ps.
 | hf_scrub | 5,614 | 0 | 718 | 53.9% | +139.4 | +23.7 | +655.7 | +17.9 | 0 | 0 | 258 s |
 | hf_regs | 9,855 | 0 | 1,427 | 43.9% | +300.6 | +30.8 | +435.0 | +21.0 | 0 | 0 | 273 s |
 
-The whole-pass figures come from the build before the repair-path
-redesign, and have not been measured on this one. They come from one pass
-at MARCH_CTRL.INTERVAL 16 over
+The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 on
+the RTL of this build before two assertion-only counters of the remap
+control changed, over
 every row in service and every free spare of all eight banks, with the
 scrub off so that the figure is that of the March alone. Every fault in a
 home row or a mapped spare was found. The misses are free spares at the
@@ -126,14 +126,15 @@ Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
 Self-Repair Capabilities", section "Reliability Evaluation", with one time unit
 taken as 16 cycles, over one March pass with random traffic, the March and
 the patrol at interval 16. The table below gives its run on seed 1 of the
-build before the repair-path redesign, and it has not been run on this one.
+RTL of this build before two assertion-only counters of the remap control
+changed.
 
 | | UE_ONLY, λh 1e-10 | SPARE_WHILE_LAST, λh 1e-10 | UE_ONLY, λh 1e-11 | SPARE_WHILE_LAST, λh 1e-11 |
 |---|---|---|---|---|
-| hard and soft arrivals | 14 and 15,563 | 14 and 15,574 | 2 and 15,579 | 2 and 15,576 |
+| hard and soft arrivals | 14 and 15,569 | 14 and 15,578 | 2 and 15,582 | 2 and 15,574 |
 | silent wrong data | 0 | 0 | 0 | 0 |
-| flagged read beats | 556 | 512 | 443 | 455 |
-| repairs | 0 | 13 | 0 | 1 |
+| flagged read beats | 483 | 480 | 459 | 403 |
+| repairs | 0 | 13 | 0 | 2 |
 | unrepaired and deferred words | 0 | 0 | 0 | 0 |
 
 Nearly every flagged read is a double soft error in a word with no hard
@@ -266,7 +267,7 @@ tools/README.rst.
   access, but the copy-back always follows the cut test's last access in
   the next cycle.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
-  the next, takes about 1,600 s in the simulator on a loaded machine, so it
+  the next, took 820 s in the simulator beside other runs, so it
   runs in `make march-pass` and not in CI, and the pass-wrap cover property
   is left to it.
 - The ownership model of `make model` leaves out host requests that wait
