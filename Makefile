@@ -304,6 +304,10 @@ synth: FORCE
 	if [ "$$macros" != "$(MACROS_EXPECTED)" ]; then \
 	  echo "expected $(MACROS_EXPECTED) macros, found $$macros"; exit 1; \
 	fi
+	@failing=$$(awk '$$1 == "failing" { $$1 = ""; print }' $(BUILD)/synth/summary.txt); \
+	if [ "$$failing" != " none" ]; then \
+	  echo "setup slack below zero or unknown in:$${failing:- no summary line}"; exit 1; \
+	fi
 
 # ============================================================================
 # Place and route
