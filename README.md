@@ -65,18 +65,20 @@ from the top-level tests on seed 1 unless stated.
 | Two-fault word queued behind pairs and repairs of its bank | within 256 cycles | 65, 131, 197 and 263 cycles for four words of one bank found in consecutive beats with the CAM full. Derived worst case 256 + 66 p + 164 r for p pairs and r repairs ahead (946 for the fourth word). Missed, see the known issues | `make test` (`repair_queued_bank`, `repair_queued_bank_target`) |
 | Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 37 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 10 | `make test` (`lock_full_table`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +7.9 ps estimated after buffering and clock tree, -370.6 ps before buffering | `make synth` |
-| Cells and macros | 56 macros | 333,376 cells, 56 macros | `make synth` |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | missed: -164 ps by the estimate of the whole design after buffering and clock tree, -405.1 ps before buffering; see the known issues | `make synth` |
+| Cells and macros | 56 macros | 331,958 cells, 56 macros | `make synth` |
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack | hf_bank, hf_axi_port, hf_scrub and hf_regs pass; hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -355 and -288 ps), table below | `make pnr` |
 | Routed unit netlists against RTL | equal | 6 of 6 equal, the macros as black boxes | `make equiv` |
-| Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 13 s, reset from X in 27 s) | `make gate` |
+| Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 8 s) | `make gate` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.4%; 117 of 120 properties hit, 2 excluded and 1 known miss; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 75 killed, 2 proven equivalent, 2 waived, none surviving | `make mutants` |
 | Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected, with `pipe_pair` in a second run; the ownership model 65 s, `pipe` 222 s, `pipe_pair` 50 s alone | `make model` |
 
 The table below gives the unit layouts of `make pnr` on this build, each
-unit laid out alone from syn/config.mk and syn/hf_bisr.sdc. The block is
+unit laid out alone from syn/config.mk and syn/hf_bisr.sdc. hf_bank was
+laid out on this RTL, and the RTL of the other units has not changed since
+their layouts. The block is
 past the cell count of one layout, so each unit is its own top, with the
 port budget that the SDC states once with its reason. A port between two
 units gives each side half the period. The host and init ports of a bank
@@ -88,7 +90,7 @@ period on each side and the bank the half between. Slack is in ps.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| hf_bank | 44,044 | 7 | 19,168 | 42.2% | +21.0 | +47.6 | +340.5 | +21.2 | 0 | 0 | 821 s |
+| hf_bank | 44,044 | 7 | 19,168 | 42.2% | +21.0 | +47.6 | +340.5 | +21.2 | 0 | 0 | 198 s |
 | hf_axi_port | 9,884 | 0 | 1,458 | 44.8% | +162.8 | +22.6 | +353.0 | +12.4 | 0 | 0 | 264 s |
 | hf_diag | 55,058 | 0 | 7,004 | 45.1% | -355.1 | +74.5 | -201.9 | +33.7 | 0 | 0 | 116 s |
 | hf_tmarch | 15,074 | 0 | 1,874 | 51.1% | -287.7 | +13.8 | -164.3 | +9.2 | 0 | 0 | 113 s |
@@ -111,14 +113,14 @@ gate counts toward the unit whose registers or macros it feeds.
 
 | Unit | Cells |
 |---|---|
-| hf_axi_port | 15,298 |
-| hf_bank, each of 8 | 30,732 to 30,883 |
-| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, scrub port register, glue | 11,675, 13,220, 3,301, 834, 783, 539, 531 |
-| hf_tmarch | 13,294 |
-| hf_scrub | 4,546 |
-| hf_diag | 44,845 |
-| hf_regs (with the 32-record error log) | 7,021 |
-| top-level glue and port logic | 2,093 |
+| hf_axi_port | 15,323 |
+| hf_bank, each of 8 | 30,542 to 30,739 |
+| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, scrub port register, glue | 11,589, 13,238, 3,247, 838, 759, 539, 529 |
+| hf_tmarch | 13,187 |
+| hf_scrub | 4,625 |
+| hf_diag | 44,759 |
+| hf_regs (with the 32-record error log) | 7,007 |
+| top-level glue and port logic | 2,088 |
 
 The fault campaign of `make campaign` is printed and not gated. It places
 Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
@@ -221,14 +223,17 @@ tools/README.rst.
   on their valids in the same cycle, so both units miss the port budget of
   a unit layout on those input-to-output paths (see the layout figures
   above).
-- Before buffering, the worst register-to-register path misses 2,353 ps by
-  371 ps in `make synth`, against an aim of +150 ps, and the estimate after
-  buffering meets the clock by 8 ps. It runs from the write issue register
-  of hf_axi_port through a bank's host write acceptance to the flags of the
-  remap CAM that mark a prepared victim's home row as tested. The worst
-  path of the build before was 192 ps short. The host write acceptance now
-  also depends on whether a repair-path request is offered, which is the
-  likely cause and has not been confirmed.
+- The full-size design misses 425 MHz in `make synth`, which fails. The
+  estimate of the whole design after buffering and clock tree misses
+  2,353 ps by 164 ps (7%), on the search of the remap CAM for the second
+  victim over its 64 entries (`u_cam.entry_q` to `u_cam.victim2_index_q`
+  of a bank). Before buffering the worst register-to-register path is
+  405.1 ps short, from the remap sequencer's tag to the CAM's pointer-test
+  flags (`u_seq.tag_q` to `u_cam.due_q`), against an aim of +150 ps.
+  Each bank module timed alone by the same estimate meets the clock by
+  2.1 ps, and the routed hf_bank of `make pnr` meets it by 21.0 ps at the
+  slow corner. The victim search needs a pipeline stage or a narrower
+  search in the RTL.
 - No top-level test builds the case of protocol models case 15 (an entry
   that turns multi-fault after a younger pair of its bank was picked). The
   rule that removes it is checked by `RepairNotBesidePair_A` and by the
