@@ -161,11 +161,11 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run. Its last run took 1,663 s (28 minutes) on 8 cores
-while other work shared the machine at a mean one-minute load of 12, with
-255 tests passed and none failed. Elab was done at 136 s, lint at 1,188 s,
-the tests at 1,203 s, the mutants at 1,372 s, coverage at 1,417 s and the
-proofs at 1,663 s.
+machine during the run. Its last run took 2,554 s (43 minutes) on 8 cores
+at a mean one-minute load of 8.3, with 256 tests passed, one known failure
+and none failed. Elab was done at 165 s, lint at 1,942 s, the tests at
+1,966 s, the mutants at 2,218 s, coverage at 2,293 s and the proofs at
+2,554 s, of which the cover task of the remap control took 614 s.
 
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
