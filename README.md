@@ -287,6 +287,9 @@ tools/README.rst.
   limit on a loaded machine.
 - `remap_ctl:cover` of `make formal` took 352 s alone and more than its
   600-second processor-time limit on a machine under a load average of 60.
+- The last run of `.ci/run` took 43 minutes, past the half-hour aim for
+  CI, with lint done only at 1,942 s and the cover task of the remap
+  control at 614 s.
 - Some harness compiles of the top-level mutant builds miss the compiler
   cache although the unchanged tree's objects are in it, and the cause is
   not found, so a mutant may compile the testbench C++ again.
