@@ -1618,9 +1618,10 @@ int record_position(const std::vector<Record>& records, uint32_t kind, uint32_t 
 // queued bound: the base bound and a cost for every pair and every repair
 // of the bank whose finding diagnosis took ahead of its own and that was
 // still pending at its finding read. Without them every word is held to the
-// 256-cycle target, which a word with pairs or repairs ahead misses. The words are served in the order diagnosis took
-// their findings. No event may be lost, and each pair gives one merged
-// report. A word past its bound fails the test after the other checks.
+// 256-cycle target, which a word with pairs or repairs ahead misses. The
+// words are served in the order diagnosis took their findings. No event may
+// be lost, and each pair gives one merged report. A word past its bound
+// fails the test after the other checks.
 void run_queued_bank(Bench& bench, bool queue_terms, const std::string& name) {
   quiet_start(bench);
   const int bank    = 3;
