@@ -2266,6 +2266,177 @@ void test_restore_before_init(Bench& bench) {
 }
 
 // ============================================================================
+// Sweep with repairs
+// ============================================================================
+
+struct Allocation {
+  uint32_t word  = 0;
+  bool     multi = false;
+};
+
+constexpr int64_t kSweepCycles       = 4200;
+constexpr int64_t kSweepRepairCycles = 24;
+
+bool alloc_busy(Bench& bench) {
+  return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) != 0;
+}
+
+void place_allocation(Bench& bench, const Allocation& allocation) {
+  bench.apb_write(reg::kRemapAlloc, remap_alloc_value(allocation.word, allocation.multi));
+  bench.model.touch(allocation.word);
+}
+
+// Allocations of distinct rows, count to each bank, one multi-fault in three
+// when the class is not drawn
+std::vector<Allocation> draw_allocations(Bench& bench, const std::vector<int>& counts,
+                                         std::set<uint32_t>& used) {
+  std::vector<Allocation> allocations;
+  for (int bank = 0; bank < kBanks; ++bank) {
+    for (int index = 0; index < counts[size_t(bank)]; ++index) {
+      uint32_t word = word_index(bank, int(bench.random_below(kHomeRows)));
+      if (!used.insert(word).second) {
+        --index;
+        continue;
+      }
+      allocations.push_back({word, index % 3 == 0});
+    }
+  }
+  return allocations;
+}
+
+// Polls STATUS from the sweep start, running the step between polls, and
+// returns the cycles to the access phase of the first read of INIT_DONE 1.
+// A read of 0 at or past the bound fails. The step may raise the bound.
+int64_t sweep_length(Bench& bench, int64_t start, const int64_t& bound,
+                     const std::function<void()>& step) {
+  while (true) {
+    uint32_t status  = bench.apb_read(reg::kStatus);
+    int64_t  elapsed = bench.cycle - 1 - start;
+    if (status & 1) return elapsed;
+    expect(elapsed < bound, "STATUS.INIT_DONE reads 0 " + std::to_string(elapsed) +
+                                " cycles after the sweep start, bound " + std::to_string(bound));
+    expect(elapsed < 100000, "sweep not finished");
+    if (step) step();
+  }
+}
+
+// After the sweep: memory zero, every allocation in a valid entry of its
+// class whose spare holds the zero code word, pointers and counts as
+// allocated with no retired spare.
+void check_sweep_allocations(Bench& bench, const std::vector<Allocation>& allocations,
+                             const std::string& where) {
+  bench.set_march(false);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= allocations.size(); }, 40000,
+           where + ": " + std::to_string(allocations.size()) + " completed repairs");
+  bench.ticks(200);
+  expect_register(bench, reg::kRepairCount, uint32_t(allocations.size()), where + ": REPAIR_COUNT");
+
+  read_whole_memory(bench);
+  bench.check_counts(where.c_str());
+
+  auto table = read_remap_table(bench);
+  for (const auto& allocation : allocations) {
+    int   bank  = RefModel::bank_of(allocation.word);
+    int   row   = RefModel::row_of(allocation.word);
+    auto* entry = find_entry(table, allocation.word);
+    std::string name = where + ": bank " + std::to_string(bank) + " row " + std::to_string(row);
+    expect(entry != nullptr, name + " has no valid entry");
+    expect(entry->multi == allocation.multi, name + " has the wrong class");
+    expect(entry->cancellable == !allocation.multi, name + " has the wrong cancellable flag");
+    expect(bench.cells.peek(bank, kHomeRows + entry->index) == hsiao::encode(0),
+           name + ": spare of entry " + std::to_string(entry->index) + " not zero");
+  }
+
+  for (int bank = 0; bank < kBanks; ++bank) {
+    int multis  = 0;
+    int singles = 0;
+    for (const auto& allocation : allocations) {
+      if (RefModel::bank_of(allocation.word) == bank) ++(allocation.multi ? multis : singles);
+    }
+    std::string name = where + ": bank " + std::to_string(bank);
+    std::set<uint32_t> rows;
+    int valid = 0;
+    for (const auto& entry : table) {
+      if (entry.bank != bank) continue;
+      expect(entry.state != HF_BISR_REMAP_STATE_RETIRED, name + " entry " + std::to_string(entry.index) + " retired");
+      expect(entry.rc2f == multis && entry.rc1f == 63 - singles,
+             name + " pointers RC2F " + std::to_string(entry.rc2f) + " RC1F " + std::to_string(entry.rc1f) +
+                 ", expected " + std::to_string(multis) + " and " + std::to_string(63 - singles));
+      if (entry.state != HF_BISR_REMAP_STATE_VALID) continue;
+      ++valid;
+      expect(rows.insert(entry.row).second, name + " row " + std::to_string(entry.row) + " in two entries");
+      expect(entry.multi ? entry.index < entry.rc2f : entry.index > entry.rc1f,
+             name + " entry " + std::to_string(entry.index) + " on the wrong side of its pointer");
+    }
+    expect(valid == multis + singles, name + " holds " + std::to_string(valid) + " valid entries, expected " +
+                                          std::to_string(multis + singles));
+    bench.apb_write(reg::kRemapIndex, uint32_t(bank));
+    expect_register(bench, reg::kRemapChanges, uint32_t(multis + singles), name + " REMAP_CHANGES");
+  }
+}
+
+// The held sweep with repairs running in it. Every allocation counts as a
+// repair that can run during the sweep, even one that may have ended before
+// the start, so the bound is an upper one.
+void test_sweep_with_allocations(Bench& bench) {
+  std::set<uint32_t> used;
+  bench.top->boot_march_en_i = 0;
+
+  // allocations before GO
+  bench.assert_reset();
+  bench.ticks(5);
+  bench.release_reset(true);
+  auto before_go = draw_allocations(bench, {2, 2, 0, 20, 0, 2, 2, 0}, used);
+  for (const auto& allocation : before_go) {
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, 20000, "REMAP_ALLOC idle while held");
+    place_allocation(bench, allocation);
+  }
+  bench.apb_write(reg::kInitCtrl, 1);
+  int64_t start  = bench.cycle;
+  uint32_t completed = bench.apb_read(reg::kRepairCount);
+  expect(completed < before_go.size(), "every repair ended before the sweep started");
+  int64_t bound  = kSweepCycles + kSweepRepairCycles * int64_t(before_go.size());
+  int64_t length = sweep_length(bench, start, bound, nullptr);
+  std::printf("allocations before GO: sweep %lld cycles, %zu repairs (%u completed at the start), bound %lld\n",
+              static_cast<long long>(length), before_go.size(), completed, static_cast<long long>(bound));
+  metric("sweep_cycles_allocations_before_go", double(length));
+  metric("sweep_repairs_allocations_before_go", double(before_go.size()));
+  check_sweep_allocations(bench, before_go, "allocations before GO");
+
+  // allocations during the sweep
+  used.clear();
+  std::vector<int> counts(kBanks, 0);
+  for (int index = 0; index < 40; ++index) ++counts[bench.random_below(kBanks)];
+  auto during = draw_allocations(bench, counts, used);
+  std::shuffle(during.begin(), during.end(), bench.rng);
+  for (auto& allocation : during) allocation.multi = bench.random_below(2) != 0;
+  bench.assert_reset();
+  bench.ticks(5);
+  bench.release_reset(true);
+  bench.apb_write(reg::kInitCtrl, 1);
+  start = bench.cycle;
+  bound = kSweepCycles;
+  size_t placed = 0;
+  length = sweep_length(bench, start, bound, [&]() {
+    if (placed == during.size() || alloc_busy(bench)) return;
+    place_allocation(bench, during[placed++]);
+    bound += kSweepRepairCycles;
+  });
+  size_t in_sweep = placed;
+  std::printf("allocations during the sweep: sweep %lld cycles, %zu repairs, bound %lld\n",
+              static_cast<long long>(length), in_sweep, static_cast<long long>(bound));
+  metric("sweep_cycles_allocations_during", double(length));
+  metric("sweep_repairs_allocations_during", double(in_sweep));
+  for (; placed < during.size(); ++placed) {
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, 20000, "REMAP_ALLOC idle");
+    place_allocation(bench, during[placed]);
+  }
+  check_sweep_allocations(bench, during, "allocations during the sweep");
+}
+
+// ============================================================================
 // Repair loop: elements and diagnosis
 // ============================================================================
 
@@ -3282,6 +3453,7 @@ const std::vector<TestCase>& test_list() {
       {"soft_ue_no_rehome",          100000, test_soft_ue_no_rehome},
       {"spare_turns_faulty",         100000, test_spare_turns_faulty},
       {"restore_before_init",        100000, test_restore_before_init},
+      {"sweep_with_allocations",     400000, test_sweep_with_allocations},
       {"ue_in_ce_flood",             100000, test_ue_in_ce_flood},
       {"model_single_meets_second",  100000, test_model_single_meets_second},
       {"model_spare_failed_after_test", 100000, test_model_spare_failed_after_test},

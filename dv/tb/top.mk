@@ -21,7 +21,8 @@ TOP_TESTS      := reset_init:1 reset_init:2 reset_mid_init:1 init_hold:1 reset_m
                   repair_write_during_window:1 cam_full_unrepaired:1 march_host_write_locked:1 \
                   lock_hold_back_to_back:1 cancel_home_row_faulty:1 \
                   cancel_spare_uncorrectable:1 cancel_races_burst:1 soft_ue_no_rehome:1 \
-                  spare_turns_faulty:1 restore_before_init:1 ue_in_ce_flood:1 \
+                  spare_turns_faulty:1 restore_before_init:1 sweep_with_allocations:1 \
+                  sweep_with_allocations:2 ue_in_ce_flood:1 \
                   model_single_meets_second:1 model_spare_failed_after_test:1 \
                   repair_random:1 repair_random:2 \
                   cancel_not_cancellable:1 reset_mid_repair:1 table_save_overlap:1 \
