@@ -383,6 +383,16 @@ protocol model case of the design review document.
 | ``restore_before_init``           | table restored under ``init_hold_i``,  | S-5         |
 |                                   | then ``GO``                            |             |
 +-----------------------------------+----------------------------------------+-------------+
+| ``sweep_with_allocations``        | 28 allocations placed under            | 3.4, 8.1,   |
+|                                   | ``init_hold_i`` (20 in one bank) and   | 8.5, 9.2    |
+|                                   | ``GO`` at once, then after a second    |             |
+|                                   | reset 40 placed while the sweep runs.  |             |
+|                                   | ``INIT_DONE`` within 4,200 cycles plus |             |
+|                                   | 24 for each allocation, memory zero,   |             |
+|                                   | each allocation in a valid entry of    |             |
+|                                   | its class, pointers, ``REMAP_CHANGES`` |             |
+|                                   | and ``REPAIR_COUNT``                   |             |
++-----------------------------------+----------------------------------------+-------------+
 | ``ue_in_ce_flood``                | uncorrectable read in a flood of       | DR-7        |
 |                                   | corrected reads                        |             |
 +-----------------------------------+----------------------------------------+-------------+
