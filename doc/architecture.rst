@@ -164,8 +164,11 @@ The terms combine as follows.
   victim, which leaves the home-row test, copy-back and freed-spare test of
   the failed one behind it (11 + 9 + 11 = 31).
 
-No test of ``make test`` runs repairs during the sweep, so these figures are
-derived, not measured.
+``sweep_with_allocations`` runs 28 repairs that were requested before
+``GO`` and 40 requested during the sweep, none of them a cancellation or a
+failing test, and measures sweeps of 4,261 and 4,307 cycles against the
+bounds of 4,872 and 5,160 that count every request. The cancellation and
+failing-test terms are derived and not measured.
 
 -------------
 3 AXI port

@@ -216,9 +216,10 @@ tools/README.rst.
   restored CAM measured about 950 cycles for that repair and 5,052 cycles
   for the sweep (interface specification, section 3.4). No test of
   `make test` builds this case.
-- No test of `make test` runs repairs during the initialization sweep, so
-  the figures that section 3.4 of the interface specification gives for
-  them are derived (architecture, section 2), not measured.
+- The delays that a cancellation and a failing spare test add to the
+  initialization sweep (interface specification, section 3.4) are derived
+  (architecture, section 2) and not measured. `sweep_with_allocations`
+  measures only repairs that find a free entry.
 - The intake readies of hf_diag and the report readies of hf_tmarch depend
   on their valids in the same cycle, so both units miss the port budget of
   a unit layout on those input-to-output paths (see the layout figures
