@@ -1833,7 +1833,8 @@ testbench run them with assertions on.
 Each proof is a harness in ``dv/formal`` and one ``.sby`` file with its
 proof tasks and a cover task. The table below gives the jobs of the target,
 with the run times measured on one core each, those of ``bank_arb`` with
-the machine loaded about three times over.
+the machine loaded about three times over and that of ``remap_ctl:cover``
+in a CI run.
 
 +------------------------+--------------------------+-----------------------+---------+
 | Job                    | Engine                   | Result                | Time    |
@@ -1847,7 +1848,7 @@ the machine loaded about three times over.
 | ``remap_ctl:prove``    | smtbmc, Bitwuzla         | complete, k-induction | 56 s    |
 |                        |                          | at depth 4            |         |
 +------------------------+--------------------------+-----------------------+---------+
-| ``remap_ctl:cover``    | smtbmc, Yices            | every cover reached   | 215 s   |
+| ``remap_ctl:cover``    | smtbmc, Yices            | every cover reached   | 614 s   |
 |                        |                          | within 40 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
 | ``bank_race:safety``   | smtbmc, Yices            | complete, k-induction | 4 s     |

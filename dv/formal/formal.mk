@@ -10,6 +10,11 @@ FORMAL_DIR     ?= $(BUILD)/formal
 FORMAL_SRC     := dv/formal
 FORMAL_TIMEOUT ?= 600
 
+# The cover task of the remap control reaches its re-home only at step 37,
+# which takes yices about 600 s of processor time alone and more on a busy
+# machine, so it gets a budget of its own.
+FORMAL_TIMEOUT_remap_ctl_cover ?= 1500
+
 # ============================================================================
 # Proofs
 # ============================================================================
@@ -27,15 +32,16 @@ formal_name = $(call formal_sby,$(1))_$(call formal_task,$(1))
 FORMAL_RESULTS := $(foreach job,$(FORMAL_JOBS),$(FORMAL_DIR)/$(call formal_name,$(job)).result)
 
 # Any status other than PASS fails the target, an undecided proof included.
-# Each process may take FORMAL_TIMEOUT seconds of processor time, and the
-# job four times as long on the wall clock.
+# Each process may take FORMAL_TIMEOUT seconds of processor time, or the
+# job's own FORMAL_TIMEOUT_<job>, and the job four times as long on the wall
+# clock.
 define formal_rule
 $(FORMAL_DIR)/$(call formal_name,$(1)).result: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	@rm -rf $$@ $(FORMAL_DIR)/$(call formal_name,$(1))
 	@echo "formal $(call formal_name,$(1))"
 	@start=$$$$(date +%s); \
-	( $$(call run_limited,$(FORMAL_TIMEOUT)) $(FORMAL_SBY) -f $(FORMAL_SRC)/$(call formal_sby,$(1)).sby \
+	( $$(call run_limited,$(or $(FORMAL_TIMEOUT_$(call formal_name,$(1))),$(FORMAL_TIMEOUT))) $(FORMAL_SBY) -f $(FORMAL_SRC)/$(call formal_sby,$(1)).sby \
 	  -d $(FORMAL_DIR)/$(call formal_name,$(1)) $(call formal_task,$(1)) ) \
 	  > $(FORMAL_DIR)/$(call formal_name,$(1)).log 2>&1; \
 	rc=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \

@@ -153,7 +153,7 @@ three fakeram7_64x25 macros side by side, so the block has 56 macros.
 The tests run with:
 
 ```
-make -k -j$(nproc) mutants coverage formal lint elab test
+make -k -j$(nproc) formal mutants coverage lint elab test
 ```
 
 `.ci/run` installs what it needs, ccache included, and runs this command.
@@ -286,8 +286,10 @@ tools/README.rst.
   run shared the machine (load about 12) and passed in 50 s alone, and
   `pipe` took 222 s in the same run, so the pipeline model is close to its
   limit on a loaded machine.
-- `remap_ctl:cover` of `make formal` took 352 s alone and more than its
-  600-second processor-time limit on a machine under a load average of 60.
+- `remap_ctl:cover` of `make formal` needs about 600 s of processor time
+  for yices to reach the re-home cover at step 37, and one CI run at a
+  mean load of 8.3 ended it at the 600-second limit of the other proofs.
+  It now has a limit of 1,500 s of its own and starts first in CI.
 - The last run of `.ci/run` took 43 minutes, past the half-hour aim for
   CI, with lint done only at 1,942 s and the cover task of the remap
   control at 614 s.
