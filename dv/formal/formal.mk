@@ -118,7 +118,10 @@ $(foreach fault,$(PLANTED_FAULTS),$(eval $(call planted_rule,$(fault))))
 
 formal-planted: $(addprefix formal-planted-,$(PLANTED_FAULTS))
 
-formal: formal-tools
+# The tool check runs inside the recipe, so that the proofs start at once
+# when formal is the first goal of a make -j with other goals.
+formal:
+	@$(MAKE) --no-print-directory formal-tools
 	@$(MAKE) --no-print-directory -k $(FORMAL_RESULTS); status=$$?; \
 	cat $(FORMAL_RESULTS) 2>/dev/null; \
 	passed=$$(cat $(FORMAL_RESULTS) 2>/dev/null | wc -l); \
