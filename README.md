@@ -161,11 +161,13 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run. Its last run took 2,554 s (43 minutes) on 8 cores
-at a mean one-minute load of 8.3, with 256 tests passed, one known failure
-and none failed. Elab was done at 165 s, lint at 1,942 s, the tests at
-1,966 s, the mutants at 2,218 s, coverage at 2,293 s and the proofs at
-2,554 s, of which the cover task of the remap control took 614 s.
+machine during the run. Its last run took 2,394 s (40 minutes) on 8 cores
+at a mean one-minute load of 8.7, with 258 tests passed, one known failure
+and none failed. Elab was done at 164 s, the proofs at 2,044 s (the cover
+task of the remap control took 620 s), lint at 2,069 s, the tests at
+2,073 s, the mutants at 2,316 s and coverage at 2,394 s. That run started
+the proofs only after about 1,400 s, and the proof tool check has since
+moved into the formal recipe so that they start at once.
 
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
@@ -290,9 +292,8 @@ tools/README.rst.
   for yices to reach the re-home cover at step 37, and one CI run at a
   mean load of 8.3 ended it at the 600-second limit of the other proofs.
   It now has a limit of 1,500 s of its own and starts first in CI.
-- The last run of `.ci/run` took 43 minutes, past the half-hour aim for
-  CI, with lint done only at 1,942 s and the cover task of the remap
-  control at 614 s.
+- The last run of `.ci/run` took 40 minutes, past the half-hour aim for
+  CI, with lint done only at 2,069 s.
 - Some harness compiles of the top-level mutant builds miss the compiler
   cache although the unchanged tree's objects are in it, and the cause is
   not found, so a mutant may compile the testbench C++ again.
