@@ -216,6 +216,17 @@ inline uint32_t word_index(int bank, int row) {
   return uint32_t(row) * kBanks + uint32_t(bank);
 }
 
+// REMAP_ALLOC request of a word, and its BUSY bit
+inline uint32_t remap_alloc_value(uint32_t word, bool multi) {
+  return (uint32_t(RefModel::row_of(word)) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
+         (uint32_t(RefModel::bank_of(word)) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
+         (multi ? HF_BISR_REMAP_ALLOC_MULTI_MASK : 0u);
+}
+
+inline bool alloc_busy(Bench& bench) {
+  return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) != 0;
+}
+
 // one remap entry and the bank's pointers, through REMAP_INDEX
 struct CamEntry {
   int      index = 0;

@@ -108,12 +108,6 @@ struct RemapEntry {
   int      rc1f  = 0;
 };
 
-uint32_t remap_alloc_value(uint32_t word, bool multi) {
-  return (uint32_t(RefModel::row_of(word)) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
-         (uint32_t(RefModel::bank_of(word)) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
-         (multi ? HF_BISR_REMAP_ALLOC_MULTI_MASK : 0u);
-}
-
 RemapEntry read_remap_entry(Bench& bench, int bank, int index) {
   bench.apb_write(reg::kRemapIndex,
                   uint32_t(bank) | (uint32_t(index) << HF_BISR_REMAP_INDEX_ENTRY_SHIFT));
@@ -2276,10 +2270,6 @@ struct Allocation {
 
 constexpr int64_t kSweepCycles       = 4200;
 constexpr int64_t kSweepRepairCycles = 24;
-
-bool alloc_busy(Bench& bench) {
-  return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) != 0;
-}
 
 void place_allocation(Bench& bench, const Allocation& allocation) {
   bench.apb_write(reg::kRemapAlloc, remap_alloc_value(allocation.word, allocation.multi));

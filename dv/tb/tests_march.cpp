@@ -1246,9 +1246,7 @@ void test_restore_during_boot_march(Bench& bench) {
   constexpr int64_t  kIntakeBound = 42;
   constexpr int64_t  kSweepBound  = 4200;
   const uint32_t     word         = word_index(kBank, kRow);
-  const uint32_t     request      = (uint32_t(kRow) << HF_BISR_REMAP_ALLOC_ROW_SHIFT) |
-                                    (uint32_t(kBank) << HF_BISR_REMAP_ALLOC_BANK_SHIFT) |
-                                    HF_BISR_REMAP_ALLOC_MULTI_MASK;
+  const uint32_t     request      = remap_alloc_value(word, true);
 
   // reset with both straps high
   ArrayLog log(bench);
@@ -1267,8 +1265,7 @@ void test_restore_during_boot_march(Bench& bench) {
   std::printf("REMAP_ALLOC reads %s in cycle %lld\n", hex32(first).c_str(),
               static_cast<long long>(bench.cycle - bench.release_cycle));
   if (first & HF_BISR_REMAP_ALLOC_BUSY_MASK) {
-    wait_for(bench, [&]() { return (bench.apb_read(reg::kRemapAlloc) & HF_BISR_REMAP_ALLOC_BUSY_MASK) == 0; },
-             kIntakeBound + 4, "BUSY reading 0 after the request");
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, kIntakeBound + 4, "BUSY reading 0 after the request");
   }
   metric("restore_boot_busy_cycles", double(bench.cycle - requested));
 
