@@ -174,7 +174,7 @@ module hf_remap
       .kind_i           (seq_kind),
       .repair_i         (seq_repair),
       .long_i           (seq_long),
-      .copy_uncorr_i    (!init_done_i),
+      .blank_i          (!init_done_i),
       .row_i            (seq_row),
       .target_i         (seq_target),
       .cut_i            (seq_cut),

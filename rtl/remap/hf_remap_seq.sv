@@ -19,7 +19,7 @@ module hf_remap_seq
     input  seq_kind_e kind_i,
     input  logic      repair_i,
     input  logic      long_i,
-    input  logic      copy_uncorr_i,
+    input  logic      blank_i,
     input  row_t      row_i,
     input  phys_row_t target_i,
     input  logic      cut_i,
@@ -126,7 +126,7 @@ module hf_remap_seq
   seq_state_e state_d, state_q;
   seq_kind_e kind_q;
   logic long_q;
-  logic copy_uncorr_q;
+  logic blank_q;
   phys_row_t target_q;
   step_t step_d, step_q;
   seq_id_t id_q;
@@ -195,10 +195,12 @@ module hf_remap_seq
   logic  read_answer;
 
   logic  read_bad_now;
+  logic  copy_bad;
 
   assign read_uncorr = (mnt_rsp_i.status == EccUncorr);
   assign read_answer = rsp_current && (rsp_tag.kind == TagRead);
   assign read_bad_now = read_answer && read_uncorr;
+  assign copy_bad = !blank_q && (read_bad_now || read_bad_q);
   assign test_verdict = rsp_current && (rsp_tag.kind == TagTest) &&
                         (rsp_tag.step == step_t'(TestLen - 1));
   assign home_verdict = rsp_current && (rsp_tag.kind == TagHome) && (rsp_tag.step == step_t'(4));
@@ -276,7 +278,7 @@ module hf_remap_seq
       end
       // An uncorrectable spare read stops the check at once
       StepHome: begin
-        if (grant && (read_bad_now || read_bad_q)) begin
+        if (grant && copy_bad) begin
           state_d     = StepClose;
           req_valid_d = 1'b0;
         end else if (grant && (step_q == step_t'(4))) begin
@@ -289,13 +291,13 @@ module hf_remap_seq
       end
       // An uncorrectable word is never copied, neither into a spare nor
       // back home, because a faulty cell in the target could turn it into
-      // a silent miscorrection. Before the initialization sweep the array
-      // holds no data, so a migration then copies what it read and the
-      // sweep overwrites it. A home row with two or more failing bits keeps
-      // the word in its spare.
+      // a silent miscorrection. Before the initialization sweep has ended a
+      // word holds zero or nothing, so the zero codeword is written whatever
+      // the read found. A home row with two or more failing bits keeps the
+      // word in its spare.
       StepWait: begin
         if ((kind_q == SeqMove) && read_answer) begin
-          if (read_uncorr && !copy_uncorr_q) begin
+          if (read_uncorr && !blank_q) begin
             state_d = StepClose;
           end else begin
             state_d     = StepWrite;
@@ -306,10 +308,10 @@ module hf_remap_seq
             req_d.row   = target_q;
             req_d.last  = 1'b1;
           end
-        end else if ((kind_q == SeqCopy) && (read_bad_now || read_bad_q)) begin
+        end else if ((kind_q == SeqCopy) && copy_bad) begin
           state_d = StepClose;
         end else if ((kind_q == SeqCopy) && home_verdict) begin
-          if (read_bad_q || mask_multi) begin
+          if (mask_multi) begin
             state_d = StepClose;
           end else begin
             state_d     = StepWrite;
@@ -376,20 +378,20 @@ module hf_remap_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= StepIdle;
-      req_valid_q   <= 1'b0;
-      req_q         <= '0;
-      kind_q        <= SeqTest;
-      long_q        <= 1'b0;
-      copy_uncorr_q <= 1'b0;
-      target_q      <= '0;
-      step_q        <= '0;
-      id_q          <= '0;
-      tag_q         <= '0;
-      data_q        <= '0;
-      read_row_q    <= '0;
-      read_bad_q    <= 1'b0;
-      mask_q        <= '0;
+      state_q     <= StepIdle;
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+      kind_q      <= SeqTest;
+      long_q      <= 1'b0;
+      blank_q     <= 1'b0;
+      target_q    <= '0;
+      step_q      <= '0;
+      id_q        <= '0;
+      tag_q       <= '0;
+      data_q      <= '0;
+      read_row_q  <= '0;
+      read_bad_q  <= 1'b0;
+      mask_q      <= '0;
     end else begin
       state_q     <= state_d;
       req_valid_q <= req_valid_d;
@@ -398,20 +400,25 @@ module hf_remap_seq
       tag_q       <= {tag_q[RspLatency-2:0], grant_tag};
       mask_q      <= mask_next;
 
+      // The lock holds host writes off the word from its first grant, and
+      // no host write is taken before the sweep has ended
+      if (grant && (state_q == StepRead)) begin
+        blank_q <= blank_i;
+      end
+
       if (read_answer) begin
-        data_q     <= mnt_rsp_i.fixed;
+        data_q     <= blank_q ? '0 : mnt_rsp_i.fixed;
         read_row_q <= mnt_rsp_i.row;
         read_bad_q <= read_uncorr;
       end
 
       if (taken_o) begin
-        copy_uncorr_q <= copy_uncorr_i;
-        kind_q        <= kind_i;
-        long_q        <= long_i;
-        target_q      <= target_i;
-        id_q          <= id_q + 1'b1;
-        mask_q        <= '0;
-        read_bad_q    <= 1'b0;
+        kind_q     <= kind_i;
+        long_q     <= long_i;
+        target_q   <= target_i;
+        id_q       <= id_q + 1'b1;
+        mask_q     <= '0;
+        read_bad_q <= 1'b0;
       end
     end
   end
