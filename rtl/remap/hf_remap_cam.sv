@@ -77,8 +77,33 @@ module hf_remap_cam
 );
 
   localparam int unsigned EntryW = $clog2(NumEntries);
+  localparam int unsigned TreeLeaves = 1 << EntryW;
 
   typedef logic [EntryW-1:0] entry_index_t;
+
+  // Lowest two set bits of a part of a vector. An index reads zero when its
+  // bit is not found.
+  typedef struct packed {
+    logic   first_found;
+    spare_t first;
+    logic   second_found;
+    spare_t second;
+  } lowest_two_t;
+
+  function automatic lowest_two_t leaf_of(logic set, spare_t index);
+    return '{first_found: set, first: set ? index : '0, second_found: 1'b0, second: '0};
+  endfunction
+
+  // The low half holds the lower indices
+  function automatic lowest_two_t merge_lowest(lowest_two_t low, lowest_two_t high);
+    lowest_two_t both;
+    both.first_found = low.first_found || high.first_found;
+    both.first = low.first_found ? low.first : high.first;
+    both.second_found = low.second_found ||
+                        (low.first_found ? high.first_found : high.second_found);
+    both.second = low.second_found ? low.second : (low.first_found ? high.first : high.second);
+    return both;
+  endfunction
 
   // ==========================================================================
   // State
@@ -361,8 +386,6 @@ module hf_remap_cam
   logic search_hit_d, search_hit_q;
   spare_t search_index_d, search_index_q;
   logic [NumEntries-1:0] search_match;
-  logic [NumEntries-1:0] victim_cand;
-  logic [NumEntries-1:0] victim2_cand;
   logic [NumEntries-1:0] due_cand;
   logic victim_found_d, victim_found_q;
   spare_t victim_index_d, victim_index_q;
@@ -387,33 +410,38 @@ module hf_remap_cam
   // Victims are named once at most one entry is free, so that they are
   // prepared before the CAM fills and not for every single-fault repair
   // long before. The second victim is the lowest candidate once the lowest
-  // is cleared.
+  // is cleared. Both selections, and the count of free entries, come from
+  // trees of pairs, because a borrow chain through the 64 entries does not
+  // fit in the cycle.
+  lowest_two_t [2*TreeLeaves-1:1] cancel_node;
+  lowest_two_t [2*TreeLeaves-1:1] free_node;
   logic few_free;
 
-  assign few_free     = ((free_vec & (free_vec - 1'b1)) == '0);
-  assign victim_cand  = few_free ? cancel_vec : '0;
-  assign victim2_cand = victim_cand & (victim_cand - 1'b1);
-  assign due_cand     = free_vec & due_q;
+  always_comb begin
+    for (int i = 0; i < TreeLeaves; i++) begin
+      cancel_node[TreeLeaves+i] = leaf_of((i < NumEntries) && cancel_vec[i], spare_t'(i));
+      free_node[TreeLeaves+i]   = leaf_of((i < NumEntries) && free_vec[i], spare_t'(i));
+    end
+    for (int n = TreeLeaves - 1; n >= 1; n--) begin
+      cancel_node[n] = merge_lowest(cancel_node[2*n], cancel_node[2*n+1]);
+      free_node[n]   = merge_lowest(free_node[2*n], free_node[2*n+1]);
+    end
+  end
+
+  assign few_free        = !free_node[1].second_found;
+  assign victim_found_d  = few_free && cancel_node[1].first_found;
+  assign victim_index_d  = few_free ? cancel_node[1].first : '0;
+  assign victim2_found_d = few_free && cancel_node[1].second_found;
+  assign victim2_index_d = few_free ? cancel_node[1].second : '0;
+  assign due_cand        = free_vec & due_q;
 
   // Lowest index first
   always_comb begin
-    victim_found_d  = 1'b0;
-    victim_index_d  = '0;
-    victim2_found_d = 1'b0;
-    victim2_index_d = '0;
-    lowest_found    = 1'b0;
-    lowest_index    = '0;
-    due_found_d     = 1'b0;
-    due_index_d     = '0;
+    lowest_found = 1'b0;
+    lowest_index = '0;
+    due_found_d  = 1'b0;
+    due_index_d  = '0;
     for (int i = NumEntries - 1; i >= 0; i--) begin
-      if (victim_cand[i]) begin
-        victim_found_d = 1'b1;
-        victim_index_d = spare_t'(i);
-      end
-      if (victim2_cand[i]) begin
-        victim2_found_d = 1'b1;
-        victim2_index_d = spare_t'(i);
-      end
       if (single_vec[i]) begin
         lowest_found = 1'b1;
         lowest_index = spare_t'(i);
