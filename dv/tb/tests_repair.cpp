@@ -2457,6 +2457,239 @@ void test_chain_copy_uncorrectable(Bench& bench) {
 }
 
 // ============================================================================
+// Cancellation on a restored table during the sweep
+// ============================================================================
+
+// Terms of the sweep bound of section 3.4
+constexpr int64_t kSweepCycles           = 4200;
+constexpr int64_t kSweepCancelPerSingle  = 20;
+constexpr int64_t kSweepCancelCycles     = 32;
+constexpr int64_t kSweepFailedTestCycles = 31;
+
+// Cycle of the first access of a kind to a row from a log position on, with
+// the value when one is given, or -1
+int64_t first_access(const ArrayLog& log, int bank, int row, bool write, size_t from,
+                     const Code72* value = nullptr) {
+  for (size_t index = from; index < log.accesses.size(); ++index) {
+    const Access& access = log.accesses[index];
+    if (access.bank != bank || access.row != row || access.write != write) continue;
+    if (value == nullptr || access.value == *value) return access.cycle;
+  }
+  return -1;
+}
+
+// A full table of single-fault entries is restored in bank 6, with row 1000
+// in entry 0 and row 4000 in entry 1, and a multi-fault allocation of row 20
+// cancels during the sweep while the spare of entry 0 holds two stuck cells,
+// pinned before GO or after the sweep has written zeros into it. Before
+// INIT_DONE a word holds zero or nothing, so either way the victim is
+// cancelled with the zero codeword written home, its freed spare is
+// retired, and the second victim gives its spare to row 20. Rows 4000 and
+// 20 power up with clean code words, so that only the first victim's spare
+// reads uncorrectable.
+void restore_cancel_spare_bad(Bench& bench, bool swept) {
+  constexpr int kBank     = 6;
+  constexpr int kWitness  = 7;  // no mapping, so its home rows show the sweep
+  constexpr int kFirstRow = 1000;
+  constexpr int kNextRow  = 4000;
+  constexpr int kMultiRow = 20;
+  const std::string where = swept ? "swept spare" : "unswept spare";
+  const uint32_t    multi = word_index(kBank, kMultiRow);
+  const Code72      zero  = hsiao::encode(0);
+
+  // reset with the sweep held
+  bench.top->boot_march_en_i = 0;
+  bench.assert_reset();
+  bench.cells.poke(kBank, kNextRow, hsiao::encode(bench.random()));
+  bench.cells.poke(kBank, kMultiRow, hsiao::encode(bench.random()));
+  bench.ticks(5);
+  bench.release_reset(true);
+  ArrayLog log(bench);
+
+  // restore, the first victim's row last so that it lands in entry 0
+  std::vector<int> rows;
+  std::set<int>    used = {kFirstRow, kNextRow, kMultiRow};
+  while (rows.size() < 62) {
+    int row = int(bench.random_below(kHomeRows));
+    if (used.insert(row).second) rows.push_back(row);
+  }
+  rows.push_back(kNextRow);
+  rows.push_back(kFirstRow);
+  for (int row : rows) {
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, 20000, "REMAP_ALLOC idle while held");
+    bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word_index(kBank, row), false));
+    bench.model.touch(word_index(kBank, row));
+  }
+  bench.model.touch(multi);
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= 64; }, 40000, "64 restored entries");
+  bench.ticks(2000);
+  for (int index = 0; index < 64; ++index) {
+    CamEntry    entry = read_cam_entry(bench, kBank, index);
+    std::string name  = "restored entry " + std::to_string(index);
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(rows[size_t(63 - index)]) &&
+               !entry.multi && entry.cancellable,
+           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
+               (entry.multi ? " multi" : " single") + (entry.cancellable ? " cancellable" : "") +
+               ", expected a cancellable single-fault entry of row " + std::to_string(rows[size_t(63 - index)]));
+    expect(entry.rc2f == 0 && entry.rc1f == -1, name + " shows RC2F " + std::to_string(entry.rc2f) +
+                                                    " and RC1F " + std::to_string(entry.rc1f));
+  }
+  expect_register(bench, reg::kRepairCount, 64, "REPAIR_COUNT after the restore");
+  expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
+  pop_log(bench);
+  bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_ALL);
+
+  // unswept: the spare holds the restored home contents, pinned uncorrectable
+  std::pair<int, int> bits;
+  if (!swept) {
+    Code72 held = bench.cells.peek(kBank, kHomeRows);
+    Code72 pinned;
+    for (int tries = 0;; ++tries) {
+      expect(tries < 100, "no two cells make the spare of entry 0 uncorrectable");
+      bits   = two_bits(bench);
+      pinned = held;
+      pinned.flip_bit(bits.first);
+      pinned.flip_bit(bits.second);
+      if (hsiao::decode(pinned).klass == EccClass::Uncorrectable) break;
+    }
+    stick(bench, kBank, kHomeRows, bits.first, pinned.bit(bits.first));
+    stick(bench, kBank, kHomeRows, bits.second, pinned.bit(bits.second));
+  }
+
+  size_t go_mark = log.mark();
+  bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
+  int64_t start = bench.cycle;
+
+  // swept: zeros in the spare, then two cells stuck at one
+  int64_t spare_swept = -1;
+  if (swept) {
+    wait_for(bench, [&]() {
+      spare_swept = first_access(log, kBank, kHomeRows, true, go_mark, &zero);
+      return spare_swept >= 0;
+    }, kSweepCycles, "sweep write into the spare of entry 0");
+    bits = two_bits(bench);
+    stick(bench, kBank, kHomeRows, bits.first, true);
+    stick(bench, kBank, kHomeRows, bits.second, true);
+  }
+
+  // multi-fault allocation during the sweep
+  expect(!alloc_busy(bench), "REMAP_ALLOC busy after GO");
+  size_t  alloc_mark  = log.mark();
+  int64_t alloc_cycle = bench.cycle;
+  bench.apb_write(reg::kRemapAlloc, remap_alloc_value(multi, true));
+  expect(first_access(log, kWitness, kNextRow, true, go_mark, &zero) < 0,
+         where + ": the sweep reached row 4000 before the multi-fault allocation");
+  if (!swept) {
+    expect(first_access(log, kWitness, kFirstRow, true, go_mark, &zero) < 0,
+           where + ": the sweep reached row 1000 before the multi-fault allocation");
+  }
+
+  // sweep length
+  int64_t length = -1;
+  while (length < 0) {
+    uint32_t status  = bench.apb_read(reg::kStatus);
+    int64_t  elapsed = bench.cycle - 1 - start;
+    if (status & HF_BISR_STATUS_INIT_DONE_MASK) length = elapsed;
+    expect(elapsed < 100000, where + ": sweep not finished");
+  }
+  int64_t bound = kSweepCycles + kSweepCancelPerSingle * 64 + kSweepCancelCycles + kSweepFailedTestCycles;
+  metric(std::string("restore_cancel_") + (swept ? "swept" : "unswept") + "_sweep_cycles", double(length));
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= 65; }, 4000, where + ": repair of row 20");
+  bench.ticks(200);
+
+  // the first victim's copy-back against the sweep of its row
+  int64_t copy_back  = first_access(log, kBank, kHomeRows, false, alloc_mark);
+  int64_t row_swept  = first_access(log, kWitness, kFirstRow, true, go_mark, &zero);
+  int64_t next_copy  = first_access(log, kBank, kHomeRows + 1, false, alloc_mark);
+  int64_t next_swept = first_access(log, kWitness, kNextRow, true, go_mark, &zero);
+  std::printf("%s: cells %d and %d, GO at %lld, spare of entry 0 swept at %lld, allocation at %lld, "
+              "entry 0 spare read at %lld, row 1000 swept at %lld, entry 1 spare read at %lld, "
+              "row 4000 swept at %lld, INIT_DONE after %lld cycles (bound %lld)\n",
+              where.c_str(), bits.first, bits.second, static_cast<long long>(start),
+              static_cast<long long>(spare_swept), static_cast<long long>(alloc_cycle),
+              static_cast<long long>(copy_back), static_cast<long long>(row_swept),
+              static_cast<long long>(next_copy), static_cast<long long>(next_swept),
+              static_cast<long long>(length), static_cast<long long>(bound));
+  expect(copy_back >= 0, where + ": the spare of entry 0 was never read after the allocation");
+  if (!swept) {
+    expect(row_swept > copy_back, where + ": the sweep wrote row 1000 in cycle " + std::to_string(row_swept) +
+                                      ", before the copy-back read in cycle " + std::to_string(copy_back));
+  }
+  auto spare_reads = log.of_row(kBank, kHomeRows, alloc_mark, 0);
+  expect(hsiao::decode(spare_reads.front().value).klass == EccClass::Uncorrectable,
+         where + ": the copy-back read of entry 0 was not uncorrectable");
+
+  // remap table
+  for (int index = 0; index < 64; ++index) {
+    CamEntry    entry = read_cam_entry(bench, kBank, index);
+    std::string name  = where + ": entry " + std::to_string(index);
+    expect(entry.rc2f == 2 && entry.rc1f == 1, name + " shows RC2F " + std::to_string(entry.rc2f) + " and RC1F " +
+                                                   std::to_string(entry.rc1f) + ", expected 2 and 1");
+    if (index == 0) {
+      expect(entry.state == HF_BISR_REMAP_STATE_RETIRED,
+             name + " is state " + std::to_string(entry.state) + ", expected retired after its freed spare failed");
+      continue;
+    }
+    int  row          = index == 0 ? kFirstRow : index == 1 ? kMultiRow : rows[size_t(63 - index)];
+    bool multi_region = index < 2;
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(row) && entry.multi == multi_region &&
+               entry.cancellable == !multi_region,
+           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
+               (entry.multi ? " MULTI 1" : " MULTI 0") + (entry.cancellable ? " CANCELLABLE 1" : " CANCELLABLE 0") +
+               ", expected valid row " + std::to_string(row) + (multi_region ? " MULTI 1 CANCELLABLE 0" :
+                                                                               " MULTI 0 CANCELLABLE 1"));
+  }
+
+  // counters, interrupt and log
+  expect_register(bench, reg::kRepairCount, 65, where + ": REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, where + ": UNREPAIRED_COUNT");
+  expect_register(bench, reg::kDeferredCount, 0, where + ": DEFERRED_COUNT");
+  expect_register(bench, reg::kIrqStatus, HF_BISR_IRQ_REPAIRED | HF_BISR_IRQ_LOG_PENDING, where + ": IRQ_STATUS");
+  auto records = pop_log(bench);
+  expect(records.size() == 1 && records[0].kind == HF_BISR_LOG_REPAIRED && records[0].bank == kBank &&
+             records[0].row == kMultiRow && records[0].entry == 1,
+         where + ": error log, expected one REPAIRED record of bank 6 row 20 entry 1:" + listing(records));
+
+  // array: the cancelled victim's home row ends with zeros
+  auto          first_home_writes = log.of_row(kBank, kFirstRow, alloc_mark, 1);
+  const Access* last              = first_home_writes.empty() ? nullptr : &first_home_writes.back();
+  expect(last != nullptr && last->value == zero && last->cycle > copy_back,
+         where + ": home row 1000 not written with zeros after its copy-back");
+  expect(bench.cells.peek(kBank, kFirstRow) == zero, where + ": home row 1000 does not hold zeros");
+  expect(bench.cells.peek(kBank, kNextRow) == zero, where + ": home row 4000 does not hold zeros");
+  expect(bench.cells.peek(kBank, kHomeRows + 1) == zero, where + ": spare of entry 1 does not hold zeros");
+
+  // every word zero with OKAY
+  std::vector<TxnPtr> reads;
+  for (uint32_t word = 0; word < kWords; word += 256) {
+    reads.push_back(bench.make_read(bench.address_of(word), 255, 3, BurstIncr, uint32_t(bench.random_below(16))));
+    bench.submit(reads.back());
+    while (bench.axi.reads_pending() > 4) bench.tick();
+  }
+  bench.drain();
+  for (size_t burst = 0; burst < reads.size(); ++burst) {
+    for (uint32_t beat = 0; beat < 256; ++beat) {
+      uint32_t word = uint32_t(burst) * 256 + beat;
+      uint32_t resp = reads[burst]->beat_resp[beat];
+      uint64_t data = reads[burst]->beat_data[beat];
+      expect(resp == RespOkay && data == 0, where + ": bank " + std::to_string(RefModel::bank_of(word)) + " row " +
+                                                std::to_string(RefModel::row_of(word)) + " read " + hex64(data) +
+                                                " resp " + std::to_string(resp) + ", expected zero with OKAY");
+    }
+  }
+  expect_register(bench, reg::kHostUeCount, 0, where + ": HOST_UE_COUNT");
+  expect_register(bench, reg::kHostCeCount, 0, where + ": HOST_CE_COUNT");
+
+  expect(length <= bound, where + ": STATUS.INIT_DONE read 1 " + std::to_string(length) +
+                              " cycles after the sweep start, bound " + std::to_string(bound));
+}
+
+void test_restore_cancel_swept_spare_bad(Bench& bench) { restore_cancel_spare_bad(bench, true); }
+
+void test_restore_cancel_unswept_spare_bad(Bench& bench) { restore_cancel_spare_bad(bench, false); }
+
+
+// ============================================================================
 // Order of service within a bank
 // ============================================================================
 
@@ -3686,6 +3919,8 @@ const NamedCase kCases[] = {
     {"chain_victim_unprepared", 100000, test_chain_victim_unprepared},
     {"repair_held_resumes",     100000, test_repair_held_resumes},
     {"pair_behind_recur",       100000, test_pair_behind_recur},
+    {"restore_cancel_swept_spare_bad",   300000, test_restore_cancel_swept_spare_bad},
+    {"restore_cancel_unswept_spare_bad", 300000, test_restore_cancel_unswept_spare_bad},
 };
 
 }  // namespace
