@@ -9,7 +9,9 @@ TOP_TESTS      += march_cov_stuck:1 march_cov_stuck:2 march_cov_transition:1 \
                   march_cov_coupling:3 boot_march_repair_order:1 boot_march_stuck_column:1 \
                   boot_march_cam_overflow:1 march_transition_restore:1 \
                   march_correctable_restore:1 march_coupling_idempotent:1 march_host_hold:1 \
-                  march_throughput:1 boot_march_cam_records:1 restore_during_boot_march:1
+                  march_throughput:1 boot_march_cam_records:1 restore_during_boot_march:1 \
+                  restore_cancel_before_go:1 restore_cancel_before_go:2 \
+                  restore_cancel_during_sweep:1 restore_cancel_during_sweep:2
 
 TOP_KNOWN_FAIL +=
 

@@ -1403,6 +1403,206 @@ void test_restore_during_boot_march(Bench& bench) {
 }
 
 // ============================================================================
+// Cancellation on a restored table
+// ============================================================================
+
+// A full bank of restored single-fault entries, then one multi-fault
+// allocation written just before GO or early in the sweep. The restores
+// fill entry 63 down to entry 0 with rising rows, so the victim (entry 0)
+// holds a high row whose spare the sweep has not yet written when the
+// cancellation runs. That spare still holds the power-up contents of its
+// home row, and the victim's row is picked where they read uncorrectable.
+constexpr int     kRestoreBank       = 1;
+constexpr int     kRestoreEntries    = 64;
+constexpr int     kRestoreFirstRow   = 100;
+constexpr int     kRestoreRowStep    = 60;
+constexpr int     kRestoreMultiRow   = 655;
+constexpr int64_t kAllocAfterGo      = 32;
+constexpr int64_t kSweepCycles       = 4200;
+constexpr int64_t kCancelEntryCycles = 16;
+constexpr int64_t kCancelExtraCycles = 36;
+
+// Rows of entries 0 to 63. Entry 0 takes the first row at or above its
+// place in the spacing whose power-up contents read uncorrectable.
+std::vector<int> restore_rows(Bench& bench) {
+  std::vector<int> rows;
+  for (int entry = 0; entry < kRestoreEntries; ++entry) {
+    rows.push_back(kRestoreFirstRow + kRestoreRowStep * (kRestoreEntries - 1 - entry));
+  }
+  int row = rows[0];
+  while (row < kHomeRows &&
+         hsiao::decode(bench.cells.peek(kRestoreBank, row)).klass != EccClass::Uncorrectable) {
+    ++row;
+  }
+  expect(row < kHomeRows, "no row of bank 1 from " + std::to_string(rows[0]) + " reads uncorrectable at power-up");
+  rows[0] = row;
+  return rows;
+}
+
+// Highest home row of the bank written in the log range. Mapped rows are
+// left out, because the sweep writes their spares and not their home rows.
+int sweep_progress(const ArrayLog& log, size_t from, size_t to, const std::set<int>& mapped) {
+  int highest = -1;
+  for (size_t index = from; index < to && index < log.accesses.size(); ++index) {
+    const Access& access = log.accesses[index];
+    if (access.bank != kRestoreBank || !access.write || access.row >= kHomeRows) continue;
+    if (!mapped.count(access.row)) highest = std::max(highest, access.row);
+  }
+  return highest;
+}
+
+std::string describe_entry(const CamEntry& entry) {
+  return "entry " + std::to_string(entry.index) + " " + state_name(entry.state) + " row " +
+         std::to_string(entry.row) + (entry.multi ? " multi" : " single") +
+         (entry.cancellable ? " cancellable" : " not cancellable");
+}
+
+void run_restore_cancel(Bench& bench, bool during_sweep, const std::string& name) {
+  const uint32_t   multi_word = word_index(kRestoreBank, kRestoreMultiRow);
+  std::set<int>    mapped     = {kRestoreMultiRow};
+  std::vector<int> rows       = restore_rows(bench);
+
+  // reset with the sweep held
+  bench.top->boot_march_en_i = 0;
+  bench.assert_reset();
+  bench.ticks(5);
+  bench.release_reset(true);
+
+  // restore a full bank
+  for (int entry = kRestoreEntries - 1; entry >= 0; --entry) {
+    uint32_t word = word_index(kRestoreBank, rows[size_t(entry)]);
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, 20000, "REMAP_ALLOC idle while held");
+    bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word, false));
+    bench.model.touch(word);
+    mapped.insert(rows[size_t(entry)]);
+  }
+  bench.model.touch(multi_word);
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= uint32_t(kRestoreEntries); }, 40000,
+           "REPAIR_COUNT of 64 after the restores");
+  for (const auto& entry : read_cam_table(bench, kRestoreBank)) {
+    uint32_t row = uint32_t(rows[size_t(entry.index)]);
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable && entry.row == row,
+           "restored " + describe_entry(entry) + ", expected row " + std::to_string(row) + " single cancellable");
+    expect(entry.rc2f == 0 && entry.rc1f == -1, "restored entry " + std::to_string(entry.index) + " shows RC2F " +
+                                                    std::to_string(entry.rc2f) + " and RC1F " +
+                                                    std::to_string(entry.rc1f) + ", expected 0 and -1");
+  }
+  expect_count(bench, reg::kRepairCount, kRestoreEntries, "REPAIR_COUNT after the restores");
+  expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
+
+  // multi-fault allocation and GO
+  ArrayLog       log(bench);
+  const uint32_t request = remap_alloc_value(multi_word, true);
+  int64_t        start   = 0;
+  expect(!alloc_busy(bench), "REMAP_ALLOC busy after the restores");
+  if (!during_sweep) {
+    bench.apb_write(reg::kRemapAlloc, request);
+    bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
+    start = bench.cycle;
+  } else {
+    bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
+    start = bench.cycle;
+    bench.ticks(kAllocAfterGo);
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, 200, "REMAP_ALLOC idle in the sweep");
+    int reached = sweep_progress(log, 0, log.mark(), mapped);
+    expect(reached >= 0, "the sweep wrote no row of bank 1 before the allocation");
+    expect(reached < rows[0],
+           "the sweep reached row " + std::to_string(reached) + " of bank 1 before the allocation");
+    bench.apb_write(reg::kRemapAlloc, request);
+    std::printf("multi-fault allocation %lld cycles after the sweep start, sweep past row %d\n",
+                static_cast<long long>(bench.cycle - start), reached);
+  }
+  size_t requested = log.mark();
+
+  // The multi-fault repair runs in the sweep and needs a cancellation, which
+  // may add 16 cycles for each single-fault entry of the bank and 36 more.
+  const int64_t bound  = kSweepCycles + kCancelEntryCycles * kRestoreEntries + kCancelExtraCycles;
+  int64_t       length = 0;
+  for (;;) {
+    uint32_t status  = bench.apb_read(reg::kStatus);
+    int64_t  elapsed = bench.cycle - 1 - start;
+    if (status & HF_BISR_STATUS_INIT_DONE_MASK) {
+      length = elapsed;
+      break;
+    }
+    expect(elapsed < bound, "STATUS.INIT_DONE reads 0 " + std::to_string(elapsed) +
+                                " cycles after the sweep start, bound " + std::to_string(bound));
+  }
+  std::printf("%s: sweep %lld cycles, bound %lld\n", name.c_str(), static_cast<long long>(length),
+              static_cast<long long>(bound));
+  metric("sweep_cycles_" + name, double(length));
+
+  // sweep position at the cancellation
+  for (size_t index = requested; index < log.accesses.size(); ++index) {
+    const Access& access = log.accesses[index];
+    if (access.bank != kRestoreBank || access.row != rows[0] || !access.write) continue;
+    std::printf("home row %d first written %lld cycles after the sweep start, sweep past row %d\n", rows[0],
+                static_cast<long long>(access.cycle - start), sweep_progress(log, 0, index, mapped));
+    break;
+  }
+
+  // counts once the repair has ended
+  bench.set_march(false);
+  bench.apb_write(reg::kScrubCtrl, 0);
+  bench.model.set_scrub(false);
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= uint32_t(kRestoreEntries + 1); }, 20000,
+           "REPAIR_COUNT of 65 after the multi-fault allocation");
+  bench.ticks(200);
+  expect_count(bench, reg::kRepairCount, kRestoreEntries + 1, "REPAIR_COUNT");
+  expect_count(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  uint32_t irq = bench.apb_read(reg::kIrqStatus);
+  expect((irq & HF_BISR_IRQ_UNREPAIRED) == 0, "IRQ_STATUS " + hex32(irq) + " has UNREPAIRED set");
+  expect(!bench.top->irq_o, "irq_o high with only UNREPAIRED enabled");
+  auto records = pop_log(bench);
+  expect(records_of(records, HF_BISR_LOG_UNREPAIRED).empty(), name + ": UNREPAIRED record in the error log");
+
+  // entry 0 alone cancelled
+  auto        table  = read_cam_table(bench, kRestoreBank);
+  int         differ = 0;
+  std::string wrong;
+  check_table(table, kRestoreBank, name);
+  for (const auto& entry : table) {
+    bool     ours = entry.index == 0;
+    uint32_t row  = uint32_t(ours ? kRestoreMultiRow : rows[size_t(entry.index)]);
+    if (entry.state != HF_BISR_REMAP_STATE_VALID || entry.row != row || entry.multi != ours ||
+        entry.cancellable == ours) {
+      ++differ;
+      wrong += "\n  " + describe_entry(entry) + ", expected row " + std::to_string(row) +
+               (ours ? " multi not cancellable" : " single cancellable");
+    }
+    if (entry.rc2f != table[0].rc2f || entry.rc1f != table[0].rc1f) {
+      wrong += "\n  entry " + std::to_string(entry.index) + " shows other pointers than entry 0";
+    }
+  }
+  expect(wrong.empty() && table[0].rc2f == 1 && table[0].rc1f == 0,
+         name + ": bank 1 after the cancellation has " + std::to_string(differ) +
+             " entries other than expected, RC2F " + std::to_string(table[0].rc2f) + " and RC1F " +
+             std::to_string(table[0].rc1f) + " (expected 1 and 0):" + wrong);
+
+  // One change for each restore, one for the cancellation and one for the
+  // migration into the freed spare.
+  bench.apb_write(reg::kRemapIndex, uint32_t(kRestoreBank));
+  expect_count(bench, reg::kRemapChanges, kRestoreEntries + 2, name + ": REMAP_CHANGES of bank 1");
+
+  // every word zero, the mapped ones from their spares
+  std::set<int> spared = {kRestoreMultiRow};
+  for (int entry = 1; entry < kRestoreEntries; ++entry) spared.insert(rows[size_t(entry)]);
+  log.accesses.clear();
+  expect_zero_memory(bench, {}, name);
+  for (int row : spared) {
+    expect(log.of_row(kRestoreBank, row).empty(),
+           name + ": the read of bank 1 row " + std::to_string(row) + " used its home row");
+  }
+  bench.check_counts(name.c_str());
+}
+
+void test_restore_cancel_before_go(Bench& bench) { run_restore_cancel(bench, false, "restore_cancel_before_go"); }
+
+void test_restore_cancel_during_sweep(Bench& bench) {
+  run_restore_cancel(bench, true, "restore_cancel_during_sweep");
+}
+
+// ============================================================================
 // Transparent element on chosen words
 // ============================================================================
 
@@ -1888,6 +2088,8 @@ const NamedCase kCases[] = {
     {"boot_march_cam_overflow", 800000, test_boot_cam_overflow},
     {"boot_march_cam_records",  800000, test_boot_cam_records},
     {"restore_during_boot_march", 400000, test_restore_during_boot_march},
+    {"restore_cancel_before_go",    300000, test_restore_cancel_before_go},
+    {"restore_cancel_during_sweep", 300000, test_restore_cancel_during_sweep},
     {"march_transition_restore", 100000, test_transition_restore},
     {"march_correctable_restore", 100000, test_correctable_restore},
     {"march_coupling_idempotent", 100000, test_coupling_idempotent},
