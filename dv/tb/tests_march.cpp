@@ -1419,8 +1419,8 @@ constexpr int     kRestoreRowStep    = 60;
 constexpr int     kRestoreMultiRow   = 655;
 constexpr int64_t kAllocAfterGo      = 32;
 constexpr int64_t kSweepCycles       = 4200;
-constexpr int64_t kCancelEntryCycles = 16;
-constexpr int64_t kCancelExtraCycles = 36;
+constexpr int64_t kCancelEntryCycles = 20;
+constexpr int64_t kCancelExtraCycles = 32;
 
 // Rows of entries 0 to 63. Entry 0 takes the first row at or above its
 // place in the spacing whose power-up contents read uncorrectable.
