@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <map>
 #include <set>
@@ -1603,6 +1604,318 @@ void test_restore_cancel_during_sweep(Bench& bench) {
 }
 
 // ============================================================================
+// Full restore during the boot March
+// ============================================================================
+
+const char* pattern_name(const Code72& value) {
+  if (value == kZero) return "zeros";
+  if (value == kOnes) return "ones";
+  if (value == kEven) return "0x55";
+  if (value == kOdd) return "0xAA";
+  return "data";
+}
+
+// Home-row writes of a bank before the cycle that the same row of the
+// reference bank does not see with the same value within the window. The
+// boot March runs on all banks at once, and a bank without remap entries sees
+// only its writes, so what is left over was written by something else.
+std::vector<Access> foreign_home_writes(const ArrayLog& log, int bank, int reference, int64_t until,
+                                        int64_t window) {
+  std::vector<std::vector<const Access*>> ours(kHomeRows);
+  std::vector<std::vector<const Access*>> theirs(kHomeRows);
+  for (const Access& access : log.accesses) {
+    if (access.cycle >= until) break;
+    if (!access.write || access.row >= kHomeRows) continue;
+    if (access.bank == bank) ours[size_t(access.row)].push_back(&access);
+    if (access.bank == reference) theirs[size_t(access.row)].push_back(&access);
+  }
+
+  // writes in the same cycle first, then those that drifted apart
+  std::vector<Access> foreign;
+  for (int row = 0; row < kHomeRows; ++row) {
+    const auto&       mine  = ours[size_t(row)];
+    const auto&       other = theirs[size_t(row)];
+    std::vector<bool> taken(mine.size(), false);
+    std::vector<bool> used(other.size(), false);
+    for (int64_t slack : {int64_t(0), window}) {
+      for (size_t write = 0; write < mine.size(); ++write) {
+        for (size_t index = 0; index < other.size() && !taken[write]; ++index) {
+          if (used[index] || other[index]->value != mine[write]->value) continue;
+          if (std::llabs(other[index]->cycle - mine[write]->cycle) > slack) continue;
+          used[index]  = true;
+          taken[write] = true;
+        }
+      }
+    }
+    for (size_t write = 0; write < mine.size(); ++write) {
+      if (!taken[write]) foreign.push_back(*mine[write]);
+    }
+  }
+  std::sort(foreign.begin(), foreign.end(),
+            [](const Access& left, const Access& right) { return left.cycle < right.cycle; });
+  return foreign;
+}
+
+struct TimedRecord {
+  int64_t cycle = 0;
+  Record  record;
+};
+
+void collect_log(Bench& bench, std::vector<TimedRecord>& records) {
+  for (const Record& record : pop_log(bench)) records.push_back({bench.cycle, record});
+}
+
+std::string timed_listing(const std::vector<TimedRecord>& records, uint32_t kind, int64_t origin) {
+  std::string text;
+  int         shown = 0;
+  for (const auto& timed : records) {
+    if (timed.record.kind != kind) continue;
+    if (++shown > 16) {
+      text += "\n  ...";
+      break;
+    }
+    text += "\n  popped by cycle " + std::to_string(timed.cycle - origin) + ": " + describe(timed.record);
+  }
+  return text;
+}
+
+// Both straps are high and software restores a table of 64 single-fault
+// entries of one bank from cycle 20, so the bank is full while the boot March
+// is still on its home rows. Once at most one entry is free the remap tests
+// the home rows of the two lowest cancellable entries, and nothing it writes
+// may reach a row that the boot March has yet to read. A multi-fault request
+// after the boot must then cancel exactly one healthy entry. Every deviation
+// is collected and the test fails at the end, so that one run shows what the
+// later steps made of an earlier one.
+void test_restore_full_during_boot_march(Bench& bench) {
+  constexpr int     kEntries     = 64;
+  constexpr int64_t kBusyLimit   = 20000;
+  constexpr int64_t kBootLimit   = 300000;
+  constexpr int64_t kRepairLimit = 20000;
+  constexpr int64_t kSweepBound  = 4200 + 20 * kEntries + 32;
+  constexpr int64_t kMatchWindow = 256;
+
+  std::vector<std::string> problems;
+  auto check = [&](bool good, const std::string& what) {
+    if (!good) problems.push_back(what);
+  };
+  auto check_count = [&](uint32_t address, uint32_t value, const std::string& name) {
+    uint32_t seen = bench.apb_read(address);
+    check(seen == value, name + " reads " + std::to_string(seen) + ", expected " + std::to_string(value));
+  };
+  auto entry_text = [](const CamEntry& entry) {
+    return "entry " + std::to_string(entry.index) + " " + state_name(entry.state) + " row " +
+           std::to_string(entry.row) + (entry.multi ? " multi" : " single") +
+           (entry.cancellable ? " cancellable" : " not cancellable");
+  };
+
+  const int bank      = int(bench.random_below(kBanks));
+  const int reference = (bank + 1) % kBanks;
+  std::vector<int> rows;
+  std::set<int>    chosen;
+  while (int(rows.size()) < kEntries + 1) {
+    int row = int(bench.random_below(kHomeRows));
+    if (chosen.insert(row).second) rows.push_back(row);
+  }
+  const int multi_row = rows.back();
+  rows.pop_back();
+  std::map<int, int> entry_of_row;
+  for (int request = 0; request < kEntries; ++request) entry_of_row[rows[size_t(request)]] = kEntries - 1 - request;
+  std::printf("bank %d, %d single-fault rows, multi-fault row %d, reference bank %d\n", bank, kEntries,
+              multi_row, reference);
+
+  // reset with both straps high
+  ArrayLog log(bench);
+  bench.top->boot_march_en_i = 1;
+  bench.top->init_hold_i     = 1;
+  bench.assert_reset();
+  bench.ticks(5);
+  bench.release_reset(true);
+  const int64_t origin = bench.release_cycle;
+
+  // 64 requests from cycle 20, each once BUSY reads 0
+  std::vector<TimedRecord> records;
+  while (bench.cycle < origin + 19) bench.tick();
+  for (int request = 0; request < kEntries; ++request) {
+    int64_t asked = bench.cycle;
+    while (alloc_busy(bench)) {
+      expect(bench.cycle - asked < kBusyLimit, "REMAP_ALLOC BUSY for " + std::to_string(kBusyLimit) +
+                                                   " cycles before request " + std::to_string(request));
+      collect_log(bench, records);
+    }
+    uint32_t value   = remap_alloc_value(word_index(bank, rows[size_t(request)]), false);
+    auto     written = bench.apb(true, reg::kRemapAlloc, value);
+    expect(!written.slverr, "REMAP_ALLOC request " + std::to_string(request) + " answered PSLVERR");
+  }
+  int64_t last_request = bench.cycle;
+
+  // boot March done and every request served
+  int64_t boot_done    = -1;
+  int64_t all_repaired = -1;
+  for (;;) {
+    collect_log(bench, records);
+    expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
+    if (all_repaired < 0 && bench.apb_read(reg::kRepairCount) >= uint32_t(kEntries)) all_repaired = bench.cycle;
+    if (boot_done < 0) {
+      expect(bench.cycle - origin < kBootLimit,
+             "BOOT_DONE not set within " + std::to_string(kBootLimit) + " cycles");
+      uint32_t march = bench.apb_read(reg::kMarchStatus);
+      if (march & HF_BISR_MARCH_STATUS_BOOT_DONE_MASK) {
+        expect((march & 3) == 3, "MARCH_STATUS " + hex32(march) + " once BOOT_DONE is set");
+        boot_done = bench.cycle;
+      }
+    }
+    if (boot_done >= 0 && (all_repaired >= 0 || bench.cycle - boot_done > kRepairLimit)) break;
+    bench.ticks(16);
+  }
+  collect_log(bench, records);
+  metric("restore_full_boot_last_request_cycle", double(last_request - origin));
+  metric("restore_full_boot_all_repaired_cycle", all_repaired < 0 ? -1.0 : double(all_repaired - origin));
+  metric("restore_full_boot_done_cycle", double(boot_done - origin));
+
+  // home-row writes that are not the boot March's
+  auto          foreign = foreign_home_writes(log, bank, reference, boot_done, kMatchWindow);
+  std::set<int> foreign_rows;
+  for (const Access& access : foreign) foreign_rows.insert(access.row);
+  metric("restore_full_boot_foreign_home_writes", double(foreign.size()));
+  metric("restore_full_boot_foreign_home_rows", double(foreign_rows.size()));
+  int shown = 0;
+  for (const Access& access : foreign) {
+    if (++shown > 48) break;
+    auto        entry = entry_of_row.find(access.row);
+    std::string owner = entry == entry_of_row.end() ? "not requested"
+                                                    : "requested for entry " + std::to_string(entry->second);
+    std::printf("FOREIGN bank %d home row %d (%s) written with %s in cycle %lld, during the boot March\n", bank,
+                access.row, owner.c_str(), pattern_name(access.value),
+                static_cast<long long>(access.cycle - origin));
+  }
+
+  // outcome of the boot March
+  check_count(reg::kErrlogDropCount, 0, "ERRLOG_DROP_COUNT during the boot March");
+  auto boot_records = timed_listing(records, HF_BISR_LOG_BOOT, origin);
+  check(boot_records.empty(), "BOOT records with no cell fault in the array:" + boot_records);
+  check_count(reg::kMarchFailCount, 0, "MARCH_FAIL_COUNT after the boot March");
+  check_count(reg::kRepairCount, uint32_t(kEntries), "REPAIR_COUNT after the boot March");
+
+  auto        before = read_cam_table(bench, bank);
+  std::string wrong;
+  for (const auto& entry : before) {
+    int expected_row = rows[size_t(kEntries - 1 - entry.index)];
+    if (entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable &&
+        int(entry.row) == expected_row) {
+      continue;
+    }
+    wrong += "\n  " + entry_text(entry) + ", expected row " + std::to_string(expected_row) + " single cancellable";
+  }
+  check(wrong.empty(), "bank " + std::to_string(bank) + " after the boot March:" + wrong);
+  check(before[0].rc2f == 0 && before[0].rc1f == -1,
+        "RC2F " + std::to_string(before[0].rc2f) + " and RC1F " + std::to_string(before[0].rc1f) +
+            " after the boot March, expected 0 and -1");
+  check_table(before, bank, "after the boot March");
+
+  std::string   unexpected;
+  std::set<int> repaired_rows;
+  for (const auto& timed : records) {
+    const Record& record = timed.record;
+    if (record.kind == HF_BISR_LOG_REPAIRED && record.bank == bank && entry_of_row.count(record.row) &&
+        record.entry == entry_of_row[record.row] && repaired_rows.insert(record.row).second) {
+      continue;
+    }
+    if (record.kind == HF_BISR_LOG_BOOT) continue;
+    unexpected += "\n  popped by cycle " + std::to_string(timed.cycle - origin) + ": " + describe(record);
+  }
+  check(unexpected.empty(), "error log during the boot March, other than one REPAIRED record a request:" +
+                                unexpected);
+  check(int(repaired_rows.size()) == kEntries,
+        std::to_string(repaired_rows.size()) + " REPAIRED records of the requests during the boot March");
+
+  // no home row written while the sweep is held
+  bench.ticks(200);
+  for (const Access& access : log.accesses) {
+    if (access.cycle <= boot_done || !access.write || access.row >= kHomeRows) continue;
+    check(false, "bank " + std::to_string(access.bank) + " home row " + std::to_string(access.row) +
+                     " written with " + pattern_name(access.value) + " in cycle " +
+                     std::to_string(access.cycle - origin) + ", after BOOT_DONE and before GO");
+    break;
+  }
+
+  // multi-fault request, then GO
+  expect(!alloc_busy(bench), "REMAP_ALLOC BUSY before the multi-fault request");
+  size_t mark    = log.mark();
+  auto   written = bench.apb(true, reg::kRemapAlloc, remap_alloc_value(word_index(bank, multi_row), true));
+  expect(!written.slverr, "multi-fault REMAP_ALLOC request answered PSLVERR");
+  wait_for(bench, [&]() { return !alloc_busy(bench); }, kBusyLimit, "BUSY reading 0 after the multi-fault request");
+  bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
+  int64_t sweep = bench.wait_init_done(10 * kSweepBound);
+  metric("restore_full_boot_init_after_go_cycles", double(sweep));
+
+  // No home row is faulty, and before INIT_DONE an uncorrectable spare read
+  // skips no victim, so the lowest entry is cancelled
+  const int victim = 0;
+  check(!log.of_row(bank, kHomeRows + victim, mark, 0).empty(),
+        "spare of entry 0 not read after the multi-fault request, so it was not cancelled");
+  std::printf("entry %d expected to give its spare to row %d\n", victim, multi_row);
+
+  auto after = read_cam_table(bench, bank);
+  check_table(after, bank, "after the multi-fault request");
+  wrong.clear();
+  int cancelled = 0;
+  for (const auto& entry : after) {
+    const auto& old  = before[size_t(entry.index)];
+    bool        gone = true;
+    for (const auto& other : after) {
+      if (other.state == HF_BISR_REMAP_STATE_VALID && other.row == old.row) gone = false;
+    }
+    cancelled += gone ? 1 : 0;
+    bool        valid       = entry.state == HF_BISR_REMAP_STATE_VALID;
+    bool        good        = false;
+    std::string expected;
+    if (entry.index == victim) {
+      good     = valid && int(entry.row) == multi_row && entry.multi && !entry.cancellable;
+      expected = "row " + std::to_string(multi_row) + " multi not cancellable";
+    } else {
+      good     = valid && entry.row == old.row && !entry.multi && entry.cancellable;
+      expected = "row " + std::to_string(old.row) + " single cancellable, unchanged";
+    }
+    if (!good) wrong += "\n  " + entry_text(entry) + ", expected " + expected;
+  }
+  check(cancelled == 1, std::to_string(cancelled) + " of the 64 restored rows lost their entry, expected 1");
+  check(wrong.empty(), "bank " + std::to_string(bank) + " after the multi-fault request:" + wrong);
+  check(after[0].rc2f == victim + 1 && after[0].rc1f == victim,
+        "RC2F " + std::to_string(after[0].rc2f) + " and RC1F " + std::to_string(after[0].rc1f) +
+            " after the multi-fault request, expected " + std::to_string(victim + 1) + " and " +
+            std::to_string(victim));
+
+  // counters, interrupt and log
+  check_count(reg::kRepairCount, uint32_t(kEntries + 1), "REPAIR_COUNT after GO");
+  check_count(reg::kUnrepairCount, 0, "UNREPAIRED_COUNT after GO");
+  check((bench.apb_read(reg::kIrqStatus) & HF_BISR_IRQ_UNREPAIRED) == 0, "IRQ_STATUS.UNREPAIRED set after GO");
+  check(!bench.top->irq_o, "irq_o high after GO");
+  check_count(reg::kDeferredCount, 0, "DEFERRED_COUNT after GO");
+  check_count(reg::kErrlogDropCount, 0, "ERRLOG_DROP_COUNT after GO");
+  auto late = pop_log(bench);
+  check(late.size() == 1 && late[0].kind == HF_BISR_LOG_REPAIRED && late[0].bank == bank &&
+            late[0].row == multi_row && (victim < 0 || late[0].entry == victim),
+        "error log after GO, expected one REPAIRED record of row " + std::to_string(multi_row) +
+            (victim < 0 ? "" : " entry " + std::to_string(victim)) + ":" + listing(late));
+  check(sweep <= kSweepBound,
+        "INIT_DONE " + std::to_string(sweep) + " cycles after GO, bound " + std::to_string(kSweepBound));
+
+  // every word reads zero
+  try {
+    expect_zero_memory(bench, {}, "restore_full_boot");
+  } catch (const std::exception& error) {
+    check(false, error.what());
+  }
+  bench.top->boot_march_en_i = 0;
+  bench.top->init_hold_i     = 0;
+
+  std::string summary;
+  for (const auto& problem : problems) summary += "\n" + problem;
+  expect(problems.empty(), std::to_string(problems.size()) + " deviations:" + summary);
+}
+
+// ============================================================================
 // Transparent element on chosen words
 // ============================================================================
 
@@ -2090,6 +2403,7 @@ const NamedCase kCases[] = {
     {"restore_during_boot_march", 400000, test_restore_during_boot_march},
     {"restore_cancel_before_go",    300000, test_restore_cancel_before_go},
     {"restore_cancel_during_sweep", 300000, test_restore_cancel_during_sweep},
+    {"restore_full_during_boot_march", 500000, test_restore_full_during_boot_march},
     {"march_transition_restore", 100000, test_transition_restore},
     {"march_correctable_restore", 100000, test_correctable_restore},
     {"march_coupling_idempotent", 100000, test_coupling_idempotent},
