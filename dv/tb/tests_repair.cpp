@@ -2690,6 +2690,210 @@ void test_restore_cancel_unswept_spare_bad(Bench& bench) { restore_cancel_spare_
 
 
 // ============================================================================
+// Migration during the sweep
+// ============================================================================
+
+constexpr int64_t kSweepRepairCycles = 24;
+
+// A multi-fault allocation of home row 40 or 4000 of bank 0 is written while
+// the sweep runs, with two cells of the row stuck at one. Row 40 is pinned
+// after the sweep has written its zeros, row 4000 before GO over a clean
+// code word, so the migration's locked read is uncorrectable either way.
+// Before INIT_DONE a word holds zero or nothing, so the read still moves the
+// word into the spare of entry 0 with the zero code word.
+void sweep_migration_row_bad(Bench& bench, bool swept) {
+  constexpr int      kBank = 0;
+  const int          row   = swept ? 40 : 4000;
+  const uint32_t     word  = word_index(kBank, row);
+  const std::string  where = swept ? "swept row" : "unswept row";
+  const Code72       zero  = hsiao::encode(0);
+
+  // reset with the sweep held
+  bench.top->boot_march_en_i = 0;
+  bench.assert_reset();
+  Code72 held = hsiao::encode(bench.random());
+  if (!swept) bench.cells.poke(kBank, row, held);
+  bench.ticks(5);
+  bench.release_reset(true);
+  bench.model.touch(word);
+  ArrayLog log(bench);
+
+  // two cells that hold zero, stuck at one
+  std::pair<int, int> bits;
+  auto pin = [&](const Code72& value) {
+    do {
+      bits = two_bits(bench);
+    } while (value.bit(bits.first) || value.bit(bits.second));
+    Code72 pinned = value;
+    pinned.flip_bit(bits.first);
+    pinned.flip_bit(bits.second);
+    expect(hsiao::decode(pinned).klass == EccClass::Uncorrectable,
+           where + ": two stuck cells do not make the row uncorrectable");
+    stick(bench, kBank, row, bits.first, true);
+    stick(bench, kBank, row, bits.second, true);
+  };
+  if (!swept) pin(held);
+
+  size_t go_mark = log.mark();
+  bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
+  int64_t start = bench.cycle;
+
+  // swept: the sweep's zeros in the row, then the stuck cells
+  int64_t row_swept = -1;
+  if (swept) {
+    wait_for(bench, [&]() {
+      row_swept = first_access(log, kBank, row, true, go_mark, &zero);
+      return row_swept >= 0;
+    }, kSweepCycles, where + ": sweep write of home row 40");
+    pin(zero);
+  }
+
+  // multi-fault allocation during the sweep
+  expect(!alloc_busy(bench), where + ": REMAP_ALLOC busy after GO");
+  size_t  alloc_mark  = log.mark();
+  int64_t alloc_cycle = bench.cycle;
+  bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word, true));
+  expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0,
+         where + ": STATUS.INIT_DONE read 1 right after the allocation");
+  if (!swept) {
+    expect(first_access(log, kBank, row - 1, true, go_mark, &zero) < 0,
+           where + ": the sweep reached row 3999 before the allocation");
+  }
+
+  // sweep length, the last STATUS read that still showed it running, and
+  // the first REPAIR_COUNT read that showed the repair
+  int64_t length   = -1;
+  int64_t running  = -1;
+  int64_t repaired = -1;
+  while (length < 0) {
+    if (repaired < 0 && bench.apb_read(reg::kRepairCount) >= 1) repaired = bench.cycle - 1;
+    uint32_t status = bench.apb_read(reg::kStatus);
+    int64_t  access = bench.cycle - 1;
+    if (status & HF_BISR_STATUS_INIT_DONE_MASK) {
+      length = access - start;
+    } else {
+      running = access;
+    }
+    expect(access - start < 100000, where + ": sweep not finished");
+  }
+  int64_t bound = kSweepCycles + kSweepRepairCycles;
+  metric(std::string("sweep_migration_") + (swept ? "swept" : "unswept") + "_sweep_cycles", double(length));
+  if (repaired < 0) {
+    wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= 1; }, 4000, where + ": repair of the row");
+    repaired = bench.cycle - 1;
+  }
+  bench.ticks(200);
+
+  // the locked read against the sweep and INIT_DONE
+  auto    home_reads = log.of_row(kBank, row, alloc_mark, 0);
+  int64_t locked     = home_reads.empty() ? -1 : home_reads.front().cycle;
+
+  // The entry is valid from the end of the migration's spare write, so that
+  // write is the last one into the spare before REPAIR_COUNT shows the repair.
+  // A spare test still running at the allocation writes before it.
+  int64_t spare_write = -1;
+  Code72  spare_value;
+  for (const Access& access : log.of_row(kBank, kHomeRows, alloc_mark, 1)) {
+    if (access.cycle <= locked || access.cycle >= repaired) continue;
+    spare_write = access.cycle;
+    spare_value = access.value;
+  }
+  int64_t row_prior = first_access(log, kBank, row - 1, true, go_mark, &zero);
+  std::printf("%s: cells %d and %d of row %d, GO at %lld, row swept at %lld, allocation at %lld, "
+              "locked read at %lld, spare write at %lld, REPAIR_COUNT 1 at %lld, row %d swept at %lld, "
+              "last running STATUS at %lld, INIT_DONE after %lld cycles (bound %lld)\n",
+              where.c_str(), bits.first, bits.second, row, static_cast<long long>(start),
+              static_cast<long long>(row_swept), static_cast<long long>(alloc_cycle), static_cast<long long>(locked),
+              static_cast<long long>(spare_write), static_cast<long long>(repaired), row - 1,
+              static_cast<long long>(row_prior), static_cast<long long>(running), static_cast<long long>(length),
+              static_cast<long long>(bound));
+  expect(locked >= 0, where + ": home row " + std::to_string(row) + " never read after the allocation");
+  expect(hsiao::decode(home_reads.front().value).klass == EccClass::Uncorrectable,
+         where + ": the locked read of home row " + std::to_string(row) + " was not uncorrectable");
+  expect(locked < running, where + ": the locked read in cycle " + std::to_string(locked) +
+                               " was not made before INIT_DONE, which read 1 after cycle " + std::to_string(running));
+  if (!swept) {
+    expect(row_prior > locked, where + ": the sweep wrote row 3999 in cycle " + std::to_string(row_prior) +
+                                   ", before the locked read in cycle " + std::to_string(locked));
+  }
+
+  // the spare of entry 0 holds zeros
+  expect(spare_write >= 0, where + ": no write into the spare of entry 0 between the locked read and the repair");
+  expect(spare_value == zero, where + ": the migration wrote " + hex64(spare_value.data) + " check " +
+                                  hex32(spare_value.check) + " into the spare, expected the zero code word");
+  expect(bench.cells.peek(kBank, kHomeRows) == zero, where + ": the spare of entry 0 does not hold zeros");
+
+  // unswept: the sweep reaches row 4000 through the new mapping
+  if (!swept) {
+    bool spare_swept = false;
+    for (const Access& access : log.of_row(kBank, kHomeRows, log.after(spare_write), 1)) {
+      if (access.cycle <= running && access.value == zero) spare_swept = true;
+    }
+    expect(spare_swept, where + ": the sweep wrote no zeros into the spare of entry 0 after the migration");
+    for (const Access& access : log.of_row(kBank, row, log.after(spare_write), 1)) {
+      expect(access.cycle > running, where + ": home row 4000 written in cycle " + std::to_string(access.cycle) +
+                                         " after it was mapped");
+    }
+  }
+
+  // remap table
+  for (const auto& entry : read_cam_table(bench, kBank)) {
+    std::string name = where + ": entry " + std::to_string(entry.index);
+    expect(entry.rc2f == 1 && entry.rc1f == 63, name + " shows RC2F " + std::to_string(entry.rc2f) + " and RC1F " +
+                                                    std::to_string(entry.rc1f) + ", expected 1 and 63");
+    if (entry.index != 0) {
+      expect(entry.state == HF_BISR_REMAP_STATE_FREE, name + " is state " + std::to_string(entry.state) +
+                                                          ", expected free");
+      continue;
+    }
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(row) && entry.multi &&
+               !entry.cancellable,
+           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
+               (entry.multi ? " MULTI 1" : " MULTI 0") + (entry.cancellable ? " CANCELLABLE 1" : " CANCELLABLE 0") +
+               ", expected valid row " + std::to_string(row) + " MULTI 1 CANCELLABLE 0");
+  }
+
+  // counters, interrupt and log
+  expect_register(bench, reg::kRepairCount, 1, where + ": REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, where + ": UNREPAIRED_COUNT");
+  expect_register(bench, reg::kDeferredCount, 0, where + ": DEFERRED_COUNT");
+  expect_register(bench, reg::kIrqStatus, HF_BISR_IRQ_REPAIRED | HF_BISR_IRQ_LOG_PENDING, where + ": IRQ_STATUS");
+  auto records = pop_log(bench);
+  expect(records.size() == 1 && records[0].kind == HF_BISR_LOG_REPAIRED && records[0].bank == kBank &&
+             records[0].row == row && records[0].entry == 0,
+         where + ": error log, expected one REPAIRED record of bank 0 row " + std::to_string(row) + " entry 0:" +
+             listing(records));
+
+  // every word zero with OKAY
+  std::vector<TxnPtr> reads;
+  for (uint32_t first = 0; first < kWords; first += 256) {
+    reads.push_back(bench.make_read(bench.address_of(first), 255, 3, BurstIncr, uint32_t(bench.random_below(16))));
+    bench.submit(reads.back());
+    while (bench.axi.reads_pending() > 4) bench.tick();
+  }
+  bench.drain();
+  for (size_t burst = 0; burst < reads.size(); ++burst) {
+    for (uint32_t beat = 0; beat < 256; ++beat) {
+      uint32_t each = uint32_t(burst) * 256 + beat;
+      uint32_t resp = reads[burst]->beat_resp[beat];
+      uint64_t data = reads[burst]->beat_data[beat];
+      expect(resp == RespOkay && data == 0, where + ": bank " + std::to_string(RefModel::bank_of(each)) + " row " +
+                                                std::to_string(RefModel::row_of(each)) + " read " + hex64(data) +
+                                                " resp " + std::to_string(resp) + ", expected zero with OKAY");
+    }
+  }
+  expect_register(bench, reg::kHostUeCount, 0, where + ": HOST_UE_COUNT");
+  expect_register(bench, reg::kHostCeCount, 0, where + ": HOST_CE_COUNT");
+
+  expect(length <= bound, where + ": STATUS.INIT_DONE read 1 " + std::to_string(length) +
+                              " cycles after the sweep start, bound " + std::to_string(bound));
+}
+
+void test_sweep_migration_swept_row_bad(Bench& bench) { sweep_migration_row_bad(bench, true); }
+
+void test_sweep_migration_unswept_row_bad(Bench& bench) { sweep_migration_row_bad(bench, false); }
+
+// ============================================================================
 // Order of service within a bank
 // ============================================================================
 
@@ -3921,6 +4125,8 @@ const NamedCase kCases[] = {
     {"pair_behind_recur",       100000, test_pair_behind_recur},
     {"restore_cancel_swept_spare_bad",   300000, test_restore_cancel_swept_spare_bad},
     {"restore_cancel_unswept_spare_bad", 300000, test_restore_cancel_unswept_spare_bad},
+    {"sweep_migration_swept_row_bad",    300000, test_sweep_migration_swept_row_bad},
+    {"sweep_migration_unswept_row_bad",  300000, test_sweep_migration_unswept_row_bad},
 };
 
 }  // namespace
