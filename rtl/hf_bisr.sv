@@ -312,6 +312,7 @@ module hf_bisr
       .retire_index_i     (retire_index[b]),
       .pass_start_i       (pass_start),
       .remap_hold_i       (remap_hold),
+      .boot_done_i        (boot_done),
       .table_index_i      (remap_index),
       .table_entry_o      (table_entry[b]),
       .rc2f_o             (rc2f[b]),

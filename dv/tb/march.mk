@@ -14,11 +14,6 @@ TOP_TESTS      += march_cov_stuck:1 march_cov_stuck:2 march_cov_transition:1 \
                   restore_cancel_during_sweep:1 restore_cancel_during_sweep:2 \
                   restore_full_during_boot_march:1 restore_full_during_boot_march:2
 
-# The remap tests the home rows of its victims while the boot March has still
-# to read them, so a full restore during the boot March gives healthy rows
-# BOOT records and their entries lose the cancellable flag.
-TOP_KNOWN_FAIL += restore_full_during_boot_march:1
-
 # ============================================================================
 # Whole transparent pass
 # ============================================================================

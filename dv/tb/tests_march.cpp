@@ -1829,10 +1829,14 @@ void test_restore_full_during_boot_march(Bench& bench) {
   check(int(repaired_rows.size()) == kEntries,
         std::to_string(repaired_rows.size()) + " REPAIRED records of the requests during the boot March");
 
-  // no home row written while the sweep is held
+  // while the sweep is held only the tests of the two victims' home rows
+  // write home rows
   bench.ticks(200);
   for (const Access& access : log.accesses) {
     if (access.cycle <= boot_done || !access.write || access.row >= kHomeRows) continue;
+    bool victim_row  = access.row == int(before[0].row) || access.row == int(before[1].row);
+    bool victim_test = access.bank == bank && victim_row && std::string(pattern_name(access.value)) != "data";
+    if (victim_test) continue;
     check(false, "bank " + std::to_string(access.bank) + " home row " + std::to_string(access.row) +
                      " written with " + pattern_name(access.value) + " in cycle " +
                      std::to_string(access.cycle - origin) + ", after BOOT_DONE and before GO");

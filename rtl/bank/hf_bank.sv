@@ -93,6 +93,7 @@ module hf_bank
     input spare_t retire_index_i,
     input logic   pass_start_i,
     input logic   remap_hold_i,
+    input logic   boot_done_i,
 
     // Remap table read-out
     input  spare_t        table_index_i,
@@ -337,6 +338,7 @@ module hf_bank
       .retire_index_i    (retire_index_i),
       .pass_start_i      (pass_start_i),
       .hold_i            (remap_hold_i),
+      .home_hold_i       (!boot_done_i),
       .init_done_i       (init_done_i),
       .mnt_valid_o       (remap_valid),
       .mnt_req_o         (remap_req),

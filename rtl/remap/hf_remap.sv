@@ -38,6 +38,8 @@ module hf_remap
     input spare_t retire_index_i,
     input logic   pass_start_i,
     input logic   hold_i,
+    // Home rows still under the boot March
+    input logic   home_hold_i,
     input logic   init_done_i,
 
     // Maintenance port
@@ -211,6 +213,7 @@ module hf_remap
       .rep_done_o          (rep_done_o),
       .rep_done_ready_i    (rep_done_ready_i),
       .hold_i              (hold_i),
+      .home_hold_i         (home_hold_i),
       .busy_o              (busy_o),
       .search_row_o        (search_row),
       .search_hit_i        (search_hit),

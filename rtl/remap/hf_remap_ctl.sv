@@ -25,6 +25,7 @@ module hf_remap_ctl
     output rep_done_t rep_done_o,
     input  logic      rep_done_ready_i,
     input  logic      hold_i,
+    input  logic      home_hold_i,
     output logic      busy_o,
 
     // Table state
@@ -150,6 +151,7 @@ module hf_remap_ctl
   logic   next_prepared;
   plan_t  plan;
   logic   failure;
+  logic   cancel_held;
 
   assign accept = rep_valid_i && rep_ready_o;
 
@@ -255,6 +257,7 @@ module hf_remap_ctl
     cam_fire_o = 1'b0;
     plan = '0;
     failure = 1'b0;
+    cancel_held = 1'b0;
     seq_start_o = 1'b0;
     seq_kind_o = SeqTest;
     seq_repair_o = 1'b1;
@@ -277,7 +280,8 @@ module hf_remap_ctl
 
       // Keep the entry at each pointer tested and the two victims prepared,
       // move victims that cannot go home to the multi region, then retest
-      // the spares of the pass
+      // the spares of the pass. Victim tests write home rows, so they wait
+      // for the end of the boot March.
       CtlIdle: begin
         if (accept) begin
           state_d = CtlDecide;
@@ -293,13 +297,13 @@ module hf_remap_ctl
           end else if (!full_i && !rc1f_tested_i) begin
             index_d = rc1f_index_i;
             seq_start_o = 1'b1;
-          end else if (victim_found_i &&
+          end else if (victim_found_i && !home_hold_i &&
                        (!home_ok_i[victim_index_i] || home_due_i[victim_index_i])) begin
             index_d      = victim_index_i;
             victim_row_d = victim_row_i;
             bg_home_d    = 1'b1;
             seq_start_o  = 1'b1;
-          end else if (victim2_found_i &&
+          end else if (victim2_found_i && !home_hold_i &&
                        (!home_ok_i[victim2_index_i] || home_due_i[victim2_index_i])) begin
             index_d      = victim2_index_i;
             victim_row_d = victim2_row_i;
@@ -362,6 +366,9 @@ module hf_remap_ctl
             cam_cmd_o.op    = CamSkip;
             cam_cmd_o.index = victim_index_i;
             cam_fire_o      = 1'b1;
+          end else if (home_hold_i) begin
+            // The victim's home row may still be under the boot March
+            cancel_held = 1'b1;
           end else begin
             plan = victim_plan(1'b1, home_ok_i[victim_index_i], victim_index_i, victim_row_i);
           end
@@ -575,7 +582,7 @@ module hf_remap_ctl
 
   assign offer_done = (mnt_valid_i && mnt_req_i.first && mnt_req_i.repair) ||
                       (state_q == CtlReport);
-  assign offer_held = ((state_q == CtlDecide) && (!can_decide || cam_fire_o)) ||
+  assign offer_held = ((state_q == CtlDecide) && (!can_decide || cam_fire_o || cancel_held)) ||
                       ((state_q == CtlBgTest) && !bg_leave);
   assign offer_limit = (mnt_valid_i && mnt_req_i.chain) ? OfferW'(OfferCutBound) :
                                                           OfferW'(OfferBound);
