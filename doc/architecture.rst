@@ -89,10 +89,15 @@ The strap ``init_hold_i`` parks the sweep until ``INIT_CTRL.GO`` is written,
 which gives software time to restore a saved remap table through
 ``REMAP_ALLOC``. While parked, hf_tmarch writes no home row. The remap may
 test and write spare rows (its tests ahead of need and the restore
-migrations). A restore migration copies meaningless home-row contents into a
-spare, and the sweep then overwrites them with zeros through the new
-mapping (design rule, S-5). The sweep start is latched in hf_tmarch, so a
-later write of ``GO`` neither stops nor restarts it.
+migrations), and with at most one free entry in a bank it tests the
+victims' home rows and may copy a victim back. Until ``INIT_DONE`` a
+logical word holds zero or nothing and no host write is taken, so a
+migration or copy-back whose locked read is granted before ``INIT_DONE``
+writes the zero codeword whatever it read, and an uncorrectable read stops
+neither. The lock keeps the sweep off the word until the close, so the
+sweep cannot end in between. The sweep then writes zeros through the new
+mapping as well (design rule, S-5). The sweep start is latched in
+hf_tmarch, so a later write of ``GO`` neither stops nor restarts it.
 
 A sweep request sets neither ``first`` nor ``lock``, so it opens no
 sequence, and a bank takes it in any slot that no other source claims, at
@@ -127,10 +132,10 @@ in its bank.
 |      | two new victims, or one new victim and a test that the       |        |
 |      | command cut, 8 accesses each                                 |        |
 +------+--------------------------------------------------------------+--------+
-| K    | a victim skipped in a cancellation: its home-row test on the | 16     |
-|      | path when it was not prepared (11), and the copy-back        |        |
-|      | accesses at slots 0 to 3 with the lock held to the close at  |        |
-|      | slot 4 (5)                                                   |        |
+| K    | a victim skipped in a cancellation: its home-row test on the | 20     |
+|      | path when it was not prepared (11), and the copy-back to its |        |
+|      | close at slot 8 on a home row that fails the zeros and ones  |        |
+|      | after passing that test (9)                                  |        |
 +------+--------------------------------------------------------------+--------+
 | C    | the victim cancelled: its home-row test (11), the copy-back  | 36     |
 |      | to its home write at slot 8 with the lock held from slot 0   |        |
@@ -152,12 +157,11 @@ The terms combine as follows.
   M + V = 21 cycles.
 * A cancellation in a bank with s single-fault entries costs K for each
   victim skipped, C for the one cancelled and V after it, at most
-  16 (s - 1) + 36 + 16 = 16 s + 36 cycles. During the sweep a victim can
-  be skipped without any fault. Until the sweep reaches its row, its spare
-  holds the home-row contents that a migration copied before the sweep
-  (section 6.2), often an uncorrectable word. Such victims join the
-  multi-fault region, so one multi-fault repair that finds the CAM full can
-  move most single-fault entries of its bank there.
+  20 (s - 1) + 36 + 16 = 20 s + 32 cycles. Before ``INIT_DONE`` a victim
+  is skipped only for its home row, because the copy-back writes the zero
+  codeword whatever the spare read found. A restored spare holds the
+  contents of its home row until the sweep writes it, often an
+  uncorrectable word.
 * A spare test that fails adds the test that follows it: the next pointer
   test after a background one (8), a further target test after one on the
   repair path (11), or, for a freed spare in a cancellation, the next
@@ -167,8 +171,12 @@ The terms combine as follows.
 ``sweep_with_allocations`` runs 28 repairs that were requested before
 ``GO`` and 40 requested during the sweep, none of them a cancellation or a
 failing test, and measures sweeps of 4,261 and 4,307 cycles against the
-bounds of 4,872 and 5,160 that count every request. The cancellation and
-failing-test terms are derived and not measured.
+bounds of 4,872 and 5,160 that count every request.
+``restore_cancel_before_go`` and ``restore_cancel_during_sweep`` run one
+cancellation on a full bank of 64 restored entries and measure 4,125
+cycles against 5,512, and the ``restore_cancel_*_spare_bad`` tests add a
+freed spare that fails its test and measure 4,149 cycles against 5,543.
+The term K of a skipped victim is derived and not measured.
 
 -------------
 3 AXI port
@@ -782,8 +790,9 @@ table below lists them, with slot 0 the cycle of the first access.
 | Migration        | Lock the word, read it through the lookup and the fault table,     |
 |                  | write a tested spare at slot 4, set the entry valid in the cycle   |
 |                  | the spare write passes L, clear the old row's fault-table entry    |
-|                  | and release. If the read is uncorrectable, close without writing   |
-|                  | and report the word as not copied.                                 |
+|                  | and release. From ``INIT_DONE`` on, if the read is uncorrectable,  |
+|                  | close without writing and report the word as not copied. Before    |
+|                  | it, write the zero codeword, whatever the read found.              |
 +------------------+--------------------------------------------------------------------+
 | Copy-back        | Lock the victim's word and read its spare at slot 0, write zeros   |
 |                  | to its home row at slot 1 and read them at slot 2, write ones at   |
@@ -791,6 +800,8 @@ table below lists them, with slot 0 the cycle of the first access.
 |                  | and free the entry in that cycle. The sequence closes without the  |
 |                  | home write when the spare read is uncorrectable (at slot 4) or     |
 |                  | the two home reads show two or more failing bits (at slot 8).      |
+|                  | Before ``INIT_DONE`` the home write carries the zero codeword, and |
+|                  | an uncorrectable spare read does not close the sequence.           |
 +------------------+--------------------------------------------------------------------+
 | Re-home          | Migrate from the old spare to a tested spare of the new class, and |
 |                  | in one cycle set the new entry valid and retire the old one.       |
@@ -818,16 +829,16 @@ decisions 2 and 6 fix how the pointers move.
 
 The sequencer keeps the free entry at each pointer tested, starting a test as
 soon as an allocation or a retirement moves a pointer onto an untested
-entry. Once at most one entry is free, it also keeps the first and second
-victim prepared: their home rows get the spare test as soon as either victim
-changes (a new single-fault entry, a cancellation, a retirement, an entry
-made not cancellable). Victims are not prepared earlier, because with many
-free entries every single-fault repair would bring a new first victim. A home
-row with two or more failing bits makes its entry not cancellable, and while
-no entry is free the lowest single-fault entry that is not cancellable joins
-the multi-fault region at once, with RC1F set to it and RC2F to it plus one.
-All of this runs off the repair path, and the next victim is prepared in
-turn.
+entry. Once at most one entry is free and ``boot_done`` is high, it also
+keeps the first and second victim prepared: their home rows get the spare
+test as soon as either victim changes (a new single-fault entry, a
+cancellation, a retirement, an entry made not cancellable). Victims are not
+prepared earlier, because with many free entries every single-fault repair
+would bring a new first victim. A home row with two or more failing bits
+makes its entry not cancellable, and while no entry is free the lowest
+single-fault entry that is not cancellable joins the multi-fault region at
+once, with RC1F set to it and RC2F to it plus one. All of this runs off the
+repair path, and the next victim is prepared in turn.
 
 A pass start from hf_tmarch marks every free spare and every single-fault
 entry for a retest. The two victims are retested at once, and their earlier
@@ -1067,7 +1078,11 @@ one read, hf_diag merges the reads of a row, and the March stalls while an
 event waits in its 2-entry queue. Multi-fault home rows are dispatched at
 once and single-fault rows when ``boot_done`` rises. Because the spares are
 finished before any home row is tested, repairs and spare tests never write
-a row still under March (design rule, S-6).
+a row still under March (design rule, S-6). The remap's own home-row
+writes, the victims' home-row tests and the copy-back of a cancellation,
+wait for ``boot_done`` as well. hf_remap_ctl starts no victim test and
+holds a decision that needs a cancellation in ``CtlDecide`` while it is
+low, and ``RemapOfferBound_A`` counts such a decision as held.
 
 -------
 8 Scrub
@@ -2009,6 +2024,12 @@ the section that now holds it.
 | with an uncorrectable spare    | victim and RC2F one above      | and 6                  |
 | and moves the pointers past it | (6.2)                          |                        |
 | (6)                            |                                |                        |
++--------------------------------+--------------------------------+------------------------+
+| A restore copies the home-row  | a migration or copy-back whose | restored spares read   |
+| contents into its spare, and   | locked read is granted before  | uncorrectable until    |
+| the sweep overwrites them      | ``INIT_DONE`` writes the zero  | the sweep writes them, |
+| (S-5)                          | codeword, whatever it read (2, | and copy-backs skipped |
+|                                | 6.2)                           | such victims           |
 +--------------------------------+--------------------------------+------------------------+
 | Re-home on hard bits shown by  | only on cells an element       | models, case 5         |
 | an element or a scrub verify   | proved in the spare (6.4)      |                        |

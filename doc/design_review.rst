@@ -26,7 +26,9 @@ scrub, the error log and the interrupt. Rows R2-1 to R2-5 come from a review
 of the redesign that brought the repair bound within 256 cycles by
 construction, held before it was built. Rows starting with V come from a
 review of the changed rules of the repair path (per-bank diagnostic pairs,
-merged pair reports, the repair chain and the queued bound). Rows M-1 to M-8
+merged pair reports, the repair chain and the queued bound). Rows C-1 to
+C-5 come from a review of the rule that a repair made before the sweep has
+ended writes the zero codeword. Rows M-1 to M-8
 are the counterexamples of the protocol models, checked before the RTL of the
 repair loop was written. Tests are top-level tests of
 the C++ testbench unless stated, and a test that is not written yet is
@@ -396,6 +398,63 @@ the architecture document.
 |        |         | can go first and delay W's      | checks every pick.              |                                  |
 |        |         | chain by a whole pair, about 45 |                                 |                                  |
 |        |         | cycles.                         |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| C-1    | high    | A full table of 64 single-fault | A migration or copy-back whose  | ``restore_cancel_before_go``,    |
+|        |         | entries is restored under       | locked read is granted before   | ``restore_cancel_during_sweep``, |
+|        |         | ``init_hold_i``, and a          | ``INIT_DONE`` writes the zero   | which fail without the fix.      |
+|        |         | multi-fault allocation follows  | codeword whatever it read,      |                                  |
+|        |         | before the sweep reaches their  | since every word then holds     |                                  |
+|        |         | rows. Each victim's spare still | zero or nothing, and an         |                                  |
+|        |         | holds the restored copy of its  | uncorrectable read stops        |                                  |
+|        |         | home row, often uncorrectable,  | neither (2, 6.2).               |                                  |
+|        |         | so the copy-back skips the      |                                 |                                  |
+|        |         | victim and moves it, with the   |                                 |                                  |
+|        |         | entries below it, into the      |                                 |                                  |
+|        |         | multi-fault region. Up to all   |                                 |                                  |
+|        |         | 64 entries are lost and the     |                                 |                                  |
+|        |         | word can stay unrepaired.       |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| C-2    | medium  | During the sweep, a multi-fault | As C-1. The zero codeword is    | restore_cancel_swept_spare_bad,  |
+|        |         | allocation of a row that the    | written, so the word reads      | which fails without the fix, and |
+|        |         | sweep has already written,      | zero.                           | sweep_migration_swept_row_bad.   |
+|        |         | whose home row has two stuck    |                                 |                                  |
+|        |         | cells. The migration copies the |                                 |                                  |
+|        |         | raw uncorrectable word into the |                                 |                                  |
+|        |         | spare, so the word answers      |                                 |                                  |
+|        |         | SLVERR until it is rewritten.   |                                 |                                  |
+|        |         | The same holds for a victim     |                                 |                                  |
+|        |         | whose spare fails after the     |                                 |                                  |
+|        |         | sweep wrote it, which is        |                                 |                                  |
+|        |         | skipped and stays flagged.      |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| C-3    | low     | A victim that was not prepared  | The skip term is 20 cycles, and | Derived. No test skips a victim  |
+|        |         | passes its home-row test on the | a cancellation can delay the    | during the sweep.                |
+|        |         | repair path and then fails the  | sweep by 20 s + 32 cycles for s |                                  |
+|        |         | zeros and ones of its copy-back | single-fault entries (2).       |                                  |
+|        |         | at slot 8. It costs 20 cycles   |                                 |                                  |
+|        |         | of the sweep, against the 16    |                                 |                                  |
+|        |         | that the skip term allowed.     |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| C-4    | medium  | Both straps are high and 64     | The victims' home-row tests and | restore_full_during_boot_march,  |
+|        |         | single-fault entries are        | cancellations wait for          | which fails without the fix on   |
+|        |         | restored during the boot March. | ``boot_done``, and a decision   | seeds 1, 3 and 4.                |
+|        |         | Once at most one entry is free, | that needs a cancellation is    |                                  |
+|        |         | the remap tests the victims'    | held until then (7.4).          |                                  |
+|        |         | home rows while the March has   |                                 |                                  |
+|        |         | still to read them. The March   |                                 |                                  |
+|        |         | then reports healthy rows       |                                 |                                  |
+|        |         | failing with 72 bits, their     |                                 |                                  |
+|        |         | entries lose the cancellable    |                                 |                                  |
+|        |         | flag, and the next victims are  |                                 |                                  |
+|        |         | lost the same way.              |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| C-5    | low     | The interface specification     | Text corrected (interface       | Text only.                       |
+|        |         | stated that no home row is      | specification, section 3.4).    |                                  |
+|        |         | written while the sweep is      | The writes are harmless,        |                                  |
+|        |         | held, but the victims' home-row | because the sweep or the        |                                  |
+|        |         | tests and the copy-back of a    | copy-back writes the word       |                                  |
+|        |         | cancellation write home rows    | afterwards.                     |                                  |
+|        |         | then.                           |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 
 -----------------------------------

@@ -201,24 +201,28 @@ its outcome and the spare tests that follow it have ended, so allocations
 written to ``REMAP_ALLOC`` before ``GO``, and the repairs of rows that the
 boot March found failing, can still run when the sweep starts. Each repair
 that runs during the sweep can add up to 24 cycles when it finds a free entry
-in its bank. One that needs a cancellation can add up to 16 cycles for each
-single-fault entry of its bank and 36 more, because a victim whose spare the
-sweep has not yet written can read uncorrectable and is then skipped (section
-8.1). Each spare test that fails during the sweep can add up to 31 cycles.
+in its bank. One that needs a cancellation can add up to 20 cycles for each
+single-fault entry of its bank and 32 more, because each victim that it
+skips under section 8.1 adds up to 20 cycles before one is cancelled. Each
+spare test that fails during the sweep can add up to 31 cycles.
 When the sweep has finished, ``STATUS.INIT_DONE`` reads 1, and from then on
 the AXI port accepts transfers and the transparent March may start. No AXI
 handshake completes while ``STATUS.INIT_DONE`` reads 0. The APB port is fully
 served before and during the sweep.
 
 While the sweep is held after the boot March, if any, has finished, the
-block writes no home row. Spare rows may be
-tested and written, by the spare tests of the remap and by the migrations of
-a restore. Software restores a saved remap table in this window and then
-writes ``GO``. A restore migration copies whatever the home row holds, even
-an uncorrectable word, because the array holds no data before the sweep. The
-sweep then overwrites it with zeros through the new mapping, so no word
-starts out with the contents of a bad home row. From ``INIT_DONE`` on, a
-migration never copies an uncorrectable word.
+block writes a home row only for the remap, in the spare tests of the two
+victims' home rows once at most one entry of a bank is free and in the
+copy-back of a cancellation (section 8.1). Spare rows may be tested and
+written, by the spare tests of the remap and by the migrations of a
+restore. Software restores a saved remap table in this window and then
+writes ``GO``. Until ``INIT_DONE`` a word holds zero or nothing, so a
+migration or copy-back whose locked read is made before ``INIT_DONE``
+writes the zero codeword, whatever the read found, and an uncorrectable
+read stops neither of them. No word therefore starts out with the contents
+of a bad home row or of a restored spare. From ``INIT_DONE`` on, a
+migration never copies an uncorrectable word, and a victim whose spare
+reads uncorrectable is skipped (section 8.1).
 
 -------------
 4 Address map
@@ -647,10 +651,10 @@ through the read-out of section 9.
 * The free entry at each pointer is tested ahead of need. Every other free
   spare is tested again once per transparent pass, at most one such test per
   1,024 cycles in each bank.
-* Once at most one entry is free, the home rows of the two lowest
-  cancellable single-fault entries (the victims) are given the spare test
-  ahead of need, again whenever either victim changes and once per
-  transparent pass. A victim whose home row
+* Once at most one entry is free and the boot March, if any, has finished,
+  the home rows of the two lowest cancellable single-fault entries (the
+  victims) are given the spare test ahead of need, again whenever either
+  victim changes and once per transparent pass. A victim whose home row
   shows two or more failing bits is made not cancellable, and while no entry
   is free it joins the multi-fault region before any repair needs it.
 
@@ -663,8 +667,8 @@ The table below gives the three repair sequences as seen from outside.
 |                  | tested spare. The entry becomes valid at the end of the cycle in which |
 |                  | the spare write is made, and from the next cycle on the word is served |
 |                  | from the spare. The fault-table entry of the old row is cleared. A     |
-|                  | word that reads uncorrectable is not copied, and the entry is not      |
-|                  | taken.                                                                 |
+|                  | word that reads uncorrectable from ``INIT_DONE`` on is not copied, and |
+|                  | the entry is not taken (section 3.4).                                  |
 +------------------+------------------------------------------------------------------------+
 | Cancellation     | Used when a multi-fault word needs an entry and the CAM is full. The   |
 |                  | victim is the cancellable single-fault entry with the lowest index,    |
@@ -675,12 +679,13 @@ The table below gives the three repair sequences as seen from outside.
 |                  | and any single-fault entry below it, none of them cancellable, joins   |
 |                  | the multi-fault region. The freed spare is then tested and the word    |
 |                  | migrated into it, back to back. The victim is skipped when its spare   |
-|                  | reads uncorrectable or its home row shows two or more failing bits     |
-|                  | (nothing is written home then), or when its entry was made not         |
-|                  | cancellable. A skipped victim joins the multi-fault region, with RC1F  |
-|                  | set to its index and RC2F to its index plus one. A freed spare that    |
-|                  | fails its test is retired. Either way the second victim is cancelled   |
-|                  | next.                                                                  |
+|                  | reads uncorrectable from ``INIT_DONE`` on (section 3.4) or its home    |
+|                  | row shows two or more failing bits (nothing is written home then), or  |
+|                  | when its entry was made not cancellable. A skipped victim joins the    |
+|                  | multi-fault region, with RC1F set to its index and RC2F to its index   |
+|                  | plus one. A freed spare that fails its test is retired. Either way the |
+|                  | second victim is cancelled next. While the boot March runs, a repair   |
+|                  | that needs a cancellation waits until the boot March has finished.     |
 +------------------+------------------------------------------------------------------------+
 | Re-home          | Used when hard bits are proven in the spare of a mapped word. The word |
 |                  | migrates to another tested spare of the class it now has, and the new  |
@@ -1032,7 +1037,9 @@ When ``boot_march_en_i`` is high at reset release, a destructive March C- runs
 on the raw 72-bit rows of all banks at once, with backgrounds of all zeros
 and the ``0x55`` pattern (every even codeword bit set). It completes both
 backgrounds on the 64 spare rows before it touches any home row, and no
-repair starts while the spare rows are under test. A failing spare row is
+repair starts while the spare rows are under test. Until the boot March has
+finished, the remap writes no home row, so the victims' home-row tests and
+the cancellations of section 8.1 wait for it. A failing spare row is
 retired. A failing home row is reported to diagnosis with its failing bits,
 and the boot March waits while a report waits. The initialization sweep
 follows. From cycle 1, ``MARCH_STATUS.BOOT_RAN`` reads the strap and

@@ -341,84 +341,109 @@ The tests below check sections 7 and 8 of the interface specification and
 are listed in ``dv/tb/top.mk``. The last column names the review finding or
 protocol model case of the design review document.
 
-+-----------------------------------+----------------------------------------+-------------+
-| Test                              | Case                                   | Finding     |
-+===================================+========================================+=============+
-| ``repair_latency``                | two stuck cells found by the March,    | DR-3        |
-|                                   | time to the spare write                |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``repair_read_found_pair``        | uncorrectable read of an unlisted      | S-1, M-1    |
-|                                   | two-fault word, full write before the  |             |
-|                                   | migration                              |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``repair_latency_contention``     | saturating partial writes to the bank, | DR-4        |
-|                                   | free CAM, full CAM and faulty next     |             |
-|                                   | spare                                  |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``repair_write_during_window``    | opposing write in the repair window,   | DR-1        |
-|                                   | free CAM and full CAM                  |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``march_host_write_locked``       | host reads and writes on the word      | 7           |
-|                                   | under an element                       |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``lock_hold_back_to_back``        | element and migration back to back     | DR-9, M-7,  |
-|                                   | with a read and a write waiting        | M-8         |
-+-----------------------------------+----------------------------------------+-------------+
-| ``cam_full_unrepaired``           | multi-fault word, CAM full, nothing to | 8.1         |
-|                                   | cancel, ``UNREPAIRED_COUNT``           |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``cancel_home_row_faulty``        | victim home row with two stuck cells   | DR-5        |
-+-----------------------------------+----------------------------------------+-------------+
-| ``cancel_spare_uncorrectable``    | copy-back whose spare read is          | S-2, M-4    |
-|                                   | uncorrectable                          |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``cancel_races_burst``            | cancellation under bursts to the       | M-4         |
-|                                   | victim                                 |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``soft_ue_no_rehome``             | soft double error in a spare           | S-3, M-5    |
-+-----------------------------------+----------------------------------------+-------------+
-| ``spare_turns_faulty``            | two stuck cells appear in a mapped     | 8.1         |
-|                                   | spare, re-home                         |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``restore_before_init``           | table restored under ``init_hold_i``,  | S-5         |
-|                                   | then ``GO``                            |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``sweep_with_allocations``        | 28 allocations placed under            | 3.4, 8.1,   |
-|                                   | ``init_hold_i`` (20 in one bank) and   | 8.5, 9.2    |
-|                                   | ``GO`` at once, then after a second    |             |
-|                                   | reset 40 placed while the sweep runs.  |             |
-|                                   | ``INIT_DONE`` within 4,200 cycles plus |             |
-|                                   | 24 for each allocation, memory zero,   |             |
-|                                   | each allocation in a valid entry of    |             |
-|                                   | its class, pointers, ``REMAP_CHANGES`` |             |
-|                                   | and ``REPAIR_COUNT``                   |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``ue_in_ce_flood``                | uncorrectable read in a flood of       | DR-7        |
-|                                   | corrected reads                        |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``boot_march_stuck_column``       | stuck column in one bank and a         | DR-6        |
-|                                   | two-fault word in another at boot      |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``march_transition_restore``      | stuck cell and rise-transition cell in | DR-2        |
-|                                   | one word                               |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``march_correctable_restore``     | soft flip in the base and a no-rise    | S-4, M-6    |
-|                                   | cell                                   |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``model_single_meets_second``     | second cell sticks before a            | M-2         |
-|                                   | single-fault migration                 |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``model_spare_failed_after_test`` | spare fails after its test, word turns | M-3         |
-|                                   | uncorrectable, known to fail           |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``repair_random``                 | random traffic with random hard faults | all         |
-|                                   | and the March at interval 16           |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``fault_set_collision``           | an element's fault-table write and a   | 6.4         |
-|                                   | diagnosis set for one bank in one      |             |
-|                                   | cycle, both words unrepaired, read     |             |
-|                                   | through their pairs and rewritten      |             |
-+-----------------------------------+----------------------------------------+-------------+
++---------------------------------------+----------------------------------------+-------------+
+| Test                                  | Case                                   | Finding     |
++=======================================+========================================+=============+
+| ``repair_latency``                    | two stuck cells found by the March,    | DR-3        |
+|                                       | time to the spare write                |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``repair_read_found_pair``            | uncorrectable read of an unlisted      | S-1, M-1    |
+|                                       | two-fault word, full write before the  |             |
+|                                       | migration                              |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``repair_latency_contention``         | saturating partial writes to the bank, | DR-4        |
+|                                       | free CAM, full CAM and faulty next     |             |
+|                                       | spare                                  |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``repair_write_during_window``        | opposing write in the repair window,   | DR-1        |
+|                                       | free CAM and full CAM                  |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``march_host_write_locked``           | host reads and writes on the word      | 7           |
+|                                       | under an element                       |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``lock_hold_back_to_back``            | element and migration back to back     | DR-9, M-7,  |
+|                                       | with a read and a write waiting        | M-8         |
++---------------------------------------+----------------------------------------+-------------+
+| ``cam_full_unrepaired``               | multi-fault word, CAM full, nothing to | 8.1         |
+|                                       | cancel, ``UNREPAIRED_COUNT``           |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``cancel_home_row_faulty``            | victim home row with two stuck cells   | DR-5        |
++---------------------------------------+----------------------------------------+-------------+
+| ``cancel_spare_uncorrectable``        | copy-back whose spare read is          | S-2, M-4    |
+|                                       | uncorrectable                          |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``cancel_races_burst``                | cancellation under bursts to the       | M-4         |
+|                                       | victim                                 |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``soft_ue_no_rehome``                 | soft double error in a spare           | S-3, M-5    |
++---------------------------------------+----------------------------------------+-------------+
+| ``spare_turns_faulty``                | two stuck cells appear in a mapped     | 8.1         |
+|                                       | spare, re-home                         |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``restore_before_init``               | table restored under ``init_hold_i``,  | S-5         |
+|                                       | then ``GO``                            |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``sweep_with_allocations``            | 28 allocations placed under            | 3.4, 8.1,   |
+|                                       | ``init_hold_i`` (20 in one bank) and   | 8.5, 9.2    |
+|                                       | ``GO`` at once, then after a second    |             |
+|                                       | reset 40 placed while the sweep runs.  |             |
+|                                       | ``INIT_DONE`` within 4,200 cycles plus |             |
+|                                       | 24 for each allocation, memory zero,   |             |
+|                                       | each allocation in a valid entry of    |             |
+|                                       | its class, pointers, ``REMAP_CHANGES`` |             |
+|                                       | and ``REPAIR_COUNT``                   |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``restore_cancel_before_go``,         | 64 single-fault entries restored in    | 3.4, 8.1,   |
+| ``restore_cancel_during_sweep``       | bank 1 under ``init_hold_i``, the      | 9.2, C-1    |
+|                                       | victim's spare reading uncorrectable,  |             |
+|                                       | then a multi-fault allocation just     |             |
+|                                       | before ``GO`` or early in the sweep.   |             |
+|                                       | Exactly entry 0 cancelled, 63 entries  |             |
+|                                       | kept cancellable, the two counts,      |             |
+|                                       | ``INIT_DONE`` within the bound of 3.4  |             |
+|                                       | and memory zero                        |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``restore_cancel_unswept_spare_bad``, | the same in bank 6 with two stuck      | 3.4, 8.1,   |
+| ``restore_cancel_swept_spare_bad``    | cells in the first victim's spare,     | C-2         |
+|                                       | pinned before ``GO`` or after the      |             |
+|                                       | sweep wrote the spare. The victim is   |             |
+|                                       | cancelled with zeros written home, its |             |
+|                                       | freed spare retired, the second victim |             |
+|                                       | cancelled, memory zero with OKAY       |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``sweep_migration_swept_row_bad``,    | a multi-fault allocation during the    | 3.4, C-2    |
+| ``sweep_migration_unswept_row_bad``   | sweep of a home row with two stuck     |             |
+|                                       | cells, written after or before the     |             |
+|                                       | sweep reached the row. The spare gets  |             |
+|                                       | the zero codeword, one entry, one      |             |
+|                                       | REPAIRED record, memory zero with OKAY |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``ue_in_ce_flood``                    | uncorrectable read in a flood of       | DR-7        |
+|                                       | corrected reads                        |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``boot_march_stuck_column``           | stuck column in one bank and a         | DR-6        |
+|                                       | two-fault word in another at boot      |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``march_transition_restore``          | stuck cell and rise-transition cell in | DR-2        |
+|                                       | one word                               |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``march_correctable_restore``         | soft flip in the base and a no-rise    | S-4, M-6    |
+|                                       | cell                                   |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``model_single_meets_second``         | second cell sticks before a            | M-2         |
+|                                       | single-fault migration                 |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``model_spare_failed_after_test``     | spare fails after its test, word turns | M-3         |
+|                                       | uncorrectable, known to fail           |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``repair_random``                     | random traffic with random hard faults | all         |
+|                                       | and the March at interval 16           |             |
++---------------------------------------+----------------------------------------+-------------+
+| ``fault_set_collision``               | an element's fault-table write and a   | 6.4         |
+|                                       | diagnosis set for one bank in one      |             |
+|                                       | cycle, both words unrepaired, read     |             |
+|                                       | through their pairs and rewritten      |             |
++---------------------------------------+----------------------------------------+-------------+
 
 6.3 March tests
 ===============
@@ -426,65 +451,75 @@ protocol model case of the design review document.
 The tests below are listed in ``dv/tb/march.mk``, which adds them and their
 source to the top-level build.
 
-+-----------------------------------+----------------------------------------+-------------+
-| Test                              | Case                                   | Finding     |
-+===================================+========================================+=============+
-| ``march_cov_stuck``,              | the coverage window of section 7.1     | DR-8, DR-10 |
-| ``march_cov_transition``,         |                                        |             |
-| ``march_cov_coupling``            |                                        |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``march_pass_stuck``,             | one whole pass of section 7.2, in      | 8.3         |
-| ``march_pass_transition``,        | ``make march-pass`` only               |             |
-| ``march_pass_coupling``           |                                        |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``march_pass_wrap``               | one whole fault-free pass at interval  | 8.3         |
-|                                   | 16 with the host idle, in ``make       |             |
-|                                   | march-pass`` only: ``PASS_COUNT``      |             |
-|                                   | steps once, no faster than one element |             |
-|                                   | per interval, after both elements of   |             |
-|                                   | the last word, and the next pass       |             |
-|                                   | starts at word 0                       |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``march_coupling_idempotent``     | idempotent couplings that force the    | DR-8        |
-|                                   | victim to its base as the aggressor    |             |
-|                                   | returns to its base                    |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``boot_march_repair_order``       | spare rows marched with both           | S-6         |
-|                                   | backgrounds before any home row, no    |             |
-|                                   | healthy spare retired                  |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``boot_march_stuck_column``       | stuck column at boot with two-fault    | DR-6        |
-|                                   | words in another bank                  |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``boot_march_cam_overflow``       | more two-fault home rows at boot than  | 8.1         |
-|                                   | spares, the rest counted unrepaired    |             |
-|                                   | once each                              |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``boot_march_cam_records``        | 104 two-fault home rows at boot, so    | 8.2         |
-|                                   | that more unrepaired words arrive than |             |
-|                                   | diagnosis has entries: 64 in spares,   |             |
-|                                   | and every other word counted           |             |
-|                                   | unrepaired at least once or deferred   |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``restore_during_boot_march``     | a multi-fault entry of bank 3 restored | 3.4, 8.4,   |
-|                                   | in cycle 20 with both straps high.     | 8.5         |
-|                                   | ``BUSY`` clears within the intake      |             |
-|                                   | wait, the entry takes RC2F once the    |             |
-|                                   | spare rows are marched, no home row is |             |
-|                                   | written from ``BOOT_DONE`` to ``GO``,  |             |
-|                                   | and after the sweep the word reads     |             |
-|                                   | zero and is written and read in its    |             |
-|                                   | spare                                  |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``march_transition_restore``,     | the restore cases of section 6.2 on    | DR-2, S-4   |
-| ``march_correctable_restore``     | chosen words                           |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``march_host_hold``               | host beats at every offset around an   | DR-9        |
-|                                   | element, hold measured                 |             |
-+-----------------------------------+----------------------------------------+-------------+
-| ``march_throughput``              | mixed random traffic with the March at | 5.3         |
-|                                   | its reset interval and at 16           |             |
-+-----------------------------------+----------------------------------------+-------------+
++-------------------------------------+----------------------------------------+-------------+
+| Test                                | Case                                   | Finding     |
++=====================================+========================================+=============+
+| ``march_cov_stuck``,                | the coverage window of section 7.1     | DR-8, DR-10 |
+| ``march_cov_transition``,           |                                        |             |
+| ``march_cov_coupling``              |                                        |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``march_pass_stuck``,               | one whole pass of section 7.2, in      | 8.3         |
+| ``march_pass_transition``,          | ``make march-pass`` only               |             |
+| ``march_pass_coupling``             |                                        |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``march_pass_wrap``                 | one whole fault-free pass at interval  | 8.3         |
+|                                     | 16 with the host idle, in ``make       |             |
+|                                     | march-pass`` only: ``PASS_COUNT``      |             |
+|                                     | steps once, no faster than one element |             |
+|                                     | per interval, after both elements of   |             |
+|                                     | the last word, and the next pass       |             |
+|                                     | starts at word 0                       |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``march_coupling_idempotent``       | idempotent couplings that force the    | DR-8        |
+|                                     | victim to its base as the aggressor    |             |
+|                                     | returns to its base                    |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``boot_march_repair_order``         | spare rows marched with both           | S-6         |
+|                                     | backgrounds before any home row, no    |             |
+|                                     | healthy spare retired                  |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``boot_march_stuck_column``         | stuck column at boot with two-fault    | DR-6        |
+|                                     | words in another bank                  |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``boot_march_cam_overflow``         | more two-fault home rows at boot than  | 8.1         |
+|                                     | spares, the rest counted unrepaired    |             |
+|                                     | once each                              |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``boot_march_cam_records``          | 104 two-fault home rows at boot, so    | 8.2         |
+|                                     | that more unrepaired words arrive than |             |
+|                                     | diagnosis has entries: 64 in spares,   |             |
+|                                     | and every other word counted           |             |
+|                                     | unrepaired at least once or deferred   |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``restore_during_boot_march``       | a multi-fault entry of bank 3 restored | 3.4, 8.4,   |
+|                                     | in cycle 20 with both straps high.     | 8.5         |
+|                                     | ``BUSY`` clears within the intake      |             |
+|                                     | wait, the entry takes RC2F once the    |             |
+|                                     | spare rows are marched, no home row is |             |
+|                                     | written from ``BOOT_DONE`` to ``GO``,  |             |
+|                                     | and after the sweep the word reads     |             |
+|                                     | zero and is written and read in its    |             |
+|                                     | spare                                  |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``restore_full_during_boot_march``  | 64 single-fault entries of one bank    | 3.4, 8.1,   |
+|                                     | restored from cycle 20 with both       | 8.4, C-4    |
+|                                     | straps high. No BOOT record, all 64    |             |
+|                                     | entries cancellable after the boot     |             |
+|                                     | March, no home-row write from          |             |
+|                                     | ``BOOT_DONE`` to ``GO`` but the        |             |
+|                                     | victims' tests, then a multi-fault     |             |
+|                                     | allocation cancels entry 0, within the |             |
+|                                     | sweep bound, memory zero               |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``march_transition_restore``,       | the restore cases of section 6.2 on    | DR-2, S-4   |
+| ``march_correctable_restore``       | chosen words                           |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``march_host_hold``                 | host beats at every offset around an   | DR-9        |
+|                                     | element, hold measured                 |             |
++-------------------------------------+----------------------------------------+-------------+
+| ``march_throughput``                | mixed random traffic with the March at | 5.3         |
+|                                     | its reset interval and at 16           |             |
++-------------------------------------+----------------------------------------+-------------+
 
 6.4 Bound tests
 ===============
