@@ -103,45 +103,46 @@ module hf_scrub
   // Patrol timer
   // ==========================================================================
 
-  scrub_interval_t limit_d, limit_q;
-  scrub_interval_t elapsed_q;
-  logic            patrol_on;
-  logic            patrol_on_q;
-  logic            patrol_due;
-  logic            start_patrol;
+  scrub_interval_t limit_d;
+  scrub_interval_t elapsed_d, elapsed_q;
+  logic reached_d, reached_q;
+  logic patrol_on;
+  logic patrol_on_q;
+  logic patrol_due;
+  logic start_patrol;
 
-  assign patrol_on = init_done_i && patrol_en_i;
-  assign patrol_due = patrol_on && patrol_on_q && (elapsed_q >= limit_q);
-
-  // Values below 16 act as 16. The limit is registered because the interval
-  // comes from a register of hf_regs, and the compare, the slot choice and
-  // the demand pop behind it do not fit in the same cycle. A new interval
-  // therefore applies one cycle after it is written.
+  // Values below 16 act as 16. The interval comes from a register of
+  // hf_regs, and the compare, the slot choice and the demand pop behind it
+  // do not fit in one cycle, so the compare is made on the next count and
+  // the next limit and registered. A new interval therefore applies one
+  // cycle after it is written.
   assign limit_d = (interval_i < scrub_interval_t'(MinInterval)) ?
       scrub_interval_t'(MinInterval - 1) : interval_i - scrub_interval_t'(1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      limit_q <= scrub_interval_t'(MinInterval - 1);
-    end else begin
-      limit_q <= limit_d;
-    end
-  end
+  assign reached_d = (elapsed_d >= limit_d);
+  assign patrol_on = init_done_i && patrol_en_i;
+  assign patrol_due = patrol_on && patrol_on_q && reached_q;
 
   // Cycles since the last patrol start, or since the patrol turned on. The
   // count is compared with the interval in force, so a shorter interval
   // written while a slot waits applies at once.
+  always_comb begin
+    elapsed_d = elapsed_q;
+    if (!patrol_on || !patrol_on_q || start_patrol) begin
+      elapsed_d = '0;
+    end else if (elapsed_q != '1) begin
+      elapsed_d = elapsed_q + scrub_interval_t'(1);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       patrol_on_q <= 1'b0;
       elapsed_q   <= '0;
+      reached_q   <= 1'b0;
     end else begin
       patrol_on_q <= patrol_on;
-      if (!patrol_on || !patrol_on_q || start_patrol) begin
-        elapsed_q <= '0;
-      end else if (elapsed_q != '1) begin
-        elapsed_q <= elapsed_q + scrub_interval_t'(1);
-      end
+      elapsed_q   <= elapsed_d;
+      reached_q   <= reached_d;
     end
   end
 
