@@ -279,13 +279,10 @@ module hf_diag
   // ==========================================================================
 
   // The pair is the two lowest proven bits, p below q
-  code_t                       fault_rest_mask;
   logic         [NumBanks-1:0] fault_set_valid_q;
   fault_entry_t                fault_set_q;
   logic         [NumBanks-1:0] fault_set_bank;
   logic         [NumBanks-1:0] home_multi_bank_hot;
-
-  assign fault_rest_mask = fault_set_mask & (fault_set_mask - 1'b1);
 
   always_comb begin
     fault_set_bank                       = '0;
@@ -306,7 +303,7 @@ module hf_diag
     if (fault_set) begin
       fault_set_q.row   <= fault_set_row;
       fault_set_q.bit_p <= lowest_bit(fault_set_mask);
-      fault_set_q.bit_q <= lowest_bit(fault_rest_mask);
+      fault_set_q.bit_q <= second_lowest_bit(fault_set_mask);
     end
   end
 

@@ -163,6 +163,31 @@ package hf_diag_pkg;
     return position[0];
   endfunction
 
+  // Balanced tree: position of the second lowest set bit, which is what
+  // lowest_bit gives for the codeword less its lowest set bit. No borrow
+  // chain runs through the 72 bits.
+  function automatic bitpos_t second_lowest_bit(code_t bits);
+    logic    [MaskLeaves-1:0] any_set;
+    logic    [MaskLeaves-1:0] two_set;
+    bitpos_t                  first   [MaskLeaves];
+    bitpos_t                  second  [MaskLeaves];
+    any_set = MaskLeaves'(bits);
+    two_set = '0;
+    for (int i = 0; i < MaskLeaves; i++) begin
+      first[i]  = bitpos_t'(i);
+      second[i] = bitpos_t'(i);
+    end
+    for (int span = MaskLeaves >> 1; span >= 1; span = span >> 1) begin
+      for (int i = 0; i < span; i++) begin
+        second[i]  = two_set[2*i] ? second[2*i] : (any_set[2*i] ? first[2*i+1] : second[2*i+1]);
+        first[i]   = any_set[2*i] ? first[2*i] : first[2*i+1];
+        two_set[i] = two_set[2*i] | two_set[2*i+1] | (any_set[2*i] & any_set[2*i+1]);
+        any_set[i] = any_set[2*i] | any_set[2*i+1];
+      end
+    end
+    return second[0];
+  endfunction
+
   // One-hot of the oldest member of a set; older_than[i] lists the entries
   // older than entry i
   function automatic entry_vec_t oldest_of(entry_vec_t members,
