@@ -2688,6 +2688,269 @@ void test_restore_cancel_swept_spare_bad(Bench& bench) { restore_cancel_spare_ba
 
 void test_restore_cancel_unswept_spare_bad(Bench& bench) { restore_cancel_spare_bad(bench, false); }
 
+// ============================================================================
+// Victim skipped during the sweep
+// ============================================================================
+
+// Whether a row took the four patterns of a spare test from a log position
+// on, with a read after the last of them
+bool took_spare_test(const ArrayLog& log, int bank, int row, size_t from) {
+  const uint64_t patterns[] = {0, ~0ULL, 0x5555555555555555ULL, 0xAAAAAAAAAAAAAAAAULL};
+  unsigned written = 0;
+  bool     read    = false;
+  for (const Access& access : log.of_row(bank, row, from)) {
+    if (!access.write) {
+      read = read || written == 0xF;
+      continue;
+    }
+    for (int index = 0; index < 4; ++index) {
+      if (access.value.data == patterns[index] && access.value.check == uint8_t(patterns[index])) {
+        written |= 1u << index;
+      }
+    }
+  }
+  return written == 0xF && read;
+}
+
+// Reads every word in bursts of 256 and expects zero with OKAY
+void expect_all_zero(Bench& bench, const std::string& where) {
+  std::vector<TxnPtr> reads;
+  for (uint32_t first = 0; first < kWords; first += 256) {
+    reads.push_back(bench.make_read(bench.address_of(first), 255, 3, BurstIncr, uint32_t(bench.random_below(16))));
+    bench.submit(reads.back());
+    while (bench.axi.reads_pending() > 4) bench.tick();
+  }
+  bench.drain();
+  for (size_t burst = 0; burst < reads.size(); ++burst) {
+    for (uint32_t beat = 0; beat < 256; ++beat) {
+      uint32_t word = uint32_t(burst) * 256 + beat;
+      uint32_t resp = reads[burst]->beat_resp[beat];
+      uint64_t data = reads[burst]->beat_data[beat];
+      expect(resp == RespOkay && data == 0, where + ": bank " + std::to_string(RefModel::bank_of(word)) + " row " +
+                                                std::to_string(RefModel::row_of(word)) + " read " + hex64(data) +
+                                                " resp " + std::to_string(resp) + ", expected zero with OKAY");
+    }
+  }
+  expect_register(bench, reg::kHostUeCount, 0, where + ": HOST_UE_COUNT");
+  expect_register(bench, reg::kHostCeCount, 0, where + ": HOST_CE_COUNT");
+}
+
+// A full table of single-fault entries is restored in bank 3, and once the
+// home rows of entries 0 and 1 have passed their tests ahead of need, two
+// cells of the home row of entry 0 are pinned stuck. A multi-fault
+// allocation early in the sweep then cancels. The zeros and ones of the
+// first copy-back show two failing bits, so entry 0 is skipped, keeps its
+// word in its spare and joins the multi region, and entry 1 is cancelled and
+// gives its spare to the new row. Both victims' rows lie beyond the sweep
+// at the allocation.
+void test_restore_cancel_skip_home_bad(Bench& bench) {
+  constexpr int     kBank    = 3;
+  constexpr int     kWitness = 4;  // no mapping, so its home rows show the sweep
+  const std::string where    = "restore_cancel_skip_home_bad";
+  const Code72      zero     = hsiao::encode(0);
+  Code72            ones;
+  ones.data  = ~0ULL;
+  ones.check = 0xFF;
+
+  // the victims' rows out of the sweep's reach at the allocation
+  std::set<int> used;
+  auto pick = [&](int lowest) {
+    for (;;) {
+      int row = lowest + int(bench.random_below(uint64_t(kHomeRows - lowest)));
+      if (used.insert(row).second) return row;
+    }
+  };
+  const int        first_row = pick(kHomeRows / 4);
+  const int        next_row  = pick(kHomeRows / 4);
+  const int        multi_row = pick(0);
+  const uint32_t   multi     = word_index(kBank, multi_row);
+  std::vector<int> rows;
+  while (rows.size() < 62) rows.push_back(pick(0));
+  rows.push_back(next_row);
+  rows.push_back(first_row);
+
+  // reset with the sweep held
+  bench.top->boot_march_en_i = 0;
+  bench.assert_reset();
+  bench.ticks(5);
+  bench.release_reset(true);
+  ArrayLog log(bench);
+
+  // restore, the first victim's row last so that it lands in entry 0
+  for (int row : rows) {
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, 20000, "REMAP_ALLOC idle while held");
+    bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word_index(kBank, row), false));
+    bench.model.touch(word_index(kBank, row));
+  }
+  bench.model.touch(multi);
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= 64; }, 40000, "64 restored entries");
+
+  // The table filled with the migration into the spare of entry 0, its last
+  // write before GO. Both victims are prepared once their home rows have
+  // taken a full spare test after it.
+  int64_t filled = -1;
+  for (const Access& access : log.of_row(kBank, kHomeRows, 0, 1)) filled = access.cycle;
+  expect(filled >= 0, "no write into the spare of entry 0 during the restore");
+  size_t fill_mark = log.after(filled);
+  wait_for(bench, [&]() {
+    return took_spare_test(log, kBank, first_row, fill_mark) && took_spare_test(log, kBank, next_row, fill_mark);
+  }, 4000, "home-row tests of entries 0 and 1 after the table filled");
+  int64_t prepared = bench.cycle;
+  bench.ticks(20);
+  for (int index = 0; index < 64; ++index) {
+    CamEntry    entry = read_cam_entry(bench, kBank, index);
+    std::string name  = "restored entry " + std::to_string(index);
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(rows[size_t(63 - index)]) &&
+               !entry.multi && entry.cancellable,
+           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
+               (entry.multi ? " multi" : " single") + (entry.cancellable ? " cancellable" : "") +
+               ", expected a cancellable single-fault entry of row " + std::to_string(rows[size_t(63 - index)]));
+    expect(entry.rc2f == 0 && entry.rc1f == -1, name + " shows RC2F " + std::to_string(entry.rc2f) +
+                                                    " and RC1F " + std::to_string(entry.rc1f));
+  }
+  expect_register(bench, reg::kRepairCount, 64, "REPAIR_COUNT after the restore");
+  expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
+  pop_log(bench);
+  bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_ALL);
+
+  // Two stuck cells in the home row of entry 0. Whatever their values, the
+  // zeros and the ones of the copy-back find two failing bits between them.
+  auto bits         = two_bits(bench);
+  bool first_value  = bench.random_below(2) != 0;
+  bool second_value = bench.random_below(2) != 0;
+  stick(bench, kBank, first_row, bits.first, first_value);
+  stick(bench, kBank, first_row, bits.second, second_value);
+
+  // GO, then the multi-fault allocation
+  size_t go_mark = log.mark();
+  bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
+  int64_t start = bench.cycle;
+  expect(!alloc_busy(bench), "REMAP_ALLOC busy after GO");
+  size_t  alloc_mark  = log.mark();
+  int64_t alloc_cycle = bench.cycle;
+  bench.apb_write(reg::kRemapAlloc, remap_alloc_value(multi, true));
+
+  // sweep length
+  int64_t length = -1;
+  while (length < 0) {
+    uint32_t status  = bench.apb_read(reg::kStatus);
+    int64_t  elapsed = bench.cycle - 1 - start;
+    if (status & HF_BISR_STATUS_INIT_DONE_MASK) length = elapsed;
+    expect(elapsed < 100000, "sweep not finished");
+  }
+  int64_t done  = bench.cycle - 1;
+  int64_t bound = kSweepCycles + kSweepCancelPerSingle * 64 + kSweepCancelCycles;
+  metric("restore_cancel_skip_home_bad_sweep_cycles", double(length));
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= 65; }, 4000,
+           "repair of row " + std::to_string(multi_row));
+  bench.ticks(200);
+
+  // the two copy-backs, each opened by the read of its victim's spare
+  int64_t first_copy = first_access(log, kBank, kHomeRows, false, alloc_mark);
+  int64_t next_copy  = first_access(log, kBank, kHomeRows + 1, false, alloc_mark);
+  int64_t first_swept = first_access(log, kWitness, first_row, true, go_mark, &zero);
+  int64_t next_swept  = first_access(log, kWitness, next_row, true, go_mark, &zero);
+  auto    first_home  = log.of_row(kBank, first_row, go_mark);
+  int64_t held        = first_home.empty() || first_copy < 0 ? -1 : first_home.back().cycle - first_copy + 1;
+
+  // the sweep's zeros in the spare of entry 0 after the skip
+  int64_t spare_swept = -1;
+  for (const Access& access : log.of_row(kBank, kHomeRows, alloc_mark, 1)) {
+    if (access.cycle > first_copy && access.cycle <= done && access.value == zero) spare_swept = access.cycle;
+  }
+
+  std::printf("%s: rows %d and %d in entries 0 and 1, row %d allocated, cells %d and %d stuck at %d and %d, "
+              "table filled at %lld, victims prepared at %lld, GO at %lld, allocation at %lld, entry 0 spare "
+              "read at %lld, its home row last accessed at %lld, entry 1 spare read at %lld, row %d swept at "
+              "%lld, row %d swept at %lld, spare of entry 0 swept at %lld, INIT_DONE after %lld cycles "
+              "(bound %lld)\n",
+              where.c_str(), first_row, next_row, multi_row, bits.first, bits.second, int(first_value),
+              int(second_value), static_cast<long long>(filled), static_cast<long long>(prepared),
+              static_cast<long long>(start), static_cast<long long>(alloc_cycle), static_cast<long long>(first_copy),
+              static_cast<long long>(first_home.empty() ? -1 : first_home.back().cycle),
+              static_cast<long long>(next_copy), first_row, static_cast<long long>(first_swept), next_row,
+              static_cast<long long>(next_swept), static_cast<long long>(spare_swept),
+              static_cast<long long>(length), static_cast<long long>(bound));
+  metric("restore_cancel_skip_home_bad_copy_back_cycles", double(held));
+  metric("restore_cancel_skip_home_bad_next_victim_cycles", double(next_copy - first_copy));
+
+  // the skipped copy-back, zeros and ones home and nothing else
+  expect(first_copy >= 0, "the spare of entry 0 was never read after the allocation");
+  expect(next_copy > first_copy, "the copy-back of entry 1 at " + std::to_string(next_copy) +
+                                     " did not follow that of entry 0 at " + std::to_string(first_copy));
+  expect(first_swept > first_copy, "the sweep reached row " + std::to_string(first_row) + " in cycle " +
+                                       std::to_string(first_swept) + ", before the copy-back of entry 0");
+  expect(next_swept > next_copy, "the sweep reached row " + std::to_string(next_row) + " in cycle " +
+                                     std::to_string(next_swept) + ", before the copy-back of entry 1");
+  std::vector<Access> home_writes_seen;
+  std::vector<Access> home_reads_seen;
+  for (const Access& access : first_home) {
+    expect(access.cycle >= first_copy && access.cycle < next_copy,
+           "home row " + std::to_string(first_row) + " of entry 0 accessed in cycle " +
+               std::to_string(access.cycle) + ", outside its copy-back");
+    (access.write ? home_writes_seen : home_reads_seen).push_back(access);
+  }
+  std::string written;
+  for (const Access& access : home_writes_seen) written += " " + hex64(access.value.data);
+  expect(home_writes_seen.size() == 2 && home_writes_seen[0].value == zero && home_writes_seen[1].value == ones,
+         "home row " + std::to_string(first_row) + " of the skipped victim written with" + written +
+             ", expected zeros and ones alone");
+  expect(home_reads_seen.size() == 2, "home row " + std::to_string(first_row) + " read " +
+                                          std::to_string(home_reads_seen.size()) + " times, expected 2");
+  Code72 failing;
+  failing.data  = home_reads_seen[0].value.data | ~home_reads_seen[1].value.data;
+  failing.check = uint8_t(home_reads_seen[0].value.check | ~home_reads_seen[1].value.check);
+  expect(popcount(failing) == 2, "the zeros and ones of home row " + std::to_string(first_row) + " show " +
+                                     std::to_string(popcount(failing)) + " failing bits, expected 2");
+
+  // the cancelled copy-back writes the zero codeword home after its ones
+  int64_t ones_home = first_access(log, kBank, next_row, true, alloc_mark, &ones);
+  int64_t zero_home = first_access(log, kBank, next_row, true, log.after(ones_home), &zero);
+  expect(ones_home > next_copy && zero_home > ones_home,
+         "no zero codeword written to home row " + std::to_string(next_row) + " after the ones of its copy-back");
+  expect(bench.cells.peek(kBank, next_row) == zero, "home row " + std::to_string(next_row) + " does not hold zeros");
+
+  // entry 0's word stays in its spare, which the sweep writes
+  expect(spare_swept > 0, "the sweep wrote no zeros into the spare of entry 0 after the skip");
+  expect(bench.cells.peek(kBank, kHomeRows) == zero, "the spare of entry 0 does not hold zeros");
+  expect(bench.cells.peek(kBank, kHomeRows + 1) == zero, "the spare of entry 1 does not hold zeros");
+
+  // remap table
+  for (int index = 0; index < 64; ++index) {
+    CamEntry    entry = read_cam_entry(bench, kBank, index);
+    std::string name  = "entry " + std::to_string(index);
+    expect(entry.rc2f == 2 && entry.rc1f == 1, name + " shows RC2F " + std::to_string(entry.rc2f) + " and RC1F " +
+                                                   std::to_string(entry.rc1f) + ", expected 2 and 1");
+    int  row          = index == 0 ? first_row : index == 1 ? multi_row : rows[size_t(63 - index)];
+    bool multi_region = index < 2;
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(row) && entry.multi == multi_region &&
+               entry.cancellable == !multi_region,
+           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
+               (entry.multi ? " MULTI 1" : " MULTI 0") + (entry.cancellable ? " CANCELLABLE 1" : " CANCELLABLE 0") +
+               ", expected valid row " + std::to_string(row) + (multi_region ? " MULTI 1 CANCELLABLE 0" :
+                                                                               " MULTI 0 CANCELLABLE 1"));
+  }
+
+  // counters, interrupt and log
+  expect_register(bench, reg::kRepairCount, 65, "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect_register(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT");
+  expect_register(bench, reg::kIrqStatus, HF_BISR_IRQ_REPAIRED | HF_BISR_IRQ_LOG_PENDING, "IRQ_STATUS");
+  auto records = pop_log(bench);
+  expect(records.size() == 1 && records[0].kind == HF_BISR_LOG_REPAIRED && records[0].bank == kBank &&
+             records[0].row == multi_row && records[0].entry == 1,
+         "error log, expected one REPAIRED record of bank 3 row " + std::to_string(multi_row) + " entry 1:" +
+             listing(records));
+
+  // every word zero, and the skipped victim's home row left alone
+  expect_all_zero(bench, where);
+  expect(log.of_row(kBank, first_row, log.after(next_copy)).empty(),
+         "home row " + std::to_string(first_row) + " of the skipped victim accessed after the cancellation");
+
+  expect(length <= bound, "STATUS.INIT_DONE read 1 " + std::to_string(length) +
+                              " cycles after the sweep start, bound " + std::to_string(bound));
+}
+
 
 // ============================================================================
 // Migration during the sweep
@@ -4125,6 +4388,7 @@ const NamedCase kCases[] = {
     {"pair_behind_recur",       100000, test_pair_behind_recur},
     {"restore_cancel_swept_spare_bad",   300000, test_restore_cancel_swept_spare_bad},
     {"restore_cancel_unswept_spare_bad", 300000, test_restore_cancel_unswept_spare_bad},
+    {"restore_cancel_skip_home_bad",     300000, test_restore_cancel_skip_home_bad},
     {"sweep_migration_swept_row_bad",    300000, test_sweep_migration_swept_row_bad},
     {"sweep_migration_unswept_row_bad",  300000, test_sweep_migration_unswept_row_bad},
 };
