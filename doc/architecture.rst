@@ -176,7 +176,10 @@ bounds of 4,872 and 5,160 that count every request.
 cancellation on a full bank of 64 restored entries and measure 4,125
 cycles against 5,512, and the ``restore_cancel_*_spare_bad`` tests add a
 freed spare that fails its test and measure 4,149 cycles against 5,543.
-The term K of a skipped victim is derived and not measured.
+``restore_cancel_skip_home_bad`` skips a prepared victim for its home row
+and measures 4,137 cycles against 5,512, with 9 cycles for the skip. The
+worst case of K, a victim tested on the repair path, is derived and not
+measured.
 
 -------------
 3 AXI port
@@ -1216,15 +1219,16 @@ except by a slot.
 8.3 Patrol
 ==========
 
-hf_scrub registers the interval, less one and raised to 15, so a new
+hf_scrub counts the cycles since the last patrol start, or since the
+patrol turned on, and compares the count with the interval less one, where
+values of ``SCRUB_CTRL.INTERVAL`` below 16 count as 16. The compare is made
+on the next count and the next limit and registered, so a new
 ``SCRUB_CTRL.INTERVAL`` applies one cycle after hf_regs takes it. This keeps
-the interval register of hf_regs off the path to the demand queue. A
-down-counter is loaded with the interval less one at each patrol start,
-while the patrol is off, and in the first cycle it is on, where values of
-``SCRUB_CTRL.INTERVAL`` below 16 count as 16. The patrol is on while
-``PATROL_EN`` is set and ``INIT_DONE`` reads 1. A slot is due when the counter
-reaches zero, so the first slot comes one interval after the patrol turns on
-and each further slot one interval after the previous patrol start. A due
+the interval register of hf_regs and the compare off the path to the demand
+queue. The patrol is on while ``PATROL_EN`` is set and ``INIT_DONE`` reads
+1. A slot is due when the count has reached the limit, so the first slot
+comes one interval after the patrol turns on and each further slot one
+interval after the previous patrol start. A due
 slot waits while a slot runs or a report is held, and then goes before the
 next demand word, except right after another patrol slot. A patrol slot can
 outlast the interval when its read waits or its report waits at the

@@ -427,11 +427,11 @@ the architecture document.
 |        |         | sweep wrote it, which is        |                                 |                                  |
 |        |         | skipped and stays flagged.      |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
-| C-3    | low     | A victim that was not prepared  | The skip term is 20 cycles, and | Derived. No test skips a victim  |
-|        |         | passes its home-row test on the | a cancellation can delay the    | during the sweep.                |
-|        |         | repair path and then fails the  | sweep by 20 s + 32 cycles for s |                                  |
-|        |         | zeros and ones of its copy-back | single-fault entries (2).       |                                  |
-|        |         | at slot 8. It costs 20 cycles   |                                 |                                  |
+| C-3    | low     | A victim that was not prepared  | The skip term is 20 cycles, and | Derived.                         |
+|        |         | passes its home-row test on the | a cancellation can delay the    | restore_cancel_skip_home_bad     |
+|        |         | repair path and then fails the  | sweep by 20 s + 32 cycles for s | skips a prepared victim for its  |
+|        |         | zeros and ones of its copy-back | single-fault entries (2).       | home row (9 cycles). No test     |
+|        |         | at slot 8. It costs 20 cycles   |                                 | builds the 20.                   |
 |        |         | of the sweep, against the 16    |                                 |                                  |
 |        |         | that the skip term allowed.     |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+

@@ -418,6 +418,14 @@ protocol model case of the design review document.
 |                                       | the zero codeword, one entry, one      |             |
 |                                       | REPAIRED record, memory zero with OKAY |             |
 +---------------------------------------+----------------------------------------+-------------+
+| ``restore_cancel_skip_home_bad``      | a full restored bank, two stuck cells  | 3.4, 8.1,   |
+|                                       | in the prepared first victim's home    | C-3         |
+|                                       | row, a multi-fault allocation early in |             |
+|                                       | the sweep. The first victim skipped    |             |
+|                                       | with nothing written home, the second  |             |
+|                                       | cancelled, the sweep within its bound, |             |
+|                                       | memory zero with OKAY                  |             |
++---------------------------------------+----------------------------------------+-------------+
 | ``ue_in_ce_flood``                    | uncorrectable read in a flood of       | DR-7        |
 |                                       | corrected reads                        |             |
 +---------------------------------------+----------------------------------------+-------------+

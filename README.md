@@ -65,20 +65,20 @@ from the top-level tests on seed 1 unless stated.
 | Two-fault word queued behind pairs and repairs of its bank | within 256 cycles | 65, 131, 197 and 263 cycles for four words of one bank found in consecutive beats with the CAM full. Derived worst case 256 + 66 p + 164 r for p pairs and r repairs ahead (946 for the fourth word). Missed, see the known issues | `make test` (`repair_queued_bank`, `repair_queued_bank_target`) |
 | Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 37 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 10 | `make test` (`lock_full_table`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | missed: -164 ps by the estimate of the whole design after buffering and clock tree, -405.1 ps before buffering; see the known issues | `make synth` |
-| Cells and macros | 56 macros | 331,958 cells, 56 macros | `make synth` |
-| Unit layouts at both corners | every net routed, no DRC violation, no negative slack | hf_bank, hf_axi_port, hf_scrub and hf_regs pass; hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -355 and -288 ps), table below | `make pnr` |
-| Routed unit netlists against RTL | equal | 6 of 6 equal, the macros as black boxes | `make equiv` |
-| Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 8 s) | `make gate` |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +20 ps by the estimate of the whole design after buffering and clock tree (diagnosis slot to the pair-age flags of dispatch), +17.6 ps in a bank module alone (remap sequencer request to the CAM's victim flags); -306.4 ps with ideal clocks and unbuffered nets (remap CAM pointer to its entries), which the routed hf_bank meets | `make synth` |
+| Cells and macros | 56 macros | 332,072 cells, 56 macros | `make synth` |
+| Unit layouts at both corners | every net routed, no DRC violation, no negative slack | hf_bank, hf_axi_port, hf_scrub and hf_regs pass; hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -352 and -288 ps), table below | `make pnr` |
+| Routed unit netlists against RTL | equal | 6 of 6 equal, the macros as black boxes (hf_bank, hf_scrub and hf_diag on this RTL, the other units on their unchanged RTL) | `make equiv` |
+| Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 12 s) | `make gate` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.4%; 117 of 120 properties hit, 2 excluded and 1 known miss; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 75 killed, 2 proven equivalent, 2 waived, none surviving | `make mutants` |
 | Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected, with `pipe_pair` in a second run; the ownership model 65 s, `pipe` 222 s, `pipe_pair` 50 s alone | `make model` |
 
 The table below gives the unit layouts of `make pnr` on this build, each
-unit laid out alone from syn/config.mk and syn/hf_bisr.sdc. hf_bank was
-laid out on this RTL, and the RTL of the other units has not changed since
-their layouts. The block is
+unit laid out alone from syn/config.mk and syn/hf_bisr.sdc. hf_bank,
+hf_scrub and hf_diag were laid out on this RTL, and the RTL of the other
+units has not changed since their layouts. The block is
 past the cell count of one layout, so each unit is its own top, with the
 port budget that the SDC states once with its reason. A port between two
 units gives each side half the period. The host and init ports of a bank
@@ -90,11 +90,11 @@ period on each side and the bank the half between. Slack is in ps.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| hf_bank | 44,044 | 7 | 19,168 | 42.2% | +21.0 | +47.6 | +340.5 | +21.2 | 0 | 0 | 198 s |
+| hf_bank | 43,509 | 7 | 19,106 | 42.1% | +47.8 | +41.0 | +366.2 | +13.7 | 0 | 0 | 191 s |
 | hf_axi_port | 9,884 | 0 | 1,458 | 44.8% | +162.8 | +22.6 | +353.0 | +12.4 | 0 | 0 | 264 s |
-| hf_diag | 55,058 | 0 | 7,004 | 45.1% | -355.1 | +74.5 | -201.9 | +33.7 | 0 | 0 | 116 s |
+| hf_diag | 57,628 | 0 | 7,121 | 45.9% | -351.6 | +74.6 | -199.3 | +33.8 | 0 | 0 | 180 s |
 | hf_tmarch | 15,074 | 0 | 1,874 | 51.1% | -287.7 | +13.8 | -164.3 | +9.2 | 0 | 0 | 113 s |
-| hf_scrub | 5,614 | 0 | 718 | 53.9% | +139.4 | +23.7 | +655.7 | +17.9 | 0 | 0 | 258 s |
+| hf_scrub | 5,699 | 0 | 722 | 52.7% | +134.8 | +20.6 | +659.8 | +18.0 | 0 | 0 | 67 s |
 | hf_regs | 9,855 | 0 | 1,427 | 43.9% | +300.6 | +30.8 | +435.0 | +21.0 | 0 | 0 | 273 s |
 
 The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 on
@@ -113,14 +113,14 @@ gate counts toward the unit whose registers or macros it feeds.
 
 | Unit | Cells |
 |---|---|
-| hf_axi_port | 15,323 |
-| hf_bank, each of 8 | 30,542 to 30,739 |
-| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, scrub port register, glue | 11,589, 13,238, 3,247, 838, 759, 539, 529 |
-| hf_tmarch | 13,187 |
-| hf_scrub | 4,625 |
-| hf_diag | 44,759 |
-| hf_regs (with the 32-record error log) | 7,007 |
-| top-level glue and port logic | 2,088 |
+| hf_axi_port | 15,296 |
+| hf_bank, each of 8 | 30,456 to 30,715 |
+| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, scrub port register, glue | 11,631, 12,979, 3,387, 819, 690, 540, 524 |
+| hf_tmarch | 13,729 |
+| hf_scrub | 4,582 |
+| hf_diag | 44,746 |
+| hf_regs (with the 32-record error log) | 7,037 |
+| top-level glue and port logic | 2,103 |
 
 The fault campaign of `make campaign` is printed and not gated. It places
 Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
@@ -209,34 +209,19 @@ tools/README.rst.
   checks 256 cycles for each of the four, is a known failure. A bank serves
   its pairs and repairs one after another, so the miss grows with the
   queue.
-- A multi-fault repair that finds its bank's CAM full before the
-  initialization sweep has reached the restored words skips their entries as
-  victims, because each such spare still holds the home-row contents that
-  the restore copied, often an uncorrectable word. The skipped entries join
-  the multi-fault region for good, so the bank keeps no cancellable
-  single-fault entry. A probe with one multi-fault allocation on a full
-  restored CAM measured about 950 cycles for that repair and 5,052 cycles
-  for the sweep (interface specification, section 3.4). No test of
-  `make test` builds this case.
-- The delays that a cancellation and a failing spare test add to the
-  initialization sweep (interface specification, section 3.4) are derived
-  (architecture, section 2) and not measured. `sweep_with_allocations`
-  measures only repairs that find a free entry.
+- The worst delay that a skipped victim adds to the initialization sweep,
+  20 cycles for a victim tested on the repair path (interface
+  specification, section 3.4), is derived (architecture, section 2) and
+  not measured. `restore_cancel_before_go` and
+  `restore_cancel_during_sweep` measure one cancellation on a full bank
+  (4,125 cycles against 5,512), the `restore_cancel_*_spare_bad` tests a
+  cancellation with a failing freed spare (4,149 against 5,543) and
+  `restore_cancel_skip_home_bad` a prepared victim skipped for its home
+  row (4,137 against 5,512, 9 cycles for the skip).
 - The intake readies of hf_diag and the report readies of hf_tmarch depend
   on their valids in the same cycle, so both units miss the port budget of
   a unit layout on those input-to-output paths (see the layout figures
   above).
-- The full-size design misses 425 MHz in `make synth`, which fails. The
-  estimate of the whole design after buffering and clock tree misses
-  2,353 ps by 164 ps (7%), on the search of the remap CAM for the second
-  victim over its 64 entries (`u_cam.entry_q` to `u_cam.victim2_index_q`
-  of a bank). Before buffering the worst register-to-register path is
-  405.1 ps short, from the remap sequencer's tag to the CAM's pointer-test
-  flags (`u_seq.tag_q` to `u_cam.due_q`), against an aim of +150 ps.
-  Each bank module timed alone by the same estimate meets the clock by
-  2.1 ps, and the routed hf_bank of `make pnr` meets it by 21.0 ps at the
-  slow corner. The victim search needs a pipeline stage or a narrower
-  search in the RTL.
 - No top-level test builds the case of protocol models case 15 (an entry
   that turns multi-fault after a younger pair of its bank was picked). The
   rule that removes it is checked by `RepairNotBesidePair_A` and by the
