@@ -2460,6 +2460,29 @@ void test_chain_copy_uncorrectable(Bench& bench) {
 // Cancellation on a restored table during the sweep
 // ============================================================================
 
+// Reads every word in bursts of 256 and expects zero with OKAY
+void expect_all_zero(Bench& bench, const std::string& where) {
+  std::vector<TxnPtr> reads;
+  for (uint32_t first = 0; first < kWords; first += 256) {
+    reads.push_back(bench.make_read(bench.address_of(first), 255, 3, BurstIncr, uint32_t(bench.random_below(16))));
+    bench.submit(reads.back());
+    while (bench.axi.reads_pending() > 4) bench.tick();
+  }
+  bench.drain();
+  for (size_t burst = 0; burst < reads.size(); ++burst) {
+    for (uint32_t beat = 0; beat < 256; ++beat) {
+      uint32_t word = uint32_t(burst) * 256 + beat;
+      uint32_t resp = reads[burst]->beat_resp[beat];
+      uint64_t data = reads[burst]->beat_data[beat];
+      expect(resp == RespOkay && data == 0, where + ": bank " + std::to_string(RefModel::bank_of(word)) + " row " +
+                                                std::to_string(RefModel::row_of(word)) + " read " + hex64(data) +
+                                                " resp " + std::to_string(resp) + ", expected zero with OKAY");
+    }
+  }
+  expect_register(bench, reg::kHostUeCount, 0, where + ": HOST_UE_COUNT");
+  expect_register(bench, reg::kHostCeCount, 0, where + ": HOST_CE_COUNT");
+}
+
 // Terms of the sweep bound of section 3.4
 constexpr int64_t kSweepCycles           = 4200;
 constexpr int64_t kSweepCancelPerSingle  = 20;
@@ -2660,25 +2683,7 @@ void restore_cancel_spare_bad(Bench& bench, bool swept) {
   expect(bench.cells.peek(kBank, kHomeRows + 1) == zero, where + ": spare of entry 1 does not hold zeros");
 
   // every word zero with OKAY
-  std::vector<TxnPtr> reads;
-  for (uint32_t word = 0; word < kWords; word += 256) {
-    reads.push_back(bench.make_read(bench.address_of(word), 255, 3, BurstIncr, uint32_t(bench.random_below(16))));
-    bench.submit(reads.back());
-    while (bench.axi.reads_pending() > 4) bench.tick();
-  }
-  bench.drain();
-  for (size_t burst = 0; burst < reads.size(); ++burst) {
-    for (uint32_t beat = 0; beat < 256; ++beat) {
-      uint32_t word = uint32_t(burst) * 256 + beat;
-      uint32_t resp = reads[burst]->beat_resp[beat];
-      uint64_t data = reads[burst]->beat_data[beat];
-      expect(resp == RespOkay && data == 0, where + ": bank " + std::to_string(RefModel::bank_of(word)) + " row " +
-                                                std::to_string(RefModel::row_of(word)) + " read " + hex64(data) +
-                                                " resp " + std::to_string(resp) + ", expected zero with OKAY");
-    }
-  }
-  expect_register(bench, reg::kHostUeCount, 0, where + ": HOST_UE_COUNT");
-  expect_register(bench, reg::kHostCeCount, 0, where + ": HOST_CE_COUNT");
+  expect_all_zero(bench, where);
 
   expect(length <= bound, where + ": STATUS.INIT_DONE read 1 " + std::to_string(length) +
                               " cycles after the sweep start, bound " + std::to_string(bound));
@@ -2710,29 +2715,6 @@ bool took_spare_test(const ArrayLog& log, int bank, int row, size_t from) {
     }
   }
   return written == 0xF && read;
-}
-
-// Reads every word in bursts of 256 and expects zero with OKAY
-void expect_all_zero(Bench& bench, const std::string& where) {
-  std::vector<TxnPtr> reads;
-  for (uint32_t first = 0; first < kWords; first += 256) {
-    reads.push_back(bench.make_read(bench.address_of(first), 255, 3, BurstIncr, uint32_t(bench.random_below(16))));
-    bench.submit(reads.back());
-    while (bench.axi.reads_pending() > 4) bench.tick();
-  }
-  bench.drain();
-  for (size_t burst = 0; burst < reads.size(); ++burst) {
-    for (uint32_t beat = 0; beat < 256; ++beat) {
-      uint32_t word = uint32_t(burst) * 256 + beat;
-      uint32_t resp = reads[burst]->beat_resp[beat];
-      uint64_t data = reads[burst]->beat_data[beat];
-      expect(resp == RespOkay && data == 0, where + ": bank " + std::to_string(RefModel::bank_of(word)) + " row " +
-                                                std::to_string(RefModel::row_of(word)) + " read " + hex64(data) +
-                                                " resp " + std::to_string(resp) + ", expected zero with OKAY");
-    }
-  }
-  expect_register(bench, reg::kHostUeCount, 0, where + ": HOST_UE_COUNT");
-  expect_register(bench, reg::kHostCeCount, 0, where + ": HOST_CE_COUNT");
 }
 
 // A full table of single-fault entries is restored in bank 3, and once the
@@ -3128,25 +3110,7 @@ void sweep_migration_row_bad(Bench& bench, bool swept) {
              listing(records));
 
   // every word zero with OKAY
-  std::vector<TxnPtr> reads;
-  for (uint32_t first = 0; first < kWords; first += 256) {
-    reads.push_back(bench.make_read(bench.address_of(first), 255, 3, BurstIncr, uint32_t(bench.random_below(16))));
-    bench.submit(reads.back());
-    while (bench.axi.reads_pending() > 4) bench.tick();
-  }
-  bench.drain();
-  for (size_t burst = 0; burst < reads.size(); ++burst) {
-    for (uint32_t beat = 0; beat < 256; ++beat) {
-      uint32_t each = uint32_t(burst) * 256 + beat;
-      uint32_t resp = reads[burst]->beat_resp[beat];
-      uint64_t data = reads[burst]->beat_data[beat];
-      expect(resp == RespOkay && data == 0, where + ": bank " + std::to_string(RefModel::bank_of(each)) + " row " +
-                                                std::to_string(RefModel::row_of(each)) + " read " + hex64(data) +
-                                                " resp " + std::to_string(resp) + ", expected zero with OKAY");
-    }
-  }
-  expect_register(bench, reg::kHostUeCount, 0, where + ": HOST_UE_COUNT");
-  expect_register(bench, reg::kHostCeCount, 0, where + ": HOST_CE_COUNT");
+  expect_all_zero(bench, where);
 
   expect(length <= bound, where + ": STATUS.INIT_DONE read 1 " + std::to_string(length) +
                               " cycles after the sweep start, bound " + std::to_string(bound));
