@@ -12,7 +12,8 @@ TOP_TESTS      += march_cov_stuck:1 march_cov_stuck:2 march_cov_transition:1 \
                   march_throughput:1 boot_march_cam_records:1 restore_during_boot_march:1 \
                   restore_cancel_before_go:1 restore_cancel_before_go:2 \
                   restore_cancel_during_sweep:1 restore_cancel_during_sweep:2 \
-                  restore_full_during_boot_march:1 restore_full_during_boot_march:2
+                  restore_full_during_boot_march:1 restore_full_during_boot_march:2 \
+                  restore_full_cancel_during_boot_march:1 restore_full_cancel_during_boot_march:2
 
 # ============================================================================
 # Whole transparent pass

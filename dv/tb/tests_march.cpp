@@ -1684,16 +1684,23 @@ std::string timed_listing(const std::vector<TimedRecord>& records, uint32_t kind
 // is still on its home rows. Once at most one entry is free the remap tests
 // the home rows of the two lowest cancellable entries, and nothing it writes
 // may reach a row that the boot March has yet to read. A multi-fault request
-// after the boot must then cancel exactly one healthy entry. Every deviation
-// is collected and the test fails at the end, so that one run shows what the
-// later steps made of an earlier one.
-void test_restore_full_during_boot_march(Bench& bench) {
+// must then cancel exactly one healthy entry. It is written after the boot,
+// or with cancel_in_boot as soon as the restores are done, while the boot
+// March still runs, so that the cancellation has to wait for the boot March.
+// Every deviation is collected and the test fails at the end, so that one run
+// shows what the later steps made of an earlier one.
+void run_restore_full_boot(Bench& bench, bool cancel_in_boot, const std::string& prefix) {
   constexpr int     kEntries     = 64;
   constexpr int64_t kBusyLimit   = 20000;
   constexpr int64_t kBootLimit   = 300000;
   constexpr int64_t kRepairLimit = 20000;
   constexpr int64_t kSweepBound  = 4200 + 20 * kEntries + 32;
   constexpr int64_t kMatchWindow = 256;
+  constexpr int64_t kPollSpacing = 256;
+
+  // The intake takes REMAP_ALLOC within 42 cycles while diagnosis has room.
+  // The margin covers the write, the BUSY register and the polling reads.
+  constexpr int64_t kIntakeBound = 42 + 8;
 
   std::vector<std::string> problems;
   auto check = [&](bool good, const std::string& what) {
@@ -1724,6 +1731,24 @@ void test_restore_full_during_boot_march(Bench& bench) {
   std::printf("bank %d, %d single-fault rows, multi-fault row %d, reference bank %d\n", bank, kEntries,
               multi_row, reference);
 
+  // restored table, every entry single cancellable on its own row
+  auto check_restored = [&](const std::vector<CamEntry>& table, const std::string& when) {
+    std::string wrong;
+    for (const auto& entry : table) {
+      int expected_row = rows[size_t(kEntries - 1 - entry.index)];
+      if (entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable &&
+          int(entry.row) == expected_row) {
+        continue;
+      }
+      wrong += "\n  " + entry_text(entry) + ", expected row " + std::to_string(expected_row) + " single cancellable";
+    }
+    check(wrong.empty(), "bank " + std::to_string(bank) + " " + when + ":" + wrong);
+    check(table[0].rc2f == 0 && table[0].rc1f == -1,
+          "RC2F " + std::to_string(table[0].rc2f) + " and RC1F " + std::to_string(table[0].rc1f) + " " + when +
+              ", expected 0 and -1");
+    check_table(table, bank, when);
+  };
+
   // reset with both straps high
   ArrayLog log(bench);
   bench.top->boot_march_en_i = 1;
@@ -1749,6 +1774,52 @@ void test_restore_full_during_boot_march(Bench& bench) {
   }
   int64_t last_request = bench.cycle;
 
+  // Multi-fault request while the boot March runs. BOOT_DONE is then polled
+  // back to back, and boot_running keeps the access phase of the last read
+  // that showed it at 0, so that what happened before it is known to have
+  // happened during the boot March.
+  std::vector<CamEntry> before;
+  size_t                mark         = 0;
+  int64_t               boot_running = -1;
+  auto request_in_boot = [&]() {
+    before = read_cam_table(bench, bank);
+    check_restored(before, "before the multi-fault request");
+    uint32_t march = bench.apb_read(reg::kMarchStatus);
+    expect((march & HF_BISR_MARCH_STATUS_BOOT_DONE_MASK) == 0,
+           "MARCH_STATUS " + hex32(march) + " once REPAIR_COUNT reads 64, too late for a request in the boot March");
+    expect(!alloc_busy(bench), "REMAP_ALLOC BUSY before the multi-fault request");
+
+    mark         = log.mark();
+    auto written = bench.apb(true, reg::kRemapAlloc, remap_alloc_value(word_index(bank, multi_row), true));
+    int64_t sent = bench.cycle;
+    expect(!written.slverr, "multi-fault REMAP_ALLOC request answered PSLVERR");
+    metric(prefix + "_request_cycle", double(sent - origin));
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, kBusyLimit, "BUSY reading 0 after the multi-fault request");
+    int64_t taken = bench.cycle - sent;
+    metric(prefix + "_busy_cycles", double(taken));
+    check(taken <= kIntakeBound, "REMAP_ALLOC BUSY read 1 for " + std::to_string(taken) +
+                                     " cycles after the multi-fault request in the boot March, bound " +
+                                     std::to_string(kIntakeBound));
+
+    int64_t boot_done = -1;
+    for (int64_t poll = 1; boot_done < 0; ++poll) {
+      expect(bench.cycle - origin < kBootLimit, "BOOT_DONE not set within " + std::to_string(kBootLimit) + " cycles");
+      int64_t  asked = bench.cycle;
+      uint32_t march = bench.apb_read(reg::kMarchStatus);
+      if (march & HF_BISR_MARCH_STATUS_BOOT_DONE_MASK) {
+        expect((march & 3) == 3, "MARCH_STATUS " + hex32(march) + " once BOOT_DONE is set");
+        boot_done = bench.cycle;
+        break;
+      }
+      boot_running = asked + 1;
+      if (poll % kPollSpacing == 0) {
+        collect_log(bench, records);
+        expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
+      }
+    }
+    return boot_done;
+  };
+
   // boot March done and every request served
   int64_t boot_done    = -1;
   int64_t all_repaired = -1;
@@ -1756,6 +1827,7 @@ void test_restore_full_during_boot_march(Bench& bench) {
     collect_log(bench, records);
     expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
     if (all_repaired < 0 && bench.apb_read(reg::kRepairCount) >= uint32_t(kEntries)) all_repaired = bench.cycle;
+    if (cancel_in_boot && all_repaired >= 0 && boot_done < 0) boot_done = request_in_boot();
     if (boot_done < 0) {
       expect(bench.cycle - origin < kBootLimit,
              "BOOT_DONE not set within " + std::to_string(kBootLimit) + " cycles");
@@ -1768,17 +1840,20 @@ void test_restore_full_during_boot_march(Bench& bench) {
     if (boot_done >= 0 && (all_repaired >= 0 || bench.cycle - boot_done > kRepairLimit)) break;
     bench.ticks(16);
   }
+  expect(!cancel_in_boot || boot_running >= 0,
+         "REPAIR_COUNT reached 64 only after BOOT_DONE, so no request was made in the boot March");
   collect_log(bench, records);
-  metric("restore_full_boot_last_request_cycle", double(last_request - origin));
-  metric("restore_full_boot_all_repaired_cycle", all_repaired < 0 ? -1.0 : double(all_repaired - origin));
-  metric("restore_full_boot_done_cycle", double(boot_done - origin));
+  metric(prefix + "_last_request_cycle", double(last_request - origin));
+  metric(prefix + "_all_repaired_cycle", all_repaired < 0 ? -1.0 : double(all_repaired - origin));
+  metric(prefix + "_done_cycle", double(boot_done - origin));
 
   // home-row writes that are not the boot March's
-  auto          foreign = foreign_home_writes(log, bank, reference, boot_done, kMatchWindow);
+  const int64_t until   = cancel_in_boot ? boot_running : boot_done;
+  auto          foreign = foreign_home_writes(log, bank, reference, until, kMatchWindow);
   std::set<int> foreign_rows;
   for (const Access& access : foreign) foreign_rows.insert(access.row);
-  metric("restore_full_boot_foreign_home_writes", double(foreign.size()));
-  metric("restore_full_boot_foreign_home_rows", double(foreign_rows.size()));
+  metric(prefix + "_foreign_home_writes", double(foreign.size()));
+  metric(prefix + "_foreign_home_rows", double(foreign_rows.size()));
   int shown = 0;
   for (const Access& access : foreign) {
     if (++shown > 48) break;
@@ -1790,31 +1865,30 @@ void test_restore_full_during_boot_march(Bench& bench) {
                 static_cast<long long>(access.cycle - origin));
   }
 
+  // The remap writes no home row until the boot March has finished, so a
+  // request made in the boot March leaves no trace in the home rows.
+  if (cancel_in_boot) {
+    check(foreign.empty(), std::to_string(foreign.size()) + " home-row writes of bank " + std::to_string(bank) +
+                               " in the boot March that the boot March does not make, up to cycle " +
+                               std::to_string(until - origin) + " (FOREIGN lines)");
+  }
+
   // outcome of the boot March
   check_count(reg::kErrlogDropCount, 0, "ERRLOG_DROP_COUNT during the boot March");
   auto boot_records = timed_listing(records, HF_BISR_LOG_BOOT, origin);
   check(boot_records.empty(), "BOOT records with no cell fault in the array:" + boot_records);
   check_count(reg::kMarchFailCount, 0, "MARCH_FAIL_COUNT after the boot March");
-  check_count(reg::kRepairCount, uint32_t(kEntries), "REPAIR_COUNT after the boot March");
-
-  auto        before = read_cam_table(bench, bank);
-  std::string wrong;
-  for (const auto& entry : before) {
-    int expected_row = rows[size_t(kEntries - 1 - entry.index)];
-    if (entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable &&
-        int(entry.row) == expected_row) {
-      continue;
-    }
-    wrong += "\n  " + entry_text(entry) + ", expected row " + std::to_string(expected_row) + " single cancellable";
+  if (!cancel_in_boot) {
+    check_count(reg::kRepairCount, uint32_t(kEntries), "REPAIR_COUNT after the boot March");
+    before = read_cam_table(bench, bank);
+    check_restored(before, "after the boot March");
   }
-  check(wrong.empty(), "bank " + std::to_string(bank) + " after the boot March:" + wrong);
-  check(before[0].rc2f == 0 && before[0].rc1f == -1,
-        "RC2F " + std::to_string(before[0].rc2f) + " and RC1F " + std::to_string(before[0].rc1f) +
-            " after the boot March, expected 0 and -1");
-  check_table(before, bank, "after the boot March");
 
-  std::string   unexpected;
-  std::set<int> repaired_rows;
+  // The multi-fault record may already be out when the request was made in
+  // the boot March, and it is checked with the later ones.
+  std::string         unexpected;
+  std::set<int>       repaired_rows;
+  std::vector<Record> multi_records;
   for (const auto& timed : records) {
     const Record& record = timed.record;
     if (record.kind == HF_BISR_LOG_REPAIRED && record.bank == bank && entry_of_row.count(record.row) &&
@@ -1822,6 +1896,10 @@ void test_restore_full_during_boot_march(Bench& bench) {
       continue;
     }
     if (record.kind == HF_BISR_LOG_BOOT) continue;
+    if (cancel_in_boot && record.bank == bank && record.row == multi_row) {
+      multi_records.push_back(record);
+      continue;
+    }
     unexpected += "\n  popped by cycle " + std::to_string(timed.cycle - origin) + ": " + describe(record);
   }
   check(unexpected.empty(), "error log during the boot March, other than one REPAIRED record a request:" +
@@ -1829,12 +1907,17 @@ void test_restore_full_during_boot_march(Bench& bench) {
   check(int(repaired_rows.size()) == kEntries,
         std::to_string(repaired_rows.size()) + " REPAIRED records of the requests during the boot March");
 
-  // while the sweep is held only the tests of the two victims' home rows
-  // write home rows
+  // While the sweep is held only the tests of the two victims' home rows
+  // write home rows, and the cancellation of a request made in the boot March
+  // its victim's. That victim is entry 0, and entries 1 and 2 follow it.
   bench.ticks(200);
+  const int victims = cancel_in_boot ? 3 : 2;
   for (const Access& access : log.accesses) {
     if (access.cycle <= boot_done || !access.write || access.row >= kHomeRows) continue;
-    bool victim_row  = access.row == int(before[0].row) || access.row == int(before[1].row);
+    bool victim_row = false;
+    for (int entry = 0; entry < victims; ++entry) {
+      victim_row = victim_row || access.row == int(before[size_t(entry)].row);
+    }
     bool victim_test = access.bank == bank && victim_row && std::string(pattern_name(access.value)) != "data";
     if (victim_test) continue;
     check(false, "bank " + std::to_string(access.bank) + " home row " + std::to_string(access.row) +
@@ -1843,15 +1926,19 @@ void test_restore_full_during_boot_march(Bench& bench) {
     break;
   }
 
-  // multi-fault request, then GO
-  expect(!alloc_busy(bench), "REMAP_ALLOC BUSY before the multi-fault request");
-  size_t mark    = log.mark();
-  auto   written = bench.apb(true, reg::kRemapAlloc, remap_alloc_value(word_index(bank, multi_row), true));
-  expect(!written.slverr, "multi-fault REMAP_ALLOC request answered PSLVERR");
-  wait_for(bench, [&]() { return !alloc_busy(bench); }, kBusyLimit, "BUSY reading 0 after the multi-fault request");
+  // multi-fault request after the boot, then GO
+  if (!cancel_in_boot) {
+    expect(!alloc_busy(bench), "REMAP_ALLOC BUSY before the multi-fault request");
+    mark         = log.mark();
+    auto written = bench.apb(true, reg::kRemapAlloc, remap_alloc_value(word_index(bank, multi_row), true));
+    expect(!written.slverr, "multi-fault REMAP_ALLOC request answered PSLVERR");
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, kBusyLimit, "BUSY reading 0 after the multi-fault request");
+  } else {
+    std::printf("REPAIR_COUNT %u at GO\n", bench.apb_read(reg::kRepairCount));
+  }
   bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
   int64_t sweep = bench.wait_init_done(10 * kSweepBound);
-  metric("restore_full_boot_init_after_go_cycles", double(sweep));
+  metric(prefix + "_init_after_go_cycles", double(sweep));
 
   // No home row is faulty, and before INIT_DONE an uncorrectable spare read
   // skips no victim, so the lowest entry is cancelled
@@ -1860,10 +1947,39 @@ void test_restore_full_during_boot_march(Bench& bench) {
         "spare of entry 0 not read after the multi-fault request, so it was not cancelled");
   std::printf("entry %d expected to give its spare to row %d\n", victim, multi_row);
 
+  // The migration writes the freed spare once its test has written all four
+  // patterns, and that write must come after the boot March. A write in the
+  // cycle of the last read of BOOT_DONE at 0 is let pass, as for the home
+  // rows above, because no delay is given from the end of the boot March to
+  // BOOT_DONE.
+  if (cancel_in_boot) {
+    std::set<std::string> patterns;
+    int64_t               spare_write = -1;
+    for (const Access& access : log.of_row(bank, kHomeRows + victim, mark, 1)) {
+      if (patterns.size() == 4) {
+        spare_write = access.cycle;
+        break;
+      }
+      std::string name = pattern_name(access.value);
+      if (name != "data") patterns.insert(name);
+    }
+    metric(prefix + "_spare_write_cycle", spare_write < 0 ? -1.0 : double(spare_write - origin));
+    check(spare_write >= 0, "no write of the spare of entry 0 after its test, so row " + std::to_string(multi_row) +
+                                " was not migrated");
+    check(spare_write < 0 || spare_write >= boot_running,
+          "spare of entry 0 written for row " + std::to_string(multi_row) + " in cycle " +
+              std::to_string(spare_write - origin) + ", before cycle " + std::to_string(boot_running - origin) +
+              " in which BOOT_DONE still read 0");
+    if (spare_write >= 0) {
+      std::printf("multi-fault spare write in cycle %lld, %lld cycles after BOOT_DONE was first seen\n",
+                  static_cast<long long>(spare_write - origin), static_cast<long long>(spare_write - boot_done));
+    }
+  }
+
   auto after = read_cam_table(bench, bank);
   check_table(after, bank, "after the multi-fault request");
-  wrong.clear();
-  int cancelled = 0;
+  std::string wrong;
+  int         cancelled = 0;
   for (const auto& entry : after) {
     const auto& old  = before[size_t(entry.index)];
     bool        gone = true;
@@ -1898,6 +2014,7 @@ void test_restore_full_during_boot_march(Bench& bench) {
   check_count(reg::kDeferredCount, 0, "DEFERRED_COUNT after GO");
   check_count(reg::kErrlogDropCount, 0, "ERRLOG_DROP_COUNT after GO");
   auto late = pop_log(bench);
+  late.insert(late.begin(), multi_records.begin(), multi_records.end());
   check(late.size() == 1 && late[0].kind == HF_BISR_LOG_REPAIRED && late[0].bank == bank &&
             late[0].row == multi_row && (victim < 0 || late[0].entry == victim),
         "error log after GO, expected one REPAIRED record of row " + std::to_string(multi_row) +
@@ -1907,7 +2024,7 @@ void test_restore_full_during_boot_march(Bench& bench) {
 
   // every word reads zero
   try {
-    expect_zero_memory(bench, {}, "restore_full_boot");
+    expect_zero_memory(bench, {}, prefix);
   } catch (const std::exception& error) {
     check(false, error.what());
   }
@@ -1917,6 +2034,12 @@ void test_restore_full_during_boot_march(Bench& bench) {
   std::string summary;
   for (const auto& problem : problems) summary += "\n" + problem;
   expect(problems.empty(), std::to_string(problems.size()) + " deviations:" + summary);
+}
+
+void test_restore_full_during_boot_march(Bench& bench) { run_restore_full_boot(bench, false, "restore_full_boot"); }
+
+void test_restore_full_cancel_during_boot_march(Bench& bench) {
+  run_restore_full_boot(bench, true, "restore_full_cancel_boot");
 }
 
 // ============================================================================
@@ -2408,6 +2531,7 @@ const NamedCase kCases[] = {
     {"restore_cancel_before_go",    300000, test_restore_cancel_before_go},
     {"restore_cancel_during_sweep", 300000, test_restore_cancel_during_sweep},
     {"restore_full_during_boot_march", 500000, test_restore_full_during_boot_march},
+    {"restore_full_cancel_during_boot_march", 500000, test_restore_full_cancel_during_boot_march},
     {"march_transition_restore", 100000, test_transition_restore},
     {"march_correctable_restore", 100000, test_correctable_restore},
     {"march_coupling_idempotent", 100000, test_coupling_idempotent},
