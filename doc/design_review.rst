@@ -437,11 +437,11 @@ the architecture document.
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | C-4    | medium  | Both straps are high and 64     | The victims' home-row tests and | restore_full_during_boot_march,  |
 |        |         | single-fault entries are        | cancellations wait for          | which fails without the fix on   |
-|        |         | restored during the boot March. | ``boot_done``, and a decision   | seeds 1, 3 and 4.                |
-|        |         | Once at most one entry is free, | that needs a cancellation is    |                                  |
-|        |         | the remap tests the victims'    | held until then (7.4).          |                                  |
-|        |         | home rows while the March has   |                                 |                                  |
-|        |         | still to read them. The March   |                                 |                                  |
+|        |         | restored during the boot March. | ``boot_done``, and a decision   | seeds 1, 3 and 4, and its        |
+|        |         | Once at most one entry is free, | that needs a cancellation is    | variant with the allocation      |
+|        |         | the remap tests the victims'    | held until then (7.4).          | written during the boot March,   |
+|        |         | home rows while the March has   |                                 | which fails without it on seed   |
+|        |         | still to read them. The March   |                                 | 1.                               |
 |        |         | then reports healthy rows       |                                 |                                  |
 |        |         | failing with 72 bits, their     |                                 |                                  |
 |        |         | entries lose the cancellable    |                                 |                                  |

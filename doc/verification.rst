@@ -459,75 +459,82 @@ protocol model case of the design review document.
 The tests below are listed in ``dv/tb/march.mk``, which adds them and their
 source to the top-level build.
 
-+-------------------------------------+----------------------------------------+-------------+
-| Test                                | Case                                   | Finding     |
-+=====================================+========================================+=============+
-| ``march_cov_stuck``,                | the coverage window of section 7.1     | DR-8, DR-10 |
-| ``march_cov_transition``,           |                                        |             |
-| ``march_cov_coupling``              |                                        |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``march_pass_stuck``,               | one whole pass of section 7.2, in      | 8.3         |
-| ``march_pass_transition``,          | ``make march-pass`` only               |             |
-| ``march_pass_coupling``             |                                        |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``march_pass_wrap``                 | one whole fault-free pass at interval  | 8.3         |
-|                                     | 16 with the host idle, in ``make       |             |
-|                                     | march-pass`` only: ``PASS_COUNT``      |             |
-|                                     | steps once, no faster than one element |             |
-|                                     | per interval, after both elements of   |             |
-|                                     | the last word, and the next pass       |             |
-|                                     | starts at word 0                       |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``march_coupling_idempotent``       | idempotent couplings that force the    | DR-8        |
-|                                     | victim to its base as the aggressor    |             |
-|                                     | returns to its base                    |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``boot_march_repair_order``         | spare rows marched with both           | S-6         |
-|                                     | backgrounds before any home row, no    |             |
-|                                     | healthy spare retired                  |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``boot_march_stuck_column``         | stuck column at boot with two-fault    | DR-6        |
-|                                     | words in another bank                  |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``boot_march_cam_overflow``         | more two-fault home rows at boot than  | 8.1         |
-|                                     | spares, the rest counted unrepaired    |             |
-|                                     | once each                              |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``boot_march_cam_records``          | 104 two-fault home rows at boot, so    | 8.2         |
-|                                     | that more unrepaired words arrive than |             |
-|                                     | diagnosis has entries: 64 in spares,   |             |
-|                                     | and every other word counted           |             |
-|                                     | unrepaired at least once or deferred   |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``restore_during_boot_march``       | a multi-fault entry of bank 3 restored | 3.4, 8.4,   |
-|                                     | in cycle 20 with both straps high.     | 8.5         |
-|                                     | ``BUSY`` clears within the intake      |             |
-|                                     | wait, the entry takes RC2F once the    |             |
-|                                     | spare rows are marched, no home row is |             |
-|                                     | written from ``BOOT_DONE`` to ``GO``,  |             |
-|                                     | and after the sweep the word reads     |             |
-|                                     | zero and is written and read in its    |             |
-|                                     | spare                                  |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``restore_full_during_boot_march``  | 64 single-fault entries of one bank    | 3.4, 8.1,   |
-|                                     | restored from cycle 20 with both       | 8.4, C-4    |
-|                                     | straps high. No BOOT record, all 64    |             |
-|                                     | entries cancellable after the boot     |             |
-|                                     | March, no home-row write from          |             |
-|                                     | ``BOOT_DONE`` to ``GO`` but the        |             |
-|                                     | victims' tests, then a multi-fault     |             |
-|                                     | allocation cancels entry 0, within the |             |
-|                                     | sweep bound, memory zero               |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``march_transition_restore``,       | the restore cases of section 6.2 on    | DR-2, S-4   |
-| ``march_correctable_restore``       | chosen words                           |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``march_host_hold``                 | host beats at every offset around an   | DR-9        |
-|                                     | element, hold measured                 |             |
-+-------------------------------------+----------------------------------------+-------------+
-| ``march_throughput``                | mixed random traffic with the March at | 5.3         |
-|                                     | its reset interval and at 16           |             |
-+-------------------------------------+----------------------------------------+-------------+
++-------------------------------------------+----------------------------------------+-------------+
+| Test                                      | Case                                   | Finding     |
++===========================================+========================================+=============+
+| ``march_cov_stuck``,                      | the coverage window of section 7.1     | DR-8, DR-10 |
+| ``march_cov_transition``,                 |                                        |             |
+| ``march_cov_coupling``                    |                                        |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``march_pass_stuck``,                     | one whole pass of section 7.2, in      | 8.3         |
+| ``march_pass_transition``,                | ``make march-pass`` only               |             |
+| ``march_pass_coupling``                   |                                        |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``march_pass_wrap``                       | one whole fault-free pass at interval  | 8.3         |
+|                                           | 16 with the host idle, in ``make       |             |
+|                                           | march-pass`` only: ``PASS_COUNT``      |             |
+|                                           | steps once, no faster than one element |             |
+|                                           | per interval, after both elements of   |             |
+|                                           | the last word, and the next pass       |             |
+|                                           | starts at word 0                       |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``march_coupling_idempotent``             | idempotent couplings that force the    | DR-8        |
+|                                           | victim to its base as the aggressor    |             |
+|                                           | returns to its base                    |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``boot_march_repair_order``               | spare rows marched with both           | S-6         |
+|                                           | backgrounds before any home row, no    |             |
+|                                           | healthy spare retired                  |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``boot_march_stuck_column``               | stuck column at boot with two-fault    | DR-6        |
+|                                           | words in another bank                  |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``boot_march_cam_overflow``               | more two-fault home rows at boot than  | 8.1         |
+|                                           | spares, the rest counted unrepaired    |             |
+|                                           | once each                              |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``boot_march_cam_records``                | 104 two-fault home rows at boot, so    | 8.2         |
+|                                           | that more unrepaired words arrive than |             |
+|                                           | diagnosis has entries: 64 in spares,   |             |
+|                                           | and every other word counted           |             |
+|                                           | unrepaired at least once or deferred   |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``restore_during_boot_march``             | a multi-fault entry of bank 3 restored | 3.4, 8.4,   |
+|                                           | in cycle 20 with both straps high.     | 8.5         |
+|                                           | ``BUSY`` clears within the intake      |             |
+|                                           | wait, the entry takes RC2F once the    |             |
+|                                           | spare rows are marched, no home row is |             |
+|                                           | written from ``BOOT_DONE`` to ``GO``,  |             |
+|                                           | and after the sweep the word reads     |             |
+|                                           | zero and is written and read in its    |             |
+|                                           | spare                                  |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``restore_full_during_boot_march``        | 64 single-fault entries of one bank    | 3.4, 8.1,   |
+|                                           | restored from cycle 20 with both       | 8.4, C-4    |
+|                                           | straps high. No BOOT record, all 64    |             |
+|                                           | entries cancellable after the boot     |             |
+|                                           | March, no home-row write from          |             |
+|                                           | ``BOOT_DONE`` to ``GO`` but the        |             |
+|                                           | victims' tests, then a multi-fault     |             |
+|                                           | allocation cancels entry 0, within the |             |
+|                                           | sweep bound, memory zero               |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``restore_full_cancel_during_boot_march`` | the same with the multi-fault          | 8.1, 8.4,   |
+|                                           | allocation written during the boot     | 9.3, C-4    |
+|                                           | March. ``BUSY`` clears within the      |             |
+|                                           | intake wait, no remap home-row write   |             |
+|                                           | before ``BOOT_DONE``, the cancellation |             |
+|                                           | after it, entry 0 cancelled            |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``march_transition_restore``,             | the restore cases of section 6.2 on    | DR-2, S-4   |
+| ``march_correctable_restore``             | chosen words                           |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``march_host_hold``                       | host beats at every offset around an   | DR-9        |
+|                                           | element, hold measured                 |             |
++-------------------------------------------+----------------------------------------+-------------+
+| ``march_throughput``                      | mixed random traffic with the March at | 5.3         |
+|                                           | its reset interval and at 16           |             |
++-------------------------------------------+----------------------------------------+-------------+
 
 6.4 Bound tests
 ===============

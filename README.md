@@ -98,10 +98,9 @@ period on each side and the bank the half between. Slack is in ps.
 | hf_regs | 9,855 | 0 | 1,427 | 43.9% | +300.6 | +30.8 | +435.0 | +21.0 | 0 | 0 | 273 s |
 
 The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 on
-the RTL of this build before two assertion-only counters of the remap
-control changed, over
-every row in service and every free spare of all eight banks, with the
-scrub off so that the figure is that of the March alone. Every fault in a
+the RTL of this build, over every row in service and every free spare of
+all eight banks, with the scrub off so that the figure is that of the
+March alone. Every fault in a
 home row or a mapped spare was found. The misses are free spares at the
 RC1F pointer, which are tested ahead of need before the fault was placed,
 and idempotent couplings in free spares that the four patterns of the spare
@@ -128,8 +127,7 @@ Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
 Self-Repair Capabilities", section "Reliability Evaluation", with one time unit
 taken as 16 cycles, over one March pass with random traffic, the March and
 the patrol at interval 16. The table below gives its run on seed 1 of the
-RTL of this build before two assertion-only counters of the remap control
-changed.
+RTL of this build.
 
 | | UE_ONLY, λh 1e-10 | SPARE_WHILE_LAST, λh 1e-10 | UE_ONLY, λh 1e-11 | SPARE_WHILE_LAST, λh 1e-11 |
 |---|---|---|---|---|
@@ -260,7 +258,7 @@ tools/README.rst.
   access, but the copy-back always follows the cut test's last access in
   the next cycle.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
-  the next, took 820 s in the simulator beside other runs, so it
+  the next, took 1,129 s in the simulator beside other runs, so it
   runs in `make march-pass` and not in CI, and the pass-wrap cover property
   is left to it.
 - The ownership model of `make model` leaves out host requests that wait
