@@ -2483,6 +2483,27 @@ void expect_all_zero(Bench& bench, const std::string& where) {
   expect_register(bench, reg::kHostCeCount, 0, where + ": HOST_CE_COUNT");
 }
 
+// A full table restored in the order of rows, so that the last row lands in
+// entry 0, checked before GO. The log is emptied and the interrupt status
+// cleared for the steps that follow.
+void expect_restored_table(Bench& bench, int bank, const std::vector<int>& rows) {
+  for (int index = 0; index < 64; ++index) {
+    CamEntry    entry = read_cam_entry(bench, bank, index);
+    std::string name  = "restored entry " + std::to_string(index);
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(rows[size_t(63 - index)]) &&
+               !entry.multi && entry.cancellable,
+           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
+               (entry.multi ? " multi" : " single") + (entry.cancellable ? " cancellable" : "") +
+               ", expected a cancellable single-fault entry of row " + std::to_string(rows[size_t(63 - index)]));
+    expect(entry.rc2f == 0 && entry.rc1f == -1, name + " shows RC2F " + std::to_string(entry.rc2f) +
+                                                    " and RC1F " + std::to_string(entry.rc1f));
+  }
+  expect_register(bench, reg::kRepairCount, 64, "REPAIR_COUNT after the restore");
+  expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
+  pop_log(bench);
+  bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_ALL);
+}
+
 // Terms of the sweep bound of section 3.4
 constexpr int64_t kSweepCycles           = 4200;
 constexpr int64_t kSweepCancelPerSingle  = 20;
@@ -2546,21 +2567,7 @@ void restore_cancel_spare_bad(Bench& bench, bool swept) {
   bench.model.touch(multi);
   wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= 64; }, 40000, "64 restored entries");
   bench.ticks(2000);
-  for (int index = 0; index < 64; ++index) {
-    CamEntry    entry = read_cam_entry(bench, kBank, index);
-    std::string name  = "restored entry " + std::to_string(index);
-    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(rows[size_t(63 - index)]) &&
-               !entry.multi && entry.cancellable,
-           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
-               (entry.multi ? " multi" : " single") + (entry.cancellable ? " cancellable" : "") +
-               ", expected a cancellable single-fault entry of row " + std::to_string(rows[size_t(63 - index)]));
-    expect(entry.rc2f == 0 && entry.rc1f == -1, name + " shows RC2F " + std::to_string(entry.rc2f) +
-                                                    " and RC1F " + std::to_string(entry.rc1f));
-  }
-  expect_register(bench, reg::kRepairCount, 64, "REPAIR_COUNT after the restore");
-  expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
-  pop_log(bench);
-  bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_ALL);
+  expect_restored_table(bench, kBank, rows);
 
   // unswept: the spare holds the restored home contents, pinned uncorrectable
   std::pair<int, int> bits;
@@ -2779,21 +2786,7 @@ void test_restore_cancel_skip_home_bad(Bench& bench) {
   }, 4000, "home-row tests of entries 0 and 1 after the table filled");
   int64_t prepared = bench.cycle;
   bench.ticks(20);
-  for (int index = 0; index < 64; ++index) {
-    CamEntry    entry = read_cam_entry(bench, kBank, index);
-    std::string name  = "restored entry " + std::to_string(index);
-    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(rows[size_t(63 - index)]) &&
-               !entry.multi && entry.cancellable,
-           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
-               (entry.multi ? " multi" : " single") + (entry.cancellable ? " cancellable" : "") +
-               ", expected a cancellable single-fault entry of row " + std::to_string(rows[size_t(63 - index)]));
-    expect(entry.rc2f == 0 && entry.rc1f == -1, name + " shows RC2F " + std::to_string(entry.rc2f) +
-                                                    " and RC1F " + std::to_string(entry.rc1f));
-  }
-  expect_register(bench, reg::kRepairCount, 64, "REPAIR_COUNT after the restore");
-  expect((bench.apb_read(reg::kStatus) & HF_BISR_STATUS_INIT_DONE_MASK) == 0, "INIT_DONE before GO");
-  pop_log(bench);
-  bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_ALL);
+  expect_restored_table(bench, kBank, rows);
 
   // Two stuck cells in the home row of entry 0. Whatever their values, the
   // zeros and the ones of the copy-back find two failing bits between them.
