@@ -1898,7 +1898,7 @@ in a CI run.
 | ``remap_ctl:prove``    | smtbmc, Bitwuzla         | complete, k-induction | 56 s    |
 |                        |                          | at depth 4            |         |
 +------------------------+--------------------------+-----------------------+---------+
-| ``remap_ctl:cover``    | smtbmc, Yices            | every cover reached   | 614 s   |
+| ``remap_ctl:cover``    | smtbmc, Yices            | every cover reached   | 602 s   |
 |                        |                          | within 40 cycles      |         |
 +------------------------+--------------------------+-----------------------+---------+
 | ``bank_race:safety``   | smtbmc, Yices            | complete, k-induction | 4 s     |

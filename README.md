@@ -70,7 +70,7 @@ from the top-level tests on seed 1 unless stated.
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack | hf_bank, hf_axi_port, hf_scrub and hf_regs pass; hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -352 and -288 ps), table below | `make pnr` |
 | Routed unit netlists against RTL | equal | 6 of 6 equal, the macros as black boxes (hf_bank, hf_scrub and hf_diag on this RTL, the other units on their unchanged RTL) | `make equiv` |
 | Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 12 s) | `make gate` |
-| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.4%; 117 of 120 properties hit, 2 excluded and 1 known miss; 105 of 105 points | `make coverage` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.3%, branches 97.4%; 117 of 120 properties hit, 2 excluded and 1 known miss; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 75 killed, 2 proven equivalent, 2 waived, none surviving | `make mutants` |
 | Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected, with `pipe_pair` in a second run; the ownership model 65 s, `pipe` 222 s, `pipe_pair` 50 s alone | `make model` |
@@ -159,13 +159,11 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run. Its last run took 2,394 s (40 minutes) on 8 cores
-at a mean one-minute load of 8.7, with 258 tests passed, one known failure
-and none failed. Elab was done at 164 s, the proofs at 2,044 s (the cover
-task of the remap control took 620 s), lint at 2,069 s, the tests at
-2,073 s, the mutants at 2,316 s and coverage at 2,394 s. That run started
-the proofs only after about 1,400 s, and the proof tool check has since
-moved into the formal recipe so that they start at once.
+machine during the run. Its last run took 2,166 s (36 minutes) on 8 cores
+at a mean one-minute load of 8.4, with 272 tests passed, one known failure
+and none failed. Elab was done at 219 s, the proofs at 603 s (the cover
+task of the remap control took 602 s), lint at 1,869 s, the tests at
+1,874 s, the mutants at 2,074 s and coverage at 2,158 s.
 
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
@@ -275,8 +273,8 @@ tools/README.rst.
   for yices to reach the re-home cover at step 37, and one CI run at a
   mean load of 8.3 ended it at the 600-second limit of the other proofs.
   It now has a limit of 1,500 s of its own and starts first in CI.
-- The last run of `.ci/run` took 40 minutes, past the half-hour aim for
-  CI, with lint done only at 2,069 s.
+- The last run of `.ci/run` took 36 minutes, past the half-hour aim for
+  CI, with lint done only at 1,869 s.
 - Some harness compiles of the top-level mutant builds miss the compiler
   cache although the unchanged tree's objects are in it, and the cause is
   not found, so a mutant may compile the testbench C++ again.
