@@ -214,6 +214,12 @@ tools/README.rst.
   cancellation with a failing freed spare (4,149 against 5,543) and
   `restore_cancel_skip_home_bad` a prepared victim skipped for its home
   row (4,137 against 5,512, 9 cycles for the skip).
+- `make synth` meets 2,353 ps by 20 ps in the whole-design estimate, and
+  paths in diagnosis (slot update to the dispatch pair-age flags), in the
+  bank (remap sequencer request to the CAM's flags through the bank
+  grant) and in the scrub demand queue lie within about 50 ps of the
+  clock. Small RTL changes elsewhere moved the estimate between -18 and
+  +54 ps while this build was made, so the margin is thin.
 - The intake readies of hf_diag and the report readies of hf_tmarch depend
   on their valids in the same cycle, so both units miss the port budget of
   a unit layout on those input-to-output paths (see the layout figures
