@@ -159,11 +159,11 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run. Its last run took 2,166 s (36 minutes) on 8 cores
-at a mean one-minute load of 8.4, with 272 tests passed, one known failure
-and none failed. Elab was done at 219 s, the proofs at 603 s (the cover
-task of the remap control took 602 s), lint at 1,869 s, the tests at
-1,874 s, the mutants at 2,074 s and coverage at 2,158 s.
+machine during the run. Its last run took 2,080 s (35 minutes) on 8 cores
+at a mean one-minute load of 8.2, with 272 tests passed, one known failure
+and none failed. Elab was done at 136 s, the proofs at 485 s (the cover
+task of the remap control took 484 s), lint at 1,291 s, the tests at
+1,772 s, the mutants at 1,970 s and coverage at 2,075 s.
 
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
@@ -279,8 +279,8 @@ tools/README.rst.
   for yices to reach the re-home cover at step 37, and one CI run at a
   mean load of 8.3 ended it at the 600-second limit of the other proofs.
   It now has a limit of 1,500 s of its own and starts first in CI.
-- The last run of `.ci/run` took 36 minutes, past the half-hour aim for
-  CI, with lint done only at 1,869 s.
+- The last run of `.ci/run` took 35 minutes, past the half-hour aim for
+  CI, with lint done only at 1,291 s.
 - Some harness compiles of the top-level mutant builds miss the compiler
   cache although the unchanged tree's objects are in it, and the cause is
   not found, so a mutant may compile the testbench C++ again.
