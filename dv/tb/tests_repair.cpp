@@ -2504,6 +2504,17 @@ void expect_restored_table(Bench& bench, int bank, const std::vector<int>& rows)
   bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_ALL);
 }
 
+// Cycles from the sweep start to the setup phase of the first STATUS read
+// that shows INIT_DONE
+int64_t sweep_cycles(Bench& bench, int64_t start, const std::string& where) {
+  for (;;) {
+    uint32_t status  = bench.apb_read(reg::kStatus);
+    int64_t  elapsed = bench.cycle - 1 - start;
+    expect(elapsed < 100000, where + ": sweep not finished");
+    if (status & HF_BISR_STATUS_INIT_DONE_MASK) return elapsed;
+  }
+}
+
 // Terms of the sweep bound of section 3.4
 constexpr int64_t kSweepCycles           = 4200;
 constexpr int64_t kSweepCancelPerSingle  = 20;
@@ -2615,13 +2626,7 @@ void restore_cancel_spare_bad(Bench& bench, bool swept) {
   }
 
   // sweep length
-  int64_t length = -1;
-  while (length < 0) {
-    uint32_t status  = bench.apb_read(reg::kStatus);
-    int64_t  elapsed = bench.cycle - 1 - start;
-    if (status & HF_BISR_STATUS_INIT_DONE_MASK) length = elapsed;
-    expect(elapsed < 100000, where + ": sweep not finished");
-  }
+  int64_t length = sweep_cycles(bench, start, where);
   int64_t bound = kSweepCycles + kSweepCancelPerSingle * 64 + kSweepCancelCycles + kSweepFailedTestCycles;
   metric(std::string("restore_cancel_") + (swept ? "swept" : "unswept") + "_sweep_cycles", double(length));
   wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= 65; }, 4000, where + ": repair of row 20");
@@ -2806,13 +2811,7 @@ void test_restore_cancel_skip_home_bad(Bench& bench) {
   bench.apb_write(reg::kRemapAlloc, remap_alloc_value(multi, true));
 
   // sweep length
-  int64_t length = -1;
-  while (length < 0) {
-    uint32_t status  = bench.apb_read(reg::kStatus);
-    int64_t  elapsed = bench.cycle - 1 - start;
-    if (status & HF_BISR_STATUS_INIT_DONE_MASK) length = elapsed;
-    expect(elapsed < 100000, "sweep not finished");
-  }
+  int64_t length = sweep_cycles(bench, start, where);
   int64_t done  = bench.cycle - 1;
   int64_t bound = kSweepCycles + kSweepCancelPerSingle * 64 + kSweepCancelCycles;
   metric("restore_cancel_skip_home_bad_sweep_cycles", double(length));
