@@ -428,10 +428,10 @@ gate-reset: $(GATE_NETLIST)
 # Mutants
 # ============================================================================
 
-# The unmutated runs of the mutants' tests are those of make test, built
-# and run once for both targets.
+# Every row of the table runs. The unmutated runs of the mutants' tests are
+# those of make test, built and run once for both targets.
 mutants: $(MUTANT_BASELINE) FORCE
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD) --timeout $(MUTANT_TIMEOUT) --shared-baseline
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD) --timeout $(MUTANT_TIMEOUT) --shared-baseline --whole-table
 	@echo "=== make mutants passed"
 
 # ============================================================================

@@ -6,8 +6,10 @@
 """Apply each enabled mutant to a copy of the tree and run its test.
 
 A mutant is killed when its test fails through a check or the cycle
-watchdog. A build error drops the row, and a wall-clock time-out counts
-as a survivor. A row whose bench is eqy names an equivalence setup in
+watchdog. A row whose line is gone or that does not build is dropped, and
+a wall-clock time-out counts as a survivor. A dropped row, a survivor
+without a waiver, and, with --whole-table, a row of a unit that is not
+enabled fail the run. A row whose bench is eqy names an equivalence setup in
 dv/mutants/equiv instead of a test, and it is equivalent only when the
 proof of the unmutated tree against the mutant passes. The design itself
 holds no switch for any of this.
@@ -31,6 +33,8 @@ ENABLED = os.path.join(HERE, "enabled.txt")
 WAIVERS = os.path.join(HERE, "waivers.txt")
 MAX_WAIVERS = 2
 TIME_OUTS = ("wall-clock time-out", "processor time-out")
+# Partitions that one equivalence proof runs at once
+EQY_JOBS = max(1, (os.cpu_count() or 2) // 2)
 
 # Folders of the tree that a test build reads
 COPIED = ["Makefile", "rtl", "dv", "tools", "lint", "syn", "sw"]
@@ -217,7 +221,8 @@ def run_equiv(tree, work, setup, timeout):
     with open(config, "w") as handle:
         handle.write(text)
     try:
-        result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(tree, "equiv")],
+        result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(tree, "equiv"),
+                                 "-j", str(EQY_JOBS)],
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "survived", "equivalence proof timed out"
@@ -274,6 +279,8 @@ def main():
                         help="take the unmutated runs from the results of make test")
     parser.add_argument("--print-baseline", action="store_true",
                         help="print the make test results that the enabled rows need")
+    parser.add_argument("--whole-table", action="store_true",
+                        help="fail unless every row of the table is run")
     parser.add_argument("ids", nargs="*", help="run only these rows")
     options = parser.parse_args()
 
@@ -282,14 +289,19 @@ def main():
     if not os.path.exists(options.table):
         print("mutants: no table drawn yet")
         return 1 if enabled else 0
-    rows = [row for row in read_table(options.table)
+    table = read_table(options.table)
+    rows = [row for row in table
             if row["unit"] in enabled and (not options.ids or row["id"] in options.ids)]
+    left_out = sorted(row["id"] for row in table if row["unit"] not in enabled)
     if options.print_baseline:
         for bench, test in test_pairs(rows):
             name, _, seed = test.partition(":")
             print(f"{options.build}/test/{bench}/{name}-{seed or '1'}.result")
         return 0
     print(f"mutants: units enabled: {' '.join(sorted(enabled)) or 'none'}")
+    if options.whole_table and left_out:
+        print(f"mutants: rows of units not enabled: {' '.join(left_out)}")
+        return 1
     if not rows:
         print("mutants: no enabled rows")
         return 0
@@ -328,11 +340,14 @@ def main():
             handle.write(f"{row['id']}\t{outcome}\t{reason}\n")
     dropped = [row["id"] for row, outcome, _ in results if outcome == "dropped"]
     if dropped:
-        print(f"mutants: rows to take out of the table: {' '.join(sorted(dropped))}")
+        print(f"mutants: rows that did not run, to place on the line that now does the job "
+              f"or to take out of the table with their reason: {' '.join(sorted(dropped))}")
+    print(f"mutants: {len(results) - len(dropped)} of {len(table)} rows of the table run")
     print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name}"
                                    for name in ("killed", "equivalent", "survived", "waived",
                                                 "dropped")))
-    return 1 if counts.get("survived", 0) else 0
+    # A row that could not run is no pass
+    return 1 if counts.get("survived", 0) or counts.get("dropped", 0) else 0
 
 
 if __name__ == "__main__":
