@@ -14,7 +14,8 @@ TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repa
                   chain_victim_unprepared:1 repair_held_resumes:1 pair_behind_recur:1 \
                   restore_cancel_swept_spare_bad:1 restore_cancel_unswept_spare_bad:1 \
                   sweep_migration_swept_row_bad:1 sweep_migration_unswept_row_bad:1 \
-                  restore_cancel_skip_home_bad:1 restore_cancel_skip_home_bad:2
+                  restore_cancel_skip_home_bad:1 restore_cancel_skip_home_bad:2 \
+                  restore_cancel_skip_unprepared:1 restore_cancel_skip_unprepared:2
 
 # The design serves the words queued in one bank one after another, so a
 # word with pairs and repairs of its bank ahead of it misses the 256 cycles

@@ -2517,6 +2517,7 @@ int64_t sweep_cycles(Bench& bench, int64_t start, const std::string& where) {
 
 // Terms of the sweep bound of section 3.4
 constexpr int64_t kSweepCycles           = 4200;
+constexpr int64_t kSweepRepairCycles     = 24;
 constexpr int64_t kSweepCancelPerSingle  = 20;
 constexpr int64_t kSweepCancelCycles     = 32;
 constexpr int64_t kSweepFailedTestCycles = 31;
@@ -2925,12 +2926,301 @@ void test_restore_cancel_skip_home_bad(Bench& bench) {
                               " cycles after the sweep start, bound " + std::to_string(bound));
 }
 
+// ============================================================================
+// Unprepared victim skipped during the sweep
+// ============================================================================
+
+// Raw patterns of the spare test in their order, check bits included
+Code72 test_pattern(int index) {
+  const uint64_t patterns[] = {0, ~0ULL, 0x5555555555555555ULL, 0xAAAAAAAAAAAAAAAAULL};
+  Code72         value;
+  value.data  = patterns[index];
+  value.check = uint8_t(patterns[index]);
+  return value;
+}
+
+// Position in a row's accesses of a spare test on the repair path that
+// passed: the four patterns each written and read back, three more reads of
+// the last, all in consecutive cycles. -1 when there is none.
+int path_test_position(const std::vector<Access>& home) {
+  for (size_t first = 0; first + kPathTestAccesses <= home.size(); ++first) {
+    bool match = true;
+    for (int slot = 0; slot < kPathTestAccesses && match; ++slot) {
+      const Access& access = home[first + size_t(slot)];
+      bool          write  = slot < 8 && slot % 2 == 0;
+      match = access.cycle == home[first].cycle + slot && access.write == write &&
+              access.value == test_pattern(std::min(slot, 7) / 2);
+    }
+    if (match) return int(first);
+  }
+  return -1;
+}
+
+// A full table of single-fault entries is restored in bank 5, the last
+// restore written just before GO and a multi-fault allocation as soon as
+// that restore has locked its word. The command then replaces or cuts the
+// preparation of the new entry 0, so the first victim's home row is tested
+// on the path. Two cells of that row are pinned stuck right after its test
+// has passed, so the zeros and ones of the copy-back show two failing bits,
+// entry 0 is skipped and joins the multi region, and entry 1 is cancelled
+// for the new row. The victims' rows lie beyond the sweep at the allocation.
+void test_restore_cancel_skip_unprepared(Bench& bench) {
+  constexpr int     kBank    = 5;
+  constexpr int     kWitness = 2;  // no mapping, so its home rows show the sweep
+  const std::string where    = "restore_cancel_skip_unprepared";
+  const Code72      zero     = hsiao::encode(0);
+  const Code72      ones     = test_pattern(1);
+
+  // the victims' rows out of the sweep's reach at the allocation
+  std::set<int> used;
+  auto pick = [&](int lowest) {
+    for (;;) {
+      int row = lowest + int(bench.random_below(uint64_t(kHomeRows - lowest)));
+      if (used.insert(row).second) return row;
+    }
+  };
+  const int        first_row = pick(kHomeRows / 4);
+  const int        next_row  = pick(kHomeRows / 4);
+  const int        multi_row = pick(0);
+  const uint32_t   multi     = word_index(kBank, multi_row);
+  std::vector<int> rows;
+  while (rows.size() < 62) rows.push_back(pick(0));
+  rows.push_back(next_row);
+  rows.push_back(first_row);
+
+  // reset with the sweep held
+  bench.top->boot_march_en_i = 0;
+  bench.assert_reset();
+  bench.ticks(5);
+  bench.release_reset(true);
+  ArrayLog log(bench);
+
+  // 63 restores, entry 0 left free
+  for (size_t index = 0; index + 1 < rows.size(); ++index) {
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, 20000, "REMAP_ALLOC idle while held");
+    bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word_index(kBank, rows[index]), false));
+    bench.model.touch(word_index(kBank, rows[index]));
+  }
+  bench.model.touch(word_index(kBank, first_row));
+  bench.model.touch(multi);
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= 63; }, 40000, "63 restored entries");
+  bench.ticks(200);
+  for (int index = 0; index < 64; ++index) {
+    CamEntry entry = read_cam_entry(bench, kBank, index);
+    bool     held  = index > 0 && entry.state == HF_BISR_REMAP_STATE_VALID &&
+                entry.row == uint32_t(rows[size_t(63 - index)]) && !entry.multi && entry.cancellable;
+    expect(index == 0 ? entry.state == HF_BISR_REMAP_STATE_FREE : held,
+           "restored entry " + std::to_string(index) + " is state " + std::to_string(entry.state) + " row " +
+               std::to_string(entry.row) + (entry.multi ? " multi" : " single") +
+               (entry.cancellable ? " cancellable" : ""));
+    expect(entry.rc2f == 0 && entry.rc1f == 0, "restored entry " + std::to_string(index) + " shows RC2F " +
+                                                   std::to_string(entry.rc2f) + " and RC1F " +
+                                                   std::to_string(entry.rc1f) + ", expected 0 and 0");
+  }
+  pop_log(bench);
+  bench.apb_write(reg::kIrqStatus, HF_BISR_IRQ_ALL);
+
+  // Two cells of the first victim's home row stick in the cycle after the
+  // fourth read that follows its complement pattern, which only a test on
+  // the path makes, and so before the copy-back writes its zeros there.
+  auto    bits         = two_bits(bench);
+  bool    first_value  = bench.random_below(2) != 0;
+  bool    second_value = bench.random_below(2) != 0;
+  size_t  fill_mark    = log.mark();
+  size_t  scanned      = fill_mark;
+  int     reads_after  = -1;
+  int64_t pinned       = -1;
+  EveryCycle pin(bench, [&]() {
+    for (; pinned < 0 && scanned < log.accesses.size(); ++scanned) {
+      const Access& access = log.accesses[scanned];
+      if (access.bank != kBank || access.row != first_row) continue;
+      if (access.write) {
+        reads_after = access.value == test_pattern(3) ? 0 : -1;
+      } else if (reads_after >= 0 && ++reads_after == 4) {
+        stick(bench, kBank, first_row, bits.first, first_value);
+        stick(bench, kBank, first_row, bits.second, second_value);
+        pinned = bench.cycle;
+      }
+    }
+  });
+
+  // last restore and GO, then the multi-fault allocation once it has read its word
+  expect(!alloc_busy(bench), "REMAP_ALLOC busy after 63 restores");
+  bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word_index(kBank, first_row), false));
+  bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
+  int64_t start   = bench.cycle;
+  size_t  go_mark = log.mark();
+  wait_for(bench, [&]() { return !log.of_row(kBank, first_row, fill_mark, 0).empty(); }, 200,
+           "locked read of row " + std::to_string(first_row) + " by its restore");
+  int64_t locked = log.of_row(kBank, first_row, fill_mark, 0).front().cycle;
+
+  // The allocation is written without a BUSY poll. The preparation of entry
+  // 0 runs one access a cycle, and the two cycles of a poll would leave the
+  // command a single access before that test ends.
+  size_t  alloc_mark  = log.mark();
+  int64_t alloc_cycle = bench.cycle;
+  expect(!bench.apb(true, reg::kRemapAlloc, remap_alloc_value(multi, true)).slverr,
+         "multi-fault allocation refused with PSLVERR after the last restore had read its word");
+
+  // sweep length, with the last restore and the cancellation both in the sweep
+  int64_t length = sweep_cycles(bench, start, where);
+  int64_t done   = bench.cycle - 1;
+  int64_t bound  = kSweepCycles + kSweepRepairCycles + kSweepCancelPerSingle * 64 + kSweepCancelCycles;
+  metric("restore_cancel_skip_unprepared_sweep_cycles", double(length));
+  wait_for(bench, [&]() { return bench.apb_read(reg::kRepairCount) >= 65; }, 4000,
+           "repair of row " + std::to_string(multi_row));
+  bench.ticks(200);
+
+  // the first victim's home row from the last restore on
+  auto first_home = log.of_row(kBank, first_row, fill_mark);
+  std::string seen;
+  for (const Access& access : first_home) {
+    seen += "\n  " + std::to_string(access.cycle) + (access.write ? " write " : " read ") +
+            hex64(access.value.data) + " " + std::to_string(access.value.check);
+  }
+  int position = path_test_position(first_home);
+  expect(position >= 0, "no passing spare test of " + std::to_string(kPathTestAccesses) + " accesses on home row " +
+                            std::to_string(first_row) + " of entry 0 after the last restore:" + seen);
+  const int64_t test_first = first_home[size_t(position)].cycle;
+  const int64_t test_last  = test_first + kPathTestAccesses - 1;
+
+  // the copy-back of entry 0, then the first access of the chain to entry 1
+  int64_t first_copy  = first_access(log, kBank, kHomeRows, false, log.after(test_last));
+  size_t  copy_mark   = log.after(first_copy);
+  int64_t next_test   = first_access(log, kBank, next_row, true, copy_mark);
+  int64_t next_copy   = first_access(log, kBank, kHomeRows + 1, false, copy_mark);
+  int64_t next_start  = next_test >= 0 && next_test < next_copy ? next_test : next_copy;
+  int64_t close       = next_start - 1;
+  int64_t first_swept = first_access(log, kWitness, first_row, true, go_mark, &zero);
+  int64_t next_swept  = first_access(log, kWitness, next_row, true, go_mark, &zero);
+
+  // sweep rows lost while the skip held the bank, seen one cycle later in
+  // the witness bank
+  int64_t witness_rows = 0;
+  for (const Access& access : log.accesses) {
+    if (access.bank == kWitness && access.write && access.row < kHomeRows && access.cycle > test_first &&
+        access.cycle <= close + 1) {
+      ++witness_rows;
+    }
+  }
+  const int64_t span = close - test_first + 1;
+  const int64_t lost = span - witness_rows;
+
+  // the sweep's zeros in the spare of entry 0 after the skip
+  int64_t spare_swept = -1;
+  for (const Access& access : log.of_row(kBank, kHomeRows, alloc_mark, 1)) {
+    if (access.cycle > first_copy && access.cycle <= done && access.value == zero) spare_swept = access.cycle;
+  }
+
+  std::printf("%s: rows %d and %d in entries 0 and 1, row %d allocated, cells %d and %d stuck at %d and %d in "
+              "cycle %lld, GO at %lld, last restore read its word at %lld, allocation at %lld, home-row test on "
+              "the path %lld to %lld, entry 0 spare read at %lld, next victim from %lld (home write %lld, spare "
+              "read %lld), row %d swept at %lld, row %d swept at %lld, spare of entry 0 swept at %lld, INIT_DONE "
+              "after %lld cycles (bound %lld)\n",
+              where.c_str(), first_row, next_row, multi_row, bits.first, bits.second, int(first_value),
+              int(second_value), static_cast<long long>(pinned), static_cast<long long>(start),
+              static_cast<long long>(locked), static_cast<long long>(alloc_cycle),
+              static_cast<long long>(test_first), static_cast<long long>(test_last),
+              static_cast<long long>(first_copy), static_cast<long long>(next_start),
+              static_cast<long long>(next_test), static_cast<long long>(next_copy), first_row,
+              static_cast<long long>(first_swept), next_row, static_cast<long long>(next_swept),
+              static_cast<long long>(spare_swept), static_cast<long long>(length), static_cast<long long>(bound));
+  metric("restore_cancel_skip_unprepared_skip_cycles", double(span));
+  metric("restore_cancel_skip_unprepared_skip_sweep_rows_lost", double(lost));
+
+  // the test on the path, between the allocation and the copy-back
+  expect(test_first > alloc_cycle, "home-row test of entry 0 at " + std::to_string(test_first) +
+                                       ", before the multi-fault allocation at " + std::to_string(alloc_cycle));
+  expect(first_copy > test_last, "no copy-back of entry 0 after its home-row test on the path");
+  expect(pinned > test_last && pinned <= first_copy + 1,
+         "cells pinned in cycle " + std::to_string(pinned) + ", outside the cycles after the test's last access at " +
+             std::to_string(test_last) + " and up to the copy-back's zeros");
+
+  // the skipped copy-back, zeros and ones home at slots 1 to 4 and nothing else
+  std::vector<Access> copy_home(first_home.begin() + position + kPathTestAccesses, first_home.end());
+  std::string written;
+  for (const Access& access : copy_home) written += " " + hex64(access.value.data);
+  expect(copy_home.size() == 4, "home row " + std::to_string(first_row) + " of the skipped victim accessed " +
+                                    std::to_string(copy_home.size()) + " times after its test:" + written);
+  for (int slot = 1; slot <= 4; ++slot) {
+    const Access& access = copy_home[size_t(slot - 1)];
+    bool          write  = slot % 2 == 1;
+    expect(access.cycle == first_copy + slot && access.write == write &&
+               (!write || access.value == (slot == 1 ? zero : ones)),
+           "home row " + std::to_string(first_row) + (access.write ? " written " : " read ") +
+               hex64(access.value.data) + " in cycle " + std::to_string(access.cycle) + ", expected " +
+               (write ? (slot == 1 ? "zeros" : "ones") : "a read") + " at slot " + std::to_string(slot) +
+               " of the copy-back from " + std::to_string(first_copy));
+  }
+  Code72 failing;
+  failing.data  = copy_home[1].value.data | ~copy_home[3].value.data;
+  failing.check = uint8_t(copy_home[1].value.check | ~copy_home[3].value.check);
+  expect(popcount(failing) == 2, "the zeros and ones of home row " + std::to_string(first_row) + " show " +
+                                     std::to_string(popcount(failing)) + " failing bits, expected 2");
+  expect(next_start > first_copy + 4, "the chain went on to entry 1 in cycle " + std::to_string(next_start) +
+                                          ", inside the copy-back of entry 0");
+  expect(first_swept > first_copy, "the sweep reached row " + std::to_string(first_row) + " in cycle " +
+                                       std::to_string(first_swept) + ", before the copy-back of entry 0");
+  expect(next_swept > next_start, "the sweep reached row " + std::to_string(next_row) + " in cycle " +
+                                      std::to_string(next_swept) + ", before the chain reached entry 1");
+
+  // the cancelled copy-back writes the zero codeword home after its ones
+  int64_t ones_home = first_access(log, kBank, next_row, true, log.after(next_start - 1), &ones);
+  int64_t zero_home = first_access(log, kBank, next_row, true, log.after(ones_home), &zero);
+  expect(next_copy > 0 && ones_home > next_copy && zero_home > ones_home,
+         "no zero codeword written to home row " + std::to_string(next_row) + " after the ones of its copy-back");
+  expect(bench.cells.peek(kBank, next_row) == zero, "home row " + std::to_string(next_row) + " does not hold zeros");
+
+  // entry 0's word stays in its spare, which the sweep writes
+  expect(spare_swept > 0, "the sweep wrote no zeros into the spare of entry 0 after the skip");
+  expect(bench.cells.peek(kBank, kHomeRows) == zero, "the spare of entry 0 does not hold zeros");
+  expect(bench.cells.peek(kBank, kHomeRows + 1) == zero, "the spare of entry 1 does not hold zeros");
+
+  // remap table
+  for (int index = 0; index < 64; ++index) {
+    CamEntry    entry = read_cam_entry(bench, kBank, index);
+    std::string name  = "entry " + std::to_string(index);
+    expect(entry.rc2f == 2 && entry.rc1f == 1, name + " shows RC2F " + std::to_string(entry.rc2f) + " and RC1F " +
+                                                   std::to_string(entry.rc1f) + ", expected 2 and 1");
+    int  row          = index == 0 ? first_row : index == 1 ? multi_row : rows[size_t(63 - index)];
+    bool multi_region = index < 2;
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(row) && entry.multi == multi_region &&
+               entry.cancellable == !multi_region,
+           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
+               (entry.multi ? " MULTI 1" : " MULTI 0") + (entry.cancellable ? " CANCELLABLE 1" : " CANCELLABLE 0") +
+               ", expected valid row " + std::to_string(row) + (multi_region ? " MULTI 1 CANCELLABLE 0" :
+                                                                               " MULTI 0 CANCELLABLE 1"));
+  }
+
+  // counters, interrupt and log
+  expect_register(bench, reg::kRepairCount, 65, "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect_register(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT");
+  expect_register(bench, reg::kIrqStatus, HF_BISR_IRQ_REPAIRED | HF_BISR_IRQ_LOG_PENDING, "IRQ_STATUS");
+  auto records = pop_log(bench);
+  expect(records.size() == 2 && records[0].kind == HF_BISR_LOG_REPAIRED && records[0].bank == kBank &&
+             records[0].row == first_row && records[0].entry == 0 && records[1].kind == HF_BISR_LOG_REPAIRED &&
+             records[1].bank == kBank && records[1].row == multi_row && records[1].entry == 1,
+         "error log, expected REPAIRED records of bank 5 row " + std::to_string(first_row) + " entry 0 and row " +
+             std::to_string(multi_row) + " entry 1:" + listing(records));
+
+  // every word zero, and the skipped victim's home row left alone
+  expect_all_zero(bench, where);
+  expect(log.of_row(kBank, first_row, log.after(first_copy + 4)).empty(),
+         "home row " + std::to_string(first_row) + " of the skipped victim accessed after its copy-back");
+
+  // sweep bound, and the skip against its term
+  expect(length <= bound, "STATUS.INIT_DONE read 1 " + std::to_string(length) +
+                              " cycles after the sweep start, bound " + std::to_string(bound));
+  expect(span <= kSweepCancelPerSingle, "the skipped victim held its bank " + std::to_string(span) +
+                                            " cycles from its home-row test to its copy-back's close, over " +
+                                            std::to_string(kSweepCancelPerSingle));
+}
+
 
 // ============================================================================
 // Migration during the sweep
 // ============================================================================
-
-constexpr int64_t kSweepRepairCycles = 24;
 
 // A multi-fault allocation of home row 40 or 4000 of bank 0 is written while
 // the sweep runs, with two cells of the row stuck at one. Row 40 is pinned
@@ -4345,6 +4635,7 @@ const NamedCase kCases[] = {
     {"restore_cancel_swept_spare_bad",   300000, test_restore_cancel_swept_spare_bad},
     {"restore_cancel_unswept_spare_bad", 300000, test_restore_cancel_unswept_spare_bad},
     {"restore_cancel_skip_home_bad",     300000, test_restore_cancel_skip_home_bad},
+    {"restore_cancel_skip_unprepared",   300000, test_restore_cancel_skip_unprepared},
     {"sweep_migration_swept_row_bad",    300000, test_sweep_migration_swept_row_bad},
     {"sweep_migration_unswept_row_bad",  300000, test_sweep_migration_unswept_row_bad},
 };
