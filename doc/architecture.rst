@@ -177,9 +177,15 @@ cancellation on a full bank of 64 restored entries and measure 4,125
 cycles against 5,512, and the ``restore_cancel_*_spare_bad`` tests add a
 freed spare that fails its test and measure 4,149 cycles against 5,543.
 ``restore_cancel_skip_home_bad`` skips a prepared victim for its home row
-and measures 4,137 cycles against 5,512, with 9 cycles for the skip. The
-worst case of K, a victim tested on the repair path, is derived and not
-measured.
+and measures 4,137 cycles against 5,512, with 9 cycles for the skip.
+``restore_cancel_skip_unprepared`` builds the worst case of K. Its last
+restore is written just before ``GO`` and the allocation follows at once,
+so the first victim's home row is tested on the path, and two cells that
+stick after that test close its copy-back at slot 8. The skip holds the
+bank for 20 cycles from the test's first access to the copy-back's close.
+The sweep loses 16 rows in them, because the copy-back makes no access in
+slots 5 to 8, and takes 4,148 cycles against 5,536, which counts the last
+restore as a repair in the sweep.
 
 -------------
 3 AXI port

@@ -427,12 +427,12 @@ the architecture document.
 |        |         | sweep wrote it, which is        |                                 |                                  |
 |        |         | skipped and stays flagged.      |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
-| C-3    | low     | A victim that was not prepared  | The skip term is 20 cycles, and | Derived.                         |
-|        |         | passes its home-row test on the | a cancellation can delay the    | restore_cancel_skip_home_bad     |
-|        |         | repair path and then fails the  | sweep by 20 s + 32 cycles for s | skips a prepared victim for its  |
-|        |         | zeros and ones of its copy-back | single-fault entries (2).       | home row (9 cycles). No test     |
-|        |         | at slot 8. It costs 20 cycles   |                                 | builds the 20.                   |
-|        |         | of the sweep, against the 16    |                                 |                                  |
+| C-3    | low     | A victim that was not prepared  | The skip term is 20 cycles, and | restore_cancel_skip_unprepared   |
+|        |         | passes its home-row test on the | a cancellation can delay the    | builds the case and measures 20  |
+|        |         | repair path and then fails the  | sweep by 20 s + 32 cycles for s | cycles for the skip.             |
+|        |         | zeros and ones of its copy-back | single-fault entries (2).       | restore_cancel_skip_home_bad     |
+|        |         | at slot 8. It costs 20 cycles   |                                 | skips a prepared victim (9       |
+|        |         | of the sweep, against the 16    |                                 | cycles).                         |
 |        |         | that the skip term allowed.     |                                 |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 | C-4    | medium  | Both straps are high and 64     | The victims' home-row tests and | restore_full_during_boot_march,  |

@@ -426,6 +426,20 @@ protocol model case of the design review document.
 |                                       | cancelled, the sweep within its bound, |             |
 |                                       | memory zero with OKAY                  |             |
 +---------------------------------------+----------------------------------------+-------------+
+| ``restore_cancel_skip_unprepared``    | a full restored bank whose last        | 3.4, 8.1,   |
+|                                       | restore is written just before ``GO``, | C-3         |
+|                                       | and a multi-fault allocation once that |             |
+|                                       | restore has read its word, so the new  |             |
+|                                       | first victim is tested on the path.    |             |
+|                                       | Two cells of its home row stick right  |             |
+|                                       | after that test. The first victim      |             |
+|                                       | skipped with nothing written home, the |             |
+|                                       | second cancelled, the sweep within its |             |
+|                                       | bound, memory zero with OKAY, and the  |             |
+|                                       | cycles from the test to the            |             |
+|                                       | copy-back's close within the 20 of the |             |
+|                                       | skip term                              |             |
++---------------------------------------+----------------------------------------+-------------+
 | ``ue_in_ce_flood``                    | uncorrectable read in a flood of       | DR-7        |
 |                                       | corrected reads                        |             |
 +---------------------------------------+----------------------------------------+-------------+

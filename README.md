@@ -205,15 +205,19 @@ tools/README.rst.
   checks 256 cycles for each of the four, is a known failure. A bank serves
   its pairs and repairs one after another, so the miss grows with the
   queue.
-- The worst delay that a skipped victim adds to the initialization sweep,
-  20 cycles for a victim tested on the repair path (interface
-  specification, section 3.4), is derived (architecture, section 2) and
-  not measured. `restore_cancel_before_go` and
+- The sweep bound of a cancellation, 20 cycles for each single-fault
+  entry of the bank and 32 more (interface specification, section 3.4), is
+  measured with one skipped victim at most. `restore_cancel_skip_unprepared`
+  builds the worst skip, a victim tested on the repair path whose
+  copy-back then finds two failing bits, and measures 20 cycles from that
+  test to the copy-back's close, of which the sweep loses 16 (4,148 cycles
+  against 5,536). `restore_cancel_skip_home_bad` skips a prepared victim
+  (9 cycles, 4,137 against 5,512), `restore_cancel_before_go` and
   `restore_cancel_during_sweep` measure one cancellation on a full bank
-  (4,125 cycles against 5,512), the `restore_cancel_*_spare_bad` tests a
-  cancellation with a failing freed spare (4,149 against 5,543) and
-  `restore_cancel_skip_home_bad` a prepared victim skipped for its home
-  row (4,137 against 5,512, 9 cycles for the skip).
+  (4,125 against 5,512), and the `restore_cancel_*_spare_bad` tests a
+  cancellation with a failing freed spare (4,149 against 5,543). A
+  cancellation that skips several victims is derived only (architecture,
+  section 2).
 - `make synth` meets 2,353 ps by 20 ps in the whole-design estimate, and
   paths in diagnosis (slot update to the dispatch pair-age flags), in the
   bank (remap sequencer request to the CAM's flags through the bank
