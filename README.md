@@ -73,7 +73,7 @@ from the top-level tests on seed 1 unless stated.
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.3%, branches 97.4%; 117 of 120 properties hit, 2 excluded and 1 known miss; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 75 killed, 2 proven equivalent, 2 waived, none surviving | `make mutants` |
-| Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected, with `pipe_pair` in a second run; the ownership model 65 s, `pipe` 222 s, `pipe_pair` 50 s alone | `make model` |
+| Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected in one run beside other work; the ownership model 10 s, `pipe` 22 s, `pipe_pair` 40 s | `make model` |
 
 The table below gives the unit layouts of `make pnr` on this build, each
 unit laid out alone from syn/config.mk and syn/hf_bisr.sdc. hf_bank,
@@ -275,10 +275,11 @@ tools/README.rst.
   progress check of those waits. The pipeline model checks a pair and a
   repair chain of one bank with one host write only, because two host
   writes take it past its five-minute limit.
-- `pipe_pair` of `make model` ran past its five-minute limit while a CI
-  run shared the machine (load about 12) and passed in 50 s alone, and
-  `pipe` took 222 s in the same run, so the pipeline model is close to its
-  limit on a loaded machine.
+- `pipe_pair` of `make model` once ran past its five-minute limit while a
+  CI run shared the machine (load about 12), and `pipe` took 222 s in the
+  same run, so the pipeline model comes close to its limit on a heavily
+  loaded machine. The last run, beside other work at a load of about 5,
+  took 40 s and 22 s.
 - `remap_ctl:cover` of `make formal` needs about 600 s of processor time
   for yices to reach the re-home cover at step 37, and one CI run at a
   mean load of 8.3 ended it at the 600-second limit of the other proofs.
