@@ -1468,7 +1468,7 @@ hold over all of them. CI runs seeds 1 and 2 in ``make test``. The test
 also prints ``DEFERRED_COUNT`` as ``random_deferred_findings``.
 
 On this build all 16 seeds passed with no word past its bound. The longest
-repair was 106 cycles (seed 7) and the longest host hold 11 cycles (seed 5),
+repair was 111 cycles (seed 4) and the longest host hold 11 cycles (seed 4),
 with no finding deferred. Before the test told a migrated all-zeros word
 from the spare test, seed 1 printed seven words above the queued bound, the
 latest at 1,483 cycles. Each was traced through the events of diagnosis and
