@@ -678,17 +678,6 @@ interface specification.
 |                              | element 1's close                           |             |
 +------------------------------+---------------------------------------------+-------------+
 
-``lock_full_table`` runs 4 rounds and fails unless some round shows each
-ingredient: a held read and a held partial write passing between the
-elements, a write-back between them, and a full table between element 1's
-close and the migration. Element 0 is seen to meet a full table in no
-round, because write-backs rank above host writes, so the filler writes
-fill the table in only one cycle of every 8 and the pair arrives at a fixed
-distance from the finding read. The test reports these rounds as a metric
-and leaves the case of element 0 to the proofs. The exact waits are checked
-by ``RepairStartBound_A`` and ``ChainWaitBound_A``, and the hold of each
-beat by ``LockWaitRead_A`` and ``LockWaitWrite_A``, because the filler
-writes ahead of a beat hide the cycle it reached its bank.
 | ``repair_held_resumes``      | a two-fault word H whose repair comes back  | 8.1, 8.2    |
 |                              | aborted on two soft flips, rewritten so     |             |
 |                              | that it reads corrected, and read again     |             |
@@ -709,6 +698,60 @@ writes ahead of a beat hide the cycle it reached its bank.
 |                              | starts after W's spare write, and W is      |             |
 |                              | served within 256 cycles                    |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``repair_target_test_chain`` | a repair whose target spare is untested: a  | 8.1, 8.4,   |
+|                              | single-fault allocation placed in cycle 1   | 8.5, 9.2    |
+|                              | under ``init_hold_i``, the same with a      |             |
+|                              | stuck cell in the spare of entry 63, a      |             |
+|                              | multi-fault allocation placed during the    |             |
+|                              | boot March, and two multi-fault allocations |             |
+|                              | under host reads and full and partial       |             |
+|                              | writes to other rows of the bank with a     |             |
+|                              | stuck cell in the spare of entry 1. Each    |             |
+|                              | target spare gets 11 accesses on the path   |             |
+|                              | and no test before them since reset, the    |             |
+|                              | migration's locked read comes in the cycle  |             |
+|                              | after the last of them (within the link     |             |
+|                              | wait of 6 cycles under traffic), its spare  |             |
+|                              | write at slot 4, and the word reads back    |             |
+|                              | from the spare and counts in                |             |
+|                              | ``REPAIR_COUNT``                            |             |
++------------------------------+---------------------------------------------+-------------+
+| ``repair_target_retest_link``| the failing target of                       | 8.1         |
+|                              | ``repair_target_test_chain``, with the      |             |
+|                              | further target test held to the close cycle |             |
+|                              | of the failing one, known to fail           |             |
++------------------------------+---------------------------------------------+-------------+
+
+``lock_full_table`` runs 4 rounds and fails unless some round shows each
+ingredient: a held read and a held partial write passing between the
+elements, a write-back between them, and a full table between element 1's
+close and the migration. Element 0 is seen to meet a full table in no
+round, because write-backs rank above host writes, so the filler writes
+fill the table in only one cycle of every 8 and the pair arrives at a fixed
+distance from the finding read. The test reports these rounds as a metric
+and leaves the case of element 0 to the proofs. The exact waits are checked
+by ``RepairStartBound_A`` and ``ChainWaitBound_A``, and the hold of each
+beat by ``LockWaitRead_A`` and ``LockWaitWrite_A``, because the filler
+writes ahead of a beat hide the cycle it reached its bank.
+
+``repair_target_test_chain`` finds each target test in the array log as
+the 11 accesses to the spare row that end right before the migration's
+locked read: the four patterns written at slots 0, 2, 4 and 6, each read in
+the next slot, and three more reads. An 8-access test of that row earlier
+since reset fails the test, because the repair then found its target
+tested. The single-fault allocation in cycle 1 finds entry 63 untested only
+because the test of entry 0 runs first after reset, which the
+specification leaves open, so a design that tests entry 63 first fails this
+check rather than passing on a tested target. The boot March accesses the
+spare rows before the target test, but never in the order of a spare test.
+In the traffic case the patrol is off, so that the migration's read is the
+only read of the word's home row, and the test of entry 1 may run in the
+background or on the second word's path. The cycles between a failing test
+on the path and the further target test are printed. The architecture
+specification (section 6.2) has the next sequence follow a test on the
+repair path at once, so ``repair_target_retest_link`` holds that gap to one
+cycle in a quiet bank. The design starts the further test 4 cycles after
+the failing test's last access, and the test is listed as a known failure.
 
 Every write to the word under test carries data that agrees with its stuck
 cells, so that its host reads are clean and its bank's event queue stays
@@ -1331,6 +1374,13 @@ within the last 80 cycles, twice the intake bound) is reported with a
 | ``chain_copy_uncorrectable`` | ``chain_copy_uncorrectable_cycles``                |
 +------------------------------+----------------------------------------------------+
 | ``chain_background_waiting`` | ``chain_background_waiting_cycles``                |
++------------------------------+----------------------------------------------------+
+| ``repair_target_test_chain`` | ``repair_target_test_chain_<case>_gap_cycles``     |
+|                              | for the cases ``before_go``, ``failed_target``,    |
+|                              | ``boot_march`` and ``traffic``,                    |
+|                              | ``..._failed_test_gap_cycles``,                    |
+|                              | ``..._traffic_failed_test_gap_cycles``,            |
+|                              | ``..._traffic_host_accesses``                      |
 +------------------------------+----------------------------------------------------+
 
 ``march_word_traffic`` also bounds the start of each element under

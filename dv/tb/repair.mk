@@ -14,12 +14,19 @@ TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repa
                   chain_victim_unprepared:1 repair_held_resumes:1 pair_behind_recur:1 \
                   restore_cancel_swept_spare_bad:1 restore_cancel_unswept_spare_bad:1 \
                   sweep_migration_swept_row_bad:1 sweep_migration_unswept_row_bad:1 \
-                  restore_cancel_skip_home_bad:1 restore_cancel_skip_home_bad:2
+                  restore_cancel_skip_home_bad:1 restore_cancel_skip_home_bad:2 \
+                  repair_target_test_chain:1 repair_target_test_chain:2 \
+                  repair_target_retest_link:1
 
 # The design serves the words queued in one bank one after another, so a
 # word with pairs and repairs of its bank ahead of it misses the 256 cycles
 # of the repair bound without queue terms.
 TOP_KNOWN_FAIL += repair_queued_bank_target
+
+# After a target spare fails its test on the repair path, the design starts
+# the further target test 4 cycles after the failing test's last access
+# instead of in its close cycle.
+TOP_KNOWN_FAIL += repair_target_retest_link
 
 # ============================================================================
 # Random repair seeds

@@ -4314,6 +4314,347 @@ void test_pair_behind_recur(Bench& bench) {
 }
 
 // ============================================================================
+// Target spare tested on the repair path
+// ============================================================================
+
+// The migration writes its spare at slot 4 of its own sequence
+constexpr int64_t kSpareWriteSlot = 4;
+
+const uint64_t kSparePatterns[] = {0, ~0ULL, 0x5555555555555555ULL, 0xAAAAAAAAAAAAAAAAULL};
+
+// Accesses to a row from a log position on, before a cycle
+std::vector<Access> accesses_before(const ArrayLog& log, int bank, int row, size_t from, int64_t before) {
+  std::vector<Access> result;
+  for (const Access& access : log.of_row(bank, row, from)) {
+    if (access.cycle < before) result.push_back(access);
+  }
+  return result;
+}
+
+std::string access_listing(const std::vector<Access>& accesses) {
+  std::string text;
+  size_t      first = accesses.size() > 16 ? accesses.size() - 16 : 0;
+  for (size_t index = first; index < accesses.size(); ++index) {
+    text += std::string(" ") + (accesses[index].write ? "W" : "R") + "@" + std::to_string(accesses[index].cycle);
+  }
+  return text.empty() ? " nothing" : text;
+}
+
+// Whether the accesses from an index on are a spare test in consecutive
+// cycles: the four patterns written at slots 0, 2, 4 and 6, each read in the
+// next slot, and on the repair path three more reads at slots 8 to 10.
+bool spare_test_at(const std::vector<Access>& accesses, size_t first, bool on_path) {
+  size_t count = on_path ? size_t(kPathTestAccesses) : 8;
+  if (first + count > accesses.size()) return false;
+  for (size_t slot = 0; slot < count; ++slot) {
+    const Access& access = accesses[first + slot];
+    bool          write  = slot < 8 && slot % 2 == 0;
+    if (access.cycle != accesses[first].cycle + int64_t(slot) || access.write != write) return false;
+    uint64_t pattern = kSparePatterns[std::min<size_t>(slot, 7) / 2];
+    if (write && (access.value.data != pattern || access.value.check != uint8_t(pattern))) return false;
+  }
+  return true;
+}
+
+struct PathTest {
+  int64_t first = -1;
+  int64_t last  = -1;
+};
+
+// The last accesses to a spare row before a cycle must be the 11 of a test
+// on the repair path, and no spare test of the row may come before them from
+// the log position on, which is the reset release.
+PathTest path_test_before(const ArrayLog& log, int bank, int row, size_t since, int64_t before,
+                          const std::string& where) {
+  auto        accesses = accesses_before(log, bank, row, since, before);
+  std::string name     = "spare row " + std::to_string(row) + " of bank " + std::to_string(bank);
+  size_t      first    = accesses.size() >= size_t(kPathTestAccesses) ? accesses.size() - kPathTestAccesses : 0;
+  expect(accesses.size() >= size_t(kPathTestAccesses) && spare_test_at(accesses, first, true),
+         where + ": " + name + " saw" + access_listing(accesses) + " before cycle " + std::to_string(before) +
+             ", expected a test of 11 accesses on the repair path to end there");
+  for (size_t index = 0; index < first; ++index) {
+    expect(!spare_test_at(accesses, index, false),
+           where + ": " + name + " was already tested in cycle " + std::to_string(accesses[index].cycle) +
+               ", so the repair did not find its target untested");
+  }
+  return {accesses[first].cycle, accesses.back().cycle};
+}
+
+// A repair into a target spare that was tested on its path: the target's
+// test, the migration's locked read of the home row and its spare write
+struct TargetRepair {
+  PathTest test;
+  int64_t  locked      = -1;
+  int64_t  spare_write = -1;
+  Code72   spare_value;
+
+  int64_t gap() const { return locked - test.last; }
+};
+
+// The migration's locked read must follow the last access of the target's
+// test in the next cycle, or after a link wait of at most link_wait cycles,
+// and write the spare at its slot 4. The locked read is the first read of the
+// home row from the request on, so nothing else may read that row.
+TargetRepair check_target_repair(const ArrayLog& log, uint32_t word, int entry, size_t since_reset,
+                                 size_t since_request, int64_t link_wait, const std::string& where) {
+  int          bank  = RefModel::bank_of(word);
+  int          spare = kHomeRows + entry;
+  TargetRepair repair;
+  repair.locked = log.first_read(word, since_request);
+  expect(repair.locked >= 0, where + ": no locked read of " + word_name(word));
+  repair.test = path_test_before(log, bank, spare, since_reset, repair.locked, where);
+  for (const Access& access : log.of_row(bank, spare, log.after(repair.locked), 1)) {
+    repair.spare_write = access.cycle;
+    repair.spare_value = access.value;
+    break;
+  }
+  std::printf("%s: %s, test of spare row %d in cycles %lld to %lld, locked read in %lld, spare write in %lld\n",
+              where.c_str(), word_name(word).c_str(), spare, static_cast<long long>(repair.test.first),
+              static_cast<long long>(repair.test.last), static_cast<long long>(repair.locked),
+              static_cast<long long>(repair.spare_write));
+  std::string expected = link_wait == 0 ? "1" : "1 to " + std::to_string(1 + link_wait);
+  expect(repair.gap() >= 1 && repair.gap() <= 1 + link_wait,
+         where + ": the locked read of " + word_name(word) + " came " + std::to_string(repair.gap()) +
+             " cycles after the last access of its target's test, expected " + expected);
+  expect(repair.spare_write == repair.locked + kSpareWriteSlot,
+         where + ": spare row " + std::to_string(spare) + " written in cycle " + std::to_string(repair.spare_write) +
+             ", expected slot 4 of the migration, cycle " + std::to_string(repair.locked + kSpareWriteSlot));
+  return repair;
+}
+
+void expect_entry(Bench& bench, int bank, int index, uint32_t state, int row, bool multi, const std::string& where) {
+  CamEntry entry = read_cam_entry(bench, bank, index);
+  std::string name = where + ": entry " + std::to_string(index) + " of bank " + std::to_string(bank);
+  expect(entry.state == state, name + " is in state " + std::to_string(entry.state) + ", expected " +
+                                   std::to_string(state));
+  if (state != HF_BISR_REMAP_STATE_VALID) return;
+  expect(entry.row == uint32_t(row) && entry.multi == multi,
+         name + " maps row " + std::to_string(entry.row) + (entry.multi ? " multi" : " single") + ", expected row " +
+             std::to_string(row) + (multi ? " multi" : " single"));
+}
+
+// Writes the word once the sweep has run, reads it back and expects its
+// codeword in the spare row, with no write to the home row from the log
+// position on
+void expect_served_from_spare(Bench& bench, const ArrayLog& log, uint32_t word, int entry, size_t since,
+                              const std::string& where) {
+  int      bank = RefModel::bank_of(word);
+  uint64_t data = bench.random();
+  write_word(bench, word, data);
+  bench.drain();
+  bench.read_back({word});
+  expect(bench.cells.peek(bank, kHomeRows + entry) == hsiao::encode(data),
+         where + ": spare row " + std::to_string(kHomeRows + entry) + " does not hold the data written to " +
+             word_name(word));
+  auto home_writes = log.of_row(bank, RefModel::row_of(word), since, 1);
+  expect(home_writes.empty(), where + ": home row of " + word_name(word) + " written in cycle " +
+                                  (home_writes.empty() ? "" : std::to_string(home_writes.front().cycle)) +
+                                  " after the migration");
+}
+
+// Reset with init_hold_i high and a REMAP_ALLOC request whose setup phase
+// is in cycle 1, then the March and the patrol turned off
+void reset_with_request(Bench& bench, bool boot_march, uint32_t word, bool multi) {
+  bench.top->boot_march_en_i = boot_march;
+  bench.top->init_hold_i     = 1;
+  bench.assert_reset();
+  bench.ticks(4);
+  bench.release_reset(true);
+  bench.model.touch(word);
+  auto written = bench.apb(true, reg::kRemapAlloc, remap_alloc_value(word, multi));
+  expect(!written.slverr, "REMAP_ALLOC write in cycle 1 answered PSLVERR");
+  bench.apb_write(reg::kMarchCtrl, 0);
+  bench.set_scrub(false, false);
+}
+
+void wait_repairs(Bench& bench, uint32_t count, int64_t limit, const std::string& where) {
+  int64_t start = bench.cycle;
+  while (bench.apb_read(reg::kRepairCount) < count) {
+    expect(bench.cycle - start < limit, where + ": REPAIR_COUNT below " + std::to_string(count) + " after " +
+                                            std::to_string(limit) + " cycles");
+    bench.ticks(16);
+  }
+}
+
+void start_sweep(Bench& bench) {
+  bench.apb_write(reg::kInitCtrl, HF_BISR_INIT_CTRL_GO_MASK);
+  bench.wait_init_done(8000);
+}
+
+// A single-fault allocation placed in cycle 1 under init_hold_i reaches the
+// remap before the test of RC1F's entry after reset has started, so entry 63
+// is tested on the repair path. With a stuck cell in its spare that test
+// fails, entry 63 is retired and entry 62 is tested on the path in turn.
+// Gives the cycles from the failing test's last access to the next test's
+// first, or -1 without a failing test.
+int64_t target_before_go(Bench& bench, bool spare_bad) {
+  const int         bank  = spare_bad ? 6 : 5;
+  const uint32_t    word  = word_index(bank, 100 + int(bench.random_below(3900)));
+  const std::string where = spare_bad ? "failing target" : "before GO";
+  const std::string name  = spare_bad ? "failed_target" : "before_go";
+  const int         entry = spare_bad ? 62 : 63;
+
+  // reset and request
+  int64_t retest_gap = -1;
+  if (spare_bad) stick(bench, bank, kHomeRows + 63, int(bench.random_below(72)), bench.random_below(2) != 0);
+  ArrayLog log(bench);
+  reset_with_request(bench, false, word, false);
+  wait_repairs(bench, 1, 2000, where);
+
+  // target test and migration
+  TargetRepair repair = check_target_repair(log, word, entry, 0, 0, 0, where);
+  metric("repair_target_test_chain_" + name + "_gap_cycles", double(repair.gap()));
+  expect(repair.spare_value == hsiao::encode(0),
+         where + ": the migration before INIT_DONE wrote " + hex64(repair.spare_value.data) +
+             " into the spare, expected the zero codeword");
+
+  // failing first target
+  if (spare_bad) {
+    PathTest failed = path_test_before(log, bank, kHomeRows + 63, 0, repair.test.first, where);
+    retest_gap      = repair.test.first - failed.last;
+    std::printf("%s: failing test of spare row %d in cycles %lld to %lld\n", where.c_str(), kHomeRows + 63,
+                static_cast<long long>(failed.first), static_cast<long long>(failed.last));
+    metric("repair_target_test_chain_failed_test_gap_cycles", double(retest_gap));
+    expect_entry(bench, bank, 63, HF_BISR_REMAP_STATE_RETIRED, 0, false, where);
+  }
+  expect_entry(bench, bank, entry, HF_BISR_REMAP_STATE_VALID, RefModel::row_of(word), false, where);
+
+  // word after the sweep
+  size_t migrated = log.after(repair.spare_write);
+  start_sweep(bench);
+  expect_served_from_spare(bench, log, word, entry, migrated, where);
+  expect_register(bench, reg::kRepairCount, 1, where + ": REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, where + ": UNREPAIRED_COUNT");
+  return retest_gap;
+}
+
+// Both straps are high and a multi-fault allocation is placed in cycle 1.
+// The remap starts nothing while the boot March is on the spare rows, so the
+// command finds entry 0 untested and tests it on its path once they are done.
+void target_during_boot_march(Bench& bench) {
+  const int         bank  = 2;
+  const uint32_t    word  = word_index(bank, 100 + int(bench.random_below(3900)));
+  const std::string where = "boot March";
+
+  ArrayLog log(bench);
+  reset_with_request(bench, true, word, true);
+  wait_repairs(bench, 1, 300000, where);
+
+  // The boot March reads home rows only after it has written all of them,
+  // long after the migration, so the first read of the row is still the
+  // locked one.
+  TargetRepair repair = check_target_repair(log, word, 0, 0, 0, 0, where);
+  metric("repair_target_test_chain_boot_march_gap_cycles", double(repair.gap()));
+  expect_entry(bench, bank, 0, HF_BISR_REMAP_STATE_VALID, RefModel::row_of(word), true, where);
+
+  // The boot March itself writes the home row after the migration, so home
+  // writes are looked for from the sweep on.
+  wait_for(bench, [&]() { return (bench.apb_read(reg::kMarchStatus) & HF_BISR_MARCH_STATUS_BOOT_DONE_MASK) != 0; },
+           300000, where + ": BOOT_DONE");
+  size_t swept = log.mark();
+  start_sweep(bench);
+  expect_served_from_spare(bench, log, word, 0, swept, where);
+  expect_register(bench, reg::kRepairCount, 1, where + ": REPAIR_COUNT");
+}
+
+// Two multi-fault allocations follow each other while host reads and full
+// and partial writes to other rows keep the bank busy. The first word moves
+// into entry 0, tested at reset. The spare of entry 1 has a stuck cell, so
+// the test of entry 1 fails, whether it ran in the background or on the
+// second word's path, and the second word's command meets entry 2 untested.
+// The patrol is off so that the migration's read is the only read of the
+// word's home row.
+void target_under_traffic(Bench& bench) {
+  const int         bank  = 3;
+  const std::string where = "traffic";
+  uint32_t          first = word_index(bank, 100 + int(bench.random_below(1900)));
+  uint32_t          later = word_index(bank, 2000 + int(bench.random_below(1900)));
+
+  // words written after a reset without straps
+  stick(bench, bank, kHomeRows + 1, int(bench.random_below(72)), bench.random_below(2) != 0);
+  ArrayLog log(bench);
+  bench.top->boot_march_en_i = 0;
+  quiet_start(bench);
+  bench.set_scrub(false, false);
+  std::vector<uint64_t> data = {bench.random(), bench.random()};
+  write_word(bench, first, data[0]);
+  write_word(bench, later, data[1]);
+  bench.drain();
+  bench.model.touch(first);
+  bench.model.touch(later);
+
+  // two allocations under traffic
+  std::set<uint32_t> avoid = {first, later};
+  std::set<uint32_t> written;
+  bool               saturate = true;
+  EveryCycle driver(bench, [&]() {
+    if (saturate) keep_bank_busy(bench, bank, avoid, written, true);
+  });
+  bench.ticks(50);
+  size_t requested = log.mark();
+  bench.apb_write(reg::kRemapAlloc, remap_alloc_value(first, true));
+  wait_for(bench, [&]() { return !alloc_busy(bench); }, 200, where + ": BUSY after the first request");
+  bench.apb_write(reg::kRemapAlloc, remap_alloc_value(later, true));
+  wait_for(bench, [&]() { return log.spare_write(bank, {data[1]}, requested) != nullptr; }, 2000,
+           where + ": spare write of the second word");
+  saturate = false;
+  bench.drain();
+
+  // target chain of the second word
+  TargetRepair repair = check_target_repair(log, later, 2, 0, requested, kLinkToWord, where);
+  metric("repair_target_test_chain_traffic_gap_cycles", double(repair.gap()));
+  int host = 0;
+  for (size_t index = requested; index < log.accesses.size(); ++index) {
+    const Access& access = log.accesses[index];
+    if (access.bank != bank || access.row >= kHomeRows || access.cycle >= repair.spare_write) continue;
+    if (access.row != RefModel::row_of(first) && access.row != RefModel::row_of(later)) ++host;
+  }
+  metric("repair_target_test_chain_traffic_host_accesses", double(host));
+  expect(host > 0, where + ": no host access reached bank 3 while the repairs ran");
+
+  // failing test of entry 1
+  auto failed  = accesses_before(log, bank, kHomeRows + 1, 0, repair.test.first);
+  bool on_path = !failed.empty() && spare_test_at(failed, 0, true);
+  std::printf("%s: entry 1 tested in the %s, %zu accesses from cycle %lld\n", where.c_str(),
+              on_path ? "repair path" : "background", failed.size(),
+              static_cast<long long>(failed.empty() ? -1 : failed.front().cycle));
+  expect(on_path || (!failed.empty() && spare_test_at(failed, 0, false)),
+         where + ": spare row 4097 saw" + access_listing(failed) + ", expected one spare test");
+  if (on_path) {
+    metric("repair_target_test_chain_traffic_failed_test_gap_cycles",
+           double(repair.test.first - failed.back().cycle));
+  }
+
+  // entries, count and data
+  expect_entry(bench, bank, 0, HF_BISR_REMAP_STATE_VALID, RefModel::row_of(first), true, where);
+  expect_entry(bench, bank, 1, HF_BISR_REMAP_STATE_RETIRED, 0, false, where);
+  expect_entry(bench, bank, 2, HF_BISR_REMAP_STATE_VALID, RefModel::row_of(later), true, where);
+  expect_register(bench, reg::kRepairCount, 2, where + ": REPAIR_COUNT");
+  bench.read_back({first, later});
+  expect(bench.cells.peek(bank, kHomeRows) == hsiao::encode(data[0]) &&
+             bench.cells.peek(bank, kHomeRows + 2) == hsiao::encode(data[1]),
+         where + ": spare rows 4096 and 4098 do not hold the data of the two words");
+  bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+  bench.check_counts(where.c_str());
+}
+
+void test_repair_target_test_chain(Bench& bench) {
+  target_before_go(bench, false);
+  target_before_go(bench, true);
+  target_during_boot_march(bench);
+  target_under_traffic(bench);
+}
+
+// The further target test is the next sequence of the same repair, offered
+// in the close cycle of the failing test, and in a quiet bank nothing holds
+// it there.
+void test_repair_target_retest_link(Bench& bench) {
+  int64_t gap = target_before_go(bench, true);
+  expect(gap == 1, "the test of entry 62 started " + std::to_string(gap) +
+                       " cycles after the last access of the failing test of entry 63, expected 1");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -4347,6 +4688,8 @@ const NamedCase kCases[] = {
     {"restore_cancel_skip_home_bad",     300000, test_restore_cancel_skip_home_bad},
     {"sweep_migration_swept_row_bad",    300000, test_sweep_migration_swept_row_bad},
     {"sweep_migration_unswept_row_bad",  300000, test_sweep_migration_unswept_row_bad},
+    {"repair_target_test_chain",         400000, test_repair_target_test_chain},
+    {"repair_target_retest_link",        100000, test_repair_target_retest_link},
 };
 
 }  // namespace

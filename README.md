@@ -214,6 +214,12 @@ tools/README.rst.
   cancellation with a failing freed spare (4,149 against 5,543) and
   `restore_cancel_skip_home_bad` a prepared victim skipped for its home
   row (4,137 against 5,512, 9 cycles for the skip).
+- After a target spare fails its test on the repair path, the further
+  target test starts 4 cycles after the failing test's last access, where
+  the architecture specification (section 6.2) has the next sequence
+  follow a test on the repair path at once. `repair_target_retest_link`
+  checks the single cycle and is a known failure. The gap makes no array
+  access, so it does not delay the initialization sweep.
 - `make synth` meets 2,353 ps by 20 ps in the whole-design estimate, and
   paths in diagnosis (slot update to the dispatch pair-age flags), in the
   bank (remap sequencer request to the CAM's flags through the bank
