@@ -793,8 +793,12 @@ table below lists them, with slot 0 the cycle of the first access.
 |                  | ones, read, write the ``0x55`` pattern, read, write its            |
 |                  | complement, read. On the repair path three more reads follow, so   |
 |                  | the last access (slot 10) meets the answer of the last compare     |
-|                  | read and the next sequence follows at once. Any mismatch retires a |
-|                  | spare, and two or more failing bits fail a home row.               |
+|                  | read and the sequence planned on a pass follows at once. Any       |
+|                  | mismatch retires a spare, and two or more failing bits fail a home |
+|                  | row. A target spare that fails is retired and the decision is      |
+|                  | taken again on the settled table, so the next target's test starts |
+|                  | 4 cycles after the failing test's last access, with no access in   |
+|                  | between.                                                           |
 +------------------+--------------------------------------------------------------------+
 | Migration        | Lock the word, read it through the lookup and the fault table,     |
 |                  | write a tested spare at slot 4, set the entry valid in the cycle   |
@@ -1941,7 +1945,7 @@ The terms are derived as follows.
   request that has not been granted yet.
 * T9. The copy-back makes its home write at slot 8 (9 cycles), the test of
   the freed spare takes 11 accesses and the migration writes the spare at
-  slot 3 (4 cycles). The link into the spare test, which addresses a
+  slot 4, 4 cycles after its first access. The link into the spare test, which addresses a
   physical row, waits at most 2 cycles for held beats. The link into the
   migration, which locks W, waits at most 6.
 * T10. A failure is found by the test's verdict or by the copy-back, and the

@@ -728,7 +728,9 @@ interface specification.
 |                              | wait of 6 cycles under traffic), its spare  |             |
 |                              | write at slot 4, and the word reads back    |             |
 |                              | from the spare and counts in                |             |
-|                              | ``REPAIR_COUNT``                            |             |
+|                              | ``REPAIR_COUNT``. After the failing target  |             |
+|                              | the next target's test starts 4 cycles      |             |
+|                              | after the failing test's last access        |             |
 +------------------------------+---------------------------------------------+-------------+
 | ``repair_target_retest_link``| the failing target of                       | 8.1         |
 |                              | ``repair_target_test_chain``, with the      |             |
@@ -761,11 +763,13 @@ spare rows before the target test, but never in the order of a spare test.
 In the traffic case the patrol is off, so that the migration's read is the
 only read of the word's home row, and the test of entry 1 may run in the
 background or on the second word's path. The cycles between a failing test
-on the path and the further target test are printed. The architecture
-specification (section 6.2) has the next sequence follow a test on the
-repair path at once, so ``repair_target_retest_link`` holds that gap to one
-cycle in a quiet bank. The design starts the further test 4 cycles after
-the failing test's last access, and the test is listed as a known failure.
+on the path and the further target test must be 4 in the quiet bank, as
+the architecture specification (section 6.2) now states: the decision is
+taken again on the settled table. That section said before that the next
+sequence follows any test on the repair path at once, and
+``repair_target_retest_link``, written from that text, holds the gap to
+one cycle. The design starts the further test 4 cycles after the failing
+test's last access, and that test stays a known failure.
 
 Every write to the word under test carries data that agrees with its stuck
 cells, so that its host reads are clean and its bank's event queue stays

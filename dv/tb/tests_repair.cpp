@@ -4145,7 +4145,7 @@ void test_lock_full_table(Bench& bench) {
 
 // Remap chain figures of the repair bound, each from the first access of its
 // sequence: a test on the repair path takes 11 accesses, a copy-back makes
-// its home write at slot 8 and a migration its spare write at slot 3. A link
+// its home write at slot 8 and a migration its spare write at slot 4. A link
 // into a physical row waits at most 2 cycles and a link into a locked word
 // at most 6.
 constexpr int64_t kCopyBackCycles  = 9;
@@ -4930,7 +4930,10 @@ void target_under_traffic(Bench& bench) {
 
 void test_repair_target_test_chain(Bench& bench) {
   target_before_go(bench, false);
-  target_before_go(bench, true);
+  // a failing target's decision is taken again on the settled table
+  int64_t retest_gap = target_before_go(bench, true);
+  expect(retest_gap == 4, "the test of entry 62 started " + std::to_string(retest_gap) +
+                              " cycles after the last access of the failing test of entry 63, expected 4");
   target_during_boot_march(bench);
   target_under_traffic(bench);
 }

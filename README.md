@@ -219,11 +219,14 @@ tools/README.rst.
   cancellation that skips several victims is derived only (architecture,
   section 2).
 - After a target spare fails its test on the repair path, the further
-  target test starts 4 cycles after the failing test's last access, where
-  the architecture specification (section 6.2) has the next sequence
-  follow a test on the repair path at once. `repair_target_retest_link`
-  checks the single cycle and is a known failure. The gap makes no array
-  access, so it does not delay the initialization sweep.
+  target test starts 4 cycles after the failing test's last access,
+  because the decision is taken again on the settled table. The
+  architecture specification (section 6.2) said that the next sequence
+  follows any test on the repair path at once, and now states the 4
+  cycles. `repair_target_retest_link`, written from the earlier text,
+  checks the single cycle and stays a known failure;
+  `repair_target_test_chain` checks the 4 cycles in `make test`. The gap
+  makes no array access, so it does not delay the initialization sweep.
 - `make synth` meets 2,353 ps by 20 ps in the whole-design estimate, and
   paths in diagnosis (slot update to the dispatch pair-age flags), in the
   bank (remap sequencer request to the CAM's flags through the bank
