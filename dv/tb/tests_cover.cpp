@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// tests_cover.cpp : held reports, passed-over pairs and cut victim tests
+// tests_cover.cpp : held reports, passed-over pairs, cut and waiting chains
 // ----------------------------------------------------------------------------
 
 #include "tests_cover.h"
@@ -680,6 +680,217 @@ void test_cover_chain_cut_victim_test(Bench& bench) {
 }
 
 // ============================================================================
+// Chain waiting behind a test that starts in the decision cycle
+// ============================================================================
+
+// Probe timing, in cycles after the spare write of the settling allocation
+constexpr int     kProbeOffsets = 10;
+constexpr int64_t kChainToSpare = 32;  // copy-back, freed-spare test and migration (T9)
+
+// Raw words of the spare test, each written and then read
+constexpr uint64_t kTestPatterns[] = {0, ~0ULL, 0x5555555555555555ULL, 0xAAAAAAAAAAAAAAAAULL};
+
+struct ProbeTrial {
+  int     offset   = 0;
+  int64_t written  = 0;
+  int64_t chain    = 0;
+  int     accesses = 0;
+  int64_t last     = -1;
+  int64_t offer() const { return chain - written; }
+};
+
+// The CAM of bank 3 is full of cancellable single-fault entries, and host
+// beats of full words to other rows keep the bank busy, so a background
+// test waits for its grant until it has aged. Each trial is two multi-fault
+// REMAP_ALLOC writes. The first settles the bank and leaves the home-row
+// test of the new second victim waiting. The second is written 0 to 9
+// cycles after the first one's spare write, so its command is accepted
+// before, in and after the cycle in which that test is granted. A test granted in the
+// cycle after the command ends at its next access, and the copy-back that
+// opens the chain then waits one cycle for it and passes one cycle later
+// than in every other trial. Every chain must open within that one cycle,
+// at least one trial must build the wait, and every allocation must end in
+// its victim's entry with its data and its record.
+void test_cover_chain_waits(Bench& bench) {
+  quiet_start(bench);
+  const int bank    = 3;
+  auto      singles = fill_with_singles(bench, bank, 600);
+  std::map<int, uint32_t> home_of;
+  for (int index = 0; index < kSpareEntries; ++index) {
+    CamEntry entry = read_cam_entry(bench, bank, index);
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable,
+           "entry " + std::to_string(index) + " is not a cancellable single-fault entry");
+    home_of[index] = word_index(bank, int(entry.row));
+  }
+  bench.ticks(400);
+  pop_log(bench);
+  uint32_t repairs = read_register(bench, reg::kRepairCount);
+
+  // targets, allocation k cancelling entry k
+  const int             allocations = 2 * kProbeOffsets;
+  std::vector<uint32_t> targets;
+  std::vector<uint64_t> values;
+  std::set<uint32_t>    avoid(singles.begin(), singles.end());
+  for (int index = 0; index < allocations; ++index) {
+    uint32_t word = word_index(bank, 3000 + 7 * index);
+    values.push_back(bench.random() | 1);
+    write_word(bench, word, values.back());
+    targets.push_back(word);
+    avoid.insert(word);
+  }
+  bench.drain();
+
+  // full-word host beats, so that no write-back moves the aged grant
+  std::set<uint32_t> written;
+  bool               saturate = true;
+  ArrayLog           log(bench);
+  EveryCycle         driver(bench, [&]() {
+    if (saturate) keep_bank_busy(bench, bank, avoid, written, false);
+  });
+
+  auto allocate_multi = [&](int index) {
+    int64_t cycle  = bench.cycle;
+    auto    result = bench.apb(true, reg::kRemapAlloc, remap_alloc_value(targets[size_t(index)], true));
+    expect(!result.slverr, "REMAP_ALLOC write for " + word_name(targets[size_t(index)]) + " refused");
+    bench.model.touch(targets[size_t(index)]);
+    return cycle;
+  };
+  auto served = [&](int index, int64_t after) {
+    const Access* moved = nullptr;
+    wait_for(bench, [&]() {
+      moved = log.spare_write(bank, {values[size_t(index)]}, log.after(after));
+      return moved != nullptr;
+    }, 3000, "spare write of " + word_name(targets[size_t(index)]));
+    expect(moved->row == kHomeRows + index, word_name(targets[size_t(index)]) + " written to spare row " +
+                                                std::to_string(moved->row) + ", expected the row of entry " +
+                                                std::to_string(index));
+    return moved->cycle;
+  };
+
+  std::vector<ProbeTrial> trials;
+  for (int offset = 0; offset < kProbeOffsets; ++offset) {
+    const int   settle = 2 * offset;
+    const int   probe  = settle + 1;
+    std::string where  = "offset " + std::to_string(offset);
+    wait_for(bench, [&]() { return !alloc_busy(bench); }, 4000, "REMAP_ALLOC idle");
+    int64_t settled = served(settle, allocate_multi(settle));
+
+    // probe
+    ProbeTrial trial;
+    trial.offset = offset;
+    while (bench.cycle < settled + offset) bench.tick();
+    trial.written       = allocate_multi(probe);
+    int64_t spare_write = served(probe, trial.written);
+
+    // the copy-back of entry probe opens with a read of its spare
+    trial.chain = -1;
+    for (const auto& access : log.of_row(bank, kHomeRows + probe, log.after(trial.written))) {
+      if (!access.write) {
+        trial.chain = access.cycle;
+        break;
+      }
+    }
+    expect(trial.chain > 0, where + ": no copy-back of entry " + std::to_string(probe));
+    expect(spare_write - trial.chain <= kChainToSpare,
+           where + ": spare write " + std::to_string(spare_write - trial.chain) + " cycles after the copy-back");
+
+    // second victim's test ahead of the chain, one access a cycle
+    uint32_t victim = home_of[probe + 1];
+    for (const auto& access : log.of_word(victim, log.after(settled))) {
+      if (access.cycle >= trial.chain) break;
+      uint64_t pattern = kTestPatterns[std::min(trial.accesses, kTestAccesses - 1) / 2];
+      expect(trial.accesses < kTestAccesses && access.write == (trial.accesses % 2 == 0) &&
+                 access.value == Code72{pattern, uint8_t(pattern)} &&
+                 (trial.last < 0 || access.cycle == trial.last + 1),
+             where + ": access " + std::to_string(trial.accesses) + " of the test of " + word_name(victim) +
+                 " in cycle " + std::to_string(access.cycle) + " is not the next step of a spare test");
+      ++trial.accesses;
+      trial.last = access.cycle;
+    }
+    expect(trial.accesses == 0 || (trial.accesses >= 2 && trial.last + 1 == trial.chain),
+           where + ": the test of " + word_name(victim) + " made " + std::to_string(trial.accesses) +
+               " accesses, the last in cycle " + std::to_string(trial.last) + ", and the chain opened in cycle " +
+               std::to_string(trial.chain));
+    std::printf("%s: settled at %lld, probe written at %lld, %d accesses of the test of %s up to %lld, copy-back "
+                "at %lld (+%lld), spare write at %lld\n",
+                where.c_str(), static_cast<long long>(settled), static_cast<long long>(trial.written),
+                trial.accesses, word_name(victim).c_str(), static_cast<long long>(trial.last),
+                static_cast<long long>(trial.chain), static_cast<long long>(trial.offer()),
+                static_cast<long long>(spare_write));
+    trials.push_back(trial);
+
+    // one record for each repair
+    bench.ticks(300);
+    auto records = pop_log(bench);
+    expect(records.size() == 2, where + ": " + std::to_string(records.size()) + " log records" + listing(records));
+    for (size_t index = 0; index < records.size() && index < 2; ++index) {
+      int entry = settle + int(index);
+      expect(records[index].kind == HF_BISR_LOG_REPAIRED && records[index].bank == bank &&
+                 records[index].row == RefModel::row_of(targets[size_t(entry)]) && records[index].entry == entry &&
+                 !records[index].spare,
+             where + ": record " + describe(records[index]) + " for " + word_name(targets[size_t(entry)]));
+    }
+  }
+  saturate = false;
+  bench.drain();
+  bench.ticks(400);
+
+  // one cycle more to the chain only where the test started in the
+  // decision cycle and was cut behind it
+  int64_t base = trials.front().offer();
+  for (const auto& trial : trials) base = std::min(base, trial.offer());
+  int waits = 0;
+  for (const auto& trial : trials) {
+    std::string where = "offset " + std::to_string(trial.offset);
+    expect(trial.offer() <= base + 1, where + ": copy-back " + std::to_string(trial.offer()) +
+                                          " cycles after the write, against " + std::to_string(base) +
+                                          " in the fastest trial");
+    if (trial.offer() == base + 1) {
+      expect(trial.accesses == 2, where + ": copy-back one cycle late behind a test of " +
+                                      std::to_string(trial.accesses) + " accesses");
+      ++waits;
+    }
+  }
+  metric("cover_chain_waits_trials", double(waits));
+  expect(waits > 0, "no test started in the cycle after its command, offsets 0 to " +
+                        std::to_string(kProbeOffsets - 1));
+
+  // table, counts and contents
+  for (int index = 0; index < kSpareEntries; ++index) {
+    CamEntry    entry = read_cam_entry(bench, bank, index);
+    std::string name  = "entry " + std::to_string(index);
+    if (index < allocations) {
+      expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.multi &&
+                 entry.row == uint32_t(RefModel::row_of(targets[size_t(index)])),
+             name + " does not hold " + word_name(targets[size_t(index)]));
+    } else {
+      expect(entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable &&
+                 word_index(bank, int(entry.row)) == home_of[index],
+             name + " lost " + word_name(home_of[index]));
+    }
+    expect(entry.rc2f == allocations && entry.rc1f == allocations - 1,
+           "RC2F " + std::to_string(entry.rc2f) + " and RC1F " + std::to_string(entry.rc1f));
+  }
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(allocations), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  for (int index = 0; index < kSpareEntries; ++index) {
+    uint32_t word = index < allocations ? targets[size_t(index)] : home_of[index];
+    int      row  = kHomeRows + index;
+    expect(bench.cells.peek(bank, row) == hsiao::encode(bench.model.word(word).data),
+           "spare row " + std::to_string(row) + " does not hold " + word_name(word));
+  }
+  for (int index = 0; index < allocations; ++index) {
+    uint32_t word = home_of[index];
+    expect(cells_of(bench, word) == hsiao::encode(bench.model.word(word).data),
+           word_name(word) + " not copied back to its home row");
+  }
+  bench.read_back(targets);
+  bench.read_back(singles);
+  bench.read_back(std::vector<uint32_t>(written.begin(), written.end()));
+  bench.check_counts("after the chains behind tests started in the decision cycle");
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -687,6 +898,7 @@ const NamedCase kCases[] = {
     {"cover_march_reports_held", 100000, test_cover_march_reports_held},
     {"cover_pair_passed_over",   200000, test_cover_pair_passed_over},
     {"cover_chain_cut_victim_test", 200000, test_cover_chain_cut_victim_test},
+    {"cover_chain_waits",           200000, test_cover_chain_waits},
 };
 
 }  // namespace

@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// tests_cover.h : held reports, passed-over pairs and cut victim tests
+// tests_cover.h : held reports, passed-over pairs, cut and waiting chains
 // ----------------------------------------------------------------------------
 
 #pragma once
