@@ -974,6 +974,16 @@ interface specification.
 |                                   | after the home-row test of the new second    |         |
 |                                   | victim                                       |         |
 +-----------------------------------+----------------------------------------------+---------+
+| ``cover_chain_waits``             | multi-fault ``REMAP_ALLOC`` writes in pairs  | 8.1     |
+|                                   | with the CAM of bank 3 full of single-fault  |         |
+|                                   | entries and the bank saturated by full-word  |         |
+|                                   | beats. The second write of a pair follows    |         |
+|                                   | the first one's spare write by 0 to 9        |         |
+|                                   | cycles, so that its command is accepted      |         |
+|                                   | before, in and after the cycle in which the  |         |
+|                                   | aged home-row test of the new second victim  |         |
+|                                   | is granted                                   |         |
++-----------------------------------+----------------------------------------------+---------+
 
 ``cover_march_reports_held`` passes only when a pass report is seen in
 ``DIAG_LAST`` more than 52 cycles after the fifth read of its element and at
@@ -1000,6 +1010,22 @@ ahead of the copy-back that opens the chain. A test the chain lands in must
 have made at least two accesses, since it ends at its next access, and at
 least one test must end with fewer than eight. Every allocation must end in
 the entry of the victim it cancelled, with its data.
+
+``cover_chain_waits`` counts the cycles from each second ``REMAP_ALLOC``
+write to the first access of its copy-back. A test that is granted in the
+cycle after its command was accepted has started when the decision is made,
+so it ends at its next access, and the chain waits for it and follows as its
+continuation one cycle later than in the other trials (3 cycles from
+acceptance against 2, architecture specification, section 6.5). The test
+passes only when at least one trial shows that extra cycle behind a test of
+exactly two accesses and no trial takes longer. In every trial the accesses
+ahead of the chain must be the first steps of the spare test, one a cycle,
+with the chain in the next cycle, the spare write must follow the copy-back
+within 32 cycles (T9 of the architecture specification, section 12.1), and
+the two repairs must leave two ``REPAIRED`` records. At the end each
+allocation holds the entry of the victim it cancelled, every cancelled word
+is back in its home row, the pointers stand at 20 and 19 and every word
+reads back.
 
 ----------------------------------
 7 Coverage and fault campaigns
@@ -1596,14 +1622,16 @@ of the RTL is hit.
 |                                  | make a pair choice in the cycle the word's       |
 |                                  | element report merges.                           |
 +----------------------------------+--------------------------------------------------+
-| ``hf_remap.ChainWaits_C``        | Not hit, and listed as a known miss.             |
-|                                  | ``cover_chain_cut_victim_test`` cuts victim      |
-|                                  | tests after 2 to 7 accesses, but the copy-back   |
-|                                  | always follows the cut test's last access in the |
-|                                  | next cycle, since the steps of an open sequence  |
-|                                  | have the top priority. No case in which the cut  |
-|                                  | test's last access waits was found from the      |
-|                                  | ports.                                           |
+| ``hf_remap_ctl.ChainWaits_C``    | Hit by ``cover_chain_waits`` (section 6.7). The  |
+|                                  | first sequence of a chain waits when a           |
+|                                  | background test is granted in the cycle after    |
+|                                  | the command, which is the decision cycle. The    |
+|                                  | test is then cut at its next access and the      |
+|                                  | chain follows it. ``cover_chain_cut_victim_test``|
+|                                  | moves its command one cycle a trial under        |
+|                                  | partial writes, whose write-backs move the       |
+|                                  | test's grant, and none of its trials met that    |
+|                                  | cycle.                                           |
 +----------------------------------+--------------------------------------------------+
 
 9.3 Cover points of the testbench
@@ -2484,8 +2512,8 @@ The limits below hold for this release.
   and ``WifWaits`` prove.
 * The counters cannot reach saturation in simulation, so their saturating
   branch stays uncovered. No coverage exclusion is made.
-* ``hf_remap.ChainWaits_C`` is hit by no test and stays a known miss of
-  ``make coverage`` (section 9.2).
+* ``cover_chain_waits`` builds the chain wait of section 9.2 behind the
+  home-row test of a victim only, not behind a spare retest.
 * ``hf_tmarch.PassWrap_C`` is reached only by ``march_pass_wrap`` in
   ``make march-pass``, outside CI, and is excluded from the gate of
   ``make coverage`` (section 9.1).

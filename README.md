@@ -70,7 +70,7 @@ from the top-level tests on seed 1 unless stated.
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack | hf_bank, hf_axi_port, hf_scrub and hf_regs pass; hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -352 and -288 ps), table below | `make pnr` |
 | Routed unit netlists against RTL | equal | 6 of 6 equal, the macros as black boxes (hf_bank, hf_scrub and hf_diag on this RTL, the other units on their unchanged RTL) | `make equiv` |
 | Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 12 s) | `make gate` |
-| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.3%, branches 97.4%; 117 of 120 properties hit, 2 excluded and 1 known miss; 105 of 105 points | `make coverage` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.3%, branches 97.4%; 117 of 120 properties hit, 2 excluded and 1 known miss (`hf_remap_ctl.ChainWaits_C`, hit since by `cover_chain_waits` in a coverage run of its own); 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
 | Mutants of the unit shares in CI | killed, at most two waived | 75 killed, 2 proven equivalent, 2 waived, none surviving | `make mutants` |
 | Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected, with `pipe_pair` in a second run; the ownership model 65 s, `pipe` 222 s, `pipe_pair` 50 s alone | `make model` |
@@ -256,11 +256,6 @@ tools/README.rst.
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- `hf_remap_ctl.ChainWaits_C`, a remap chain waiting for its port behind a
-  cut background test, is hit by no CI test and is a known miss of the
-  coverage gate. `cover_chain_cut_victim_test` cuts victim tests at every
-  access, but the copy-back always follows the cut test's last access in
-  the next cycle.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
   the next, took 1,129 s in the simulator beside other runs, so it
   runs in `make march-pass` and not in CI, and the pass-wrap cover property
