@@ -536,6 +536,20 @@ std::vector<uint32_t> fill_with_singles(Bench& bench, int bank, int first_row) {
   return words;
 }
 
+// Cycle of the first spare write of a word's value after a cycle, which
+// must go to the spare of the given entry
+int64_t spare_write_into(Bench& bench, const ArrayLog& log, int bank, uint32_t target, uint64_t value, int entry,
+                         int64_t after) {
+  const Access* moved = nullptr;
+  wait_for(bench, [&]() {
+    moved = log.spare_write(bank, {value}, log.after(after));
+    return moved != nullptr;
+  }, 3000, "spare write of " + word_name(target));
+  expect(moved->row == kHomeRows + entry, word_name(target) + " written to spare row " + std::to_string(moved->row) +
+                                              ", expected the row of entry " + std::to_string(entry));
+  return moved->cycle;
+}
+
 // The CAM of bank 3 is full of cancellable single-fault entries. Each
 // multi-fault REMAP_ALLOC cancels the lowest one, and the new second victim
 // then gets its home-row test ahead of need at the priority of other
@@ -602,15 +616,7 @@ void test_cover_chain_cut_victim_test(Bench& bench) {
     return cycle;
   };
   auto served = [&](int index, int64_t after) {
-    const Access* moved = nullptr;
-    wait_for(bench, [&]() {
-      moved = log.spare_write(bank, {values[size_t(index)]}, log.after(after));
-      return moved != nullptr;
-    }, 3000, "spare write of " + word_name(targets[size_t(index)]));
-    expect(moved->row == kHomeRows + index, word_name(targets[size_t(index)]) + " written to spare row " +
-                                                std::to_string(moved->row) + ", expected the row of entry " +
-                                                std::to_string(index));
-    return moved->cycle;
+    return spare_write_into(bench, log, bank, targets[size_t(index)], values[size_t(index)], index, after);
   };
 
   // Allocation k cancels entry k, and entry k + 2 becomes the second victim.
@@ -756,15 +762,7 @@ void test_cover_chain_waits(Bench& bench) {
     return cycle;
   };
   auto served = [&](int index, int64_t after) {
-    const Access* moved = nullptr;
-    wait_for(bench, [&]() {
-      moved = log.spare_write(bank, {values[size_t(index)]}, log.after(after));
-      return moved != nullptr;
-    }, 3000, "spare write of " + word_name(targets[size_t(index)]));
-    expect(moved->row == kHomeRows + index, word_name(targets[size_t(index)]) + " written to spare row " +
-                                                std::to_string(moved->row) + ", expected the row of entry " +
-                                                std::to_string(index));
-    return moved->cycle;
+    return spare_write_into(bench, log, bank, targets[size_t(index)], values[size_t(index)], index, after);
   };
 
   std::vector<ProbeTrial> trials;

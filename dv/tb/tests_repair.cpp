@@ -2730,6 +2730,32 @@ bool took_spare_test(const ArrayLog& log, int bank, int row, size_t from) {
   return written == 0xF && read;
 }
 
+// A full restored bank after a multi-fault allocation that skipped entry 0
+// and cancelled entry 1: both hold the multi region, not cancellable, and
+// every other entry is as restored, with one repair more than the restore.
+void expect_after_skip(Bench& bench, int bank, int first_row, int multi_row, const std::vector<int>& rows) {
+  for (int index = 0; index < 64; ++index) {
+    CamEntry    entry = read_cam_entry(bench, bank, index);
+    std::string name  = "entry " + std::to_string(index);
+    expect(entry.rc2f == 2 && entry.rc1f == 1, name + " shows RC2F " + std::to_string(entry.rc2f) + " and RC1F " +
+                                                   std::to_string(entry.rc1f) + ", expected 2 and 1");
+    int  row          = index == 0 ? first_row : index == 1 ? multi_row : rows[size_t(63 - index)];
+    bool multi_region = index < 2;
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(row) && entry.multi == multi_region &&
+               entry.cancellable == !multi_region,
+           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
+               (entry.multi ? " MULTI 1" : " MULTI 0") + (entry.cancellable ? " CANCELLABLE 1" : " CANCELLABLE 0") +
+               ", expected valid row " + std::to_string(row) + (multi_region ? " MULTI 1 CANCELLABLE 0" :
+                                                                               " MULTI 0 CANCELLABLE 1"));
+  }
+
+  // counters and interrupt
+  expect_register(bench, reg::kRepairCount, 65, "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect_register(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT");
+  expect_register(bench, reg::kIrqStatus, HF_BISR_IRQ_REPAIRED | HF_BISR_IRQ_LOG_PENDING, "IRQ_STATUS");
+}
+
 // A full table of single-fault entries is restored in bank 3, and once the
 // home rows of entries 0 and 1 have passed their tests ahead of need, two
 // cells of the home row of entry 0 are pinned stuck. A multi-fault
@@ -2890,27 +2916,9 @@ void test_restore_cancel_skip_home_bad(Bench& bench) {
   expect(bench.cells.peek(kBank, kHomeRows) == zero, "the spare of entry 0 does not hold zeros");
   expect(bench.cells.peek(kBank, kHomeRows + 1) == zero, "the spare of entry 1 does not hold zeros");
 
-  // remap table
-  for (int index = 0; index < 64; ++index) {
-    CamEntry    entry = read_cam_entry(bench, kBank, index);
-    std::string name  = "entry " + std::to_string(index);
-    expect(entry.rc2f == 2 && entry.rc1f == 1, name + " shows RC2F " + std::to_string(entry.rc2f) + " and RC1F " +
-                                                   std::to_string(entry.rc1f) + ", expected 2 and 1");
-    int  row          = index == 0 ? first_row : index == 1 ? multi_row : rows[size_t(63 - index)];
-    bool multi_region = index < 2;
-    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(row) && entry.multi == multi_region &&
-               entry.cancellable == !multi_region,
-           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
-               (entry.multi ? " MULTI 1" : " MULTI 0") + (entry.cancellable ? " CANCELLABLE 1" : " CANCELLABLE 0") +
-               ", expected valid row " + std::to_string(row) + (multi_region ? " MULTI 1 CANCELLABLE 0" :
-                                                                               " MULTI 0 CANCELLABLE 1"));
-  }
+  expect_after_skip(bench, kBank, first_row, multi_row, rows);
 
-  // counters, interrupt and log
-  expect_register(bench, reg::kRepairCount, 65, "REPAIR_COUNT");
-  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
-  expect_register(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT");
-  expect_register(bench, reg::kIrqStatus, HF_BISR_IRQ_REPAIRED | HF_BISR_IRQ_LOG_PENDING, "IRQ_STATUS");
+  // error log
   auto records = pop_log(bench);
   expect(records.size() == 1 && records[0].kind == HF_BISR_LOG_REPAIRED && records[0].bank == kBank &&
              records[0].row == multi_row && records[0].entry == 1,
@@ -3176,27 +3184,9 @@ void test_restore_cancel_skip_unprepared(Bench& bench) {
   expect(bench.cells.peek(kBank, kHomeRows) == zero, "the spare of entry 0 does not hold zeros");
   expect(bench.cells.peek(kBank, kHomeRows + 1) == zero, "the spare of entry 1 does not hold zeros");
 
-  // remap table
-  for (int index = 0; index < 64; ++index) {
-    CamEntry    entry = read_cam_entry(bench, kBank, index);
-    std::string name  = "entry " + std::to_string(index);
-    expect(entry.rc2f == 2 && entry.rc1f == 1, name + " shows RC2F " + std::to_string(entry.rc2f) + " and RC1F " +
-                                                   std::to_string(entry.rc1f) + ", expected 2 and 1");
-    int  row          = index == 0 ? first_row : index == 1 ? multi_row : rows[size_t(63 - index)];
-    bool multi_region = index < 2;
-    expect(entry.state == HF_BISR_REMAP_STATE_VALID && entry.row == uint32_t(row) && entry.multi == multi_region &&
-               entry.cancellable == !multi_region,
-           name + " is state " + std::to_string(entry.state) + " row " + std::to_string(entry.row) +
-               (entry.multi ? " MULTI 1" : " MULTI 0") + (entry.cancellable ? " CANCELLABLE 1" : " CANCELLABLE 0") +
-               ", expected valid row " + std::to_string(row) + (multi_region ? " MULTI 1 CANCELLABLE 0" :
-                                                                               " MULTI 0 CANCELLABLE 1"));
-  }
+  expect_after_skip(bench, kBank, first_row, multi_row, rows);
 
-  // counters, interrupt and log
-  expect_register(bench, reg::kRepairCount, 65, "REPAIR_COUNT");
-  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
-  expect_register(bench, reg::kDeferredCount, 0, "DEFERRED_COUNT");
-  expect_register(bench, reg::kIrqStatus, HF_BISR_IRQ_REPAIRED | HF_BISR_IRQ_LOG_PENDING, "IRQ_STATUS");
+  // error log
   auto records = pop_log(bench);
   expect(records.size() == 2 && records[0].kind == HF_BISR_LOG_REPAIRED && records[0].bank == kBank &&
              records[0].row == first_row && records[0].entry == 0 && records[1].kind == HF_BISR_LOG_REPAIRED &&
