@@ -691,7 +691,6 @@ interface specification.
 |                              | starts within 37 cycles (T6 to T8) of       |             |
 |                              | element 1's close                           |             |
 +------------------------------+---------------------------------------------+-------------+
-
 | ``repair_held_resumes``      | a two-fault word H whose repair comes back  | 8.1, 8.2    |
 |                              | aborted on two soft flips, rewritten so     |             |
 |                              | that it reads corrected, and read again     |             |
@@ -2493,10 +2492,10 @@ The table below lists the make targets, what each runs and when it joins CI.
 |                  | unintended latch, combinational loop, undriven or  |                  |
 |                  | multiply driven net                                |                  |
 +------------------+----------------------------------------------------+------------------+
-| ``mutants``      | the 30 one-line mutants of the units whose own     | yes              |
-|                  | tests pass, each against the test named in the     |                  |
-|                  | mutant table, or proved equal to the design by eqy |                  |
-|                  | where the row names an equivalence setup           |                  |
+| ``mutants``      | every row of the mutant table (section 12.1), each | yes              |
+|                  | against the test it names, or proved equal to the  |                  |
+|                  | design by eqy where the row names an equivalence   |                  |
+|                  | setup                                              |                  |
 +------------------+----------------------------------------------------+------------------+
 | ``coverage``     | 90% of lines and branches under Verilator, every   | yes              |
 |                  | exclusion with a reason, every cover property of   |                  |
@@ -2549,6 +2548,106 @@ Each run of ``make test`` and ``make coverage`` may take 1,200 s of
 processor time (``TEST_TIMEOUT``) and four times as long on the wall clock,
 so that a run slowed by other work on the machine does not fail as a hang.
 The runs of ``make mutants`` take 600 s (``MUTANT_TIMEOUT``) in the same way.
+
+12.1 Mutants
+============
+
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` holds one
+row for each: a one-line fault on one RTL line, as the old and the new text
+of that line, and the test that must fail on it. ``dv/mutants/draw.py`` drew
+the first 30 lines with a shuffle across the units and picked each fault from
+a fixed list of operators, and later draws only added rows on lines that
+changed. ``dv/mutants/run.py`` applies each row to a copy of the tree, never
+to the design, and runs its test there. A row is killed when its test fails
+through a check or the cycle watchdog. A build error or a wall-clock
+time-out is no kill. A row whose bench is ``eqy`` names a setup in
+``dv/mutants/equiv`` instead of a test and is equivalent only when eqy
+proves the mutated tree equal to the unmutated one. At most two rows of the
+whole table may be waived, each with its reason in
+``dv/mutants/waivers.txt``.
+
+``make mutants`` runs every row of the table: it fails when a unit of the
+table is missing from ``dv/mutants/enabled.txt``, when a row cannot be
+placed on its line or does not build, and when a row survives without a
+waiver. It prints how many rows of the table ran and the count of each
+outcome.
+
+The table holds 81 rows. In the last CI run, ``make mutants`` ran all 81:
+76 killed, 3 proved equivalent by eqy and 2 waived, none surviving.
+
+Three rows are proved equal by eqy:
+
+* m72 and m87 change only logic that feeds assertions: the event queue's
+  ``uncorr_held`` and the remap control's ``link_waits``. Their setups read
+  the unit with the checks left out and the formal cells removed.
+* m37 gives the CAM's registered search hit the reset value one. The setup
+  ``hf_remap_search_hit.eqy`` reads the whole remap at eight entries and
+  matches its registers, their next values and its ports, and leaves the
+  registered search hit, under each of its names, and the control's state
+  register unmatched. The partitions that read the hit then hold the state
+  register with its reset, so the proof sees that a reset leaves the control
+  idle, where the hit is not read, and that every output and every other
+  register stays equal. The same setup fails, as it should, on m38 and on a
+  search hit computed inverted, both planted for the check.
+
+Two rows are waived:
+
+* m42 counts a repair whose completion finds no diagnosis entry, a state
+  that ``DoneFindsBusy_A`` rules out in every simulation. No test can reach
+  it.
+* m89 swaps the single-fault and uncorrectable classes of an entry that
+  waits for its pair. Every way out of that wait sets the class again, or
+  leaves the entry idle, where the two classes are handled alike. eqy does
+  not prove it. Two setups were tried on the diagnosis CAM, which holds the
+  merge and the entries: one that matches every signal fails on the class
+  selection itself, and one that leaves the entries' control words and the
+  class selection unmatched leaves the partitions that read those words
+  undecided, because the two classes may stay apart in a waiting entry for
+  as long as it waits, longer than any bounded induction.
+
+The table has changed in these ways since the first draw.
+
+* Renumbered. Rows drawn on a line of work that was merged later took the
+  next free numbers at the merge, with their lines and faults unchanged:
+  m52 to m57 became m55 to m60 (element engine and repair dispatch), m52 to
+  m62 of the bank arbiter, less m56, became m61 to m70, m55 to m60 became
+  m71 to m76 (event queue, handover, scrub), m52, m53 and m55 of the remap
+  became m77, m78 and m79, m61 and m62 of the dispatch became m80 and m81,
+  m82 and m83 of the remap control became m87 and m88, and m82 to m87 of
+  the diagnosis merge became m89 to m94. The waived class compare, drawn as
+  m82, is m89.
+* Proved. m37 was waived until its proof; the waiver it held went to
+  m42.
+* Followed. A row is placed at its old text wherever the line moved in
+  its file, and m41 and m43 moved with their lines from the diagnosis CAM
+  into its merge and age units when the CAM was split.
+* Left the table while killed, because their lines were gone: m06, m10,
+  m17, m19, m21, m24, m25, m39, m44, m45, m47, m51 and m79, and the bank
+  arbiter row drawn as m56 on its line of work before that work merged.
+* Left the table while surviving, and what became of them:
+
+  - m40, which cleared the remap's ``for_cmd`` flag where a spare test
+    starts for the pending command, so that the verdict of that test did
+    not lead back to the allocation decision. The flag was replaced by the
+    pending command and then by a state of its own: the on-path test of the
+    command's target is now the state ``CtlTargetTest``, chosen where the
+    decision starts that test. m40 came back with the same fault on that
+    line, the target test started as a background test.
+    ``repair_untested_target``, its test of old, bounds only the whole
+    repair and lets it pass; ``repair_target_test_chain`` kills it, since
+    the migration's locked read then comes 3 cycles after the last access
+    of the target's test instead of in the next cycle (section 6.4).
+  - m42, waived, which was dropped when the diagnosis CAM was split as if
+    its line were gone. The line only moved into the merge unit and reads
+    the completion through its input port, so m42 came back on that line
+    with the same fault, and its waiver names the assertion that rules the
+    state out.
+  - m78, the first ``||`` of the remap's ``offer_held`` turned into
+    ``&&``. Its first operand, the cycles in which a background request
+    waits for its grant, was removed from the design when a command began
+    to take the place of a background test whose first request still waits
+    (architecture specification, section 6.3). No line holds that operand
+    any more, so m78 did not come back.
 
 -------------------
 13 Not yet covered
