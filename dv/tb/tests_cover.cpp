@@ -536,6 +536,18 @@ std::vector<uint32_t> fill_with_singles(Bench& bench, int bank, int first_row) {
   return words;
 }
 
+// The word of each entry of a bank full of cancellable single-fault entries
+std::map<int, uint32_t> cancellable_homes(Bench& bench, int bank) {
+  std::map<int, uint32_t> home_of;
+  for (int index = 0; index < kSpareEntries; ++index) {
+    CamEntry entry = read_cam_entry(bench, bank, index);
+    expect(entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable,
+           "entry " + std::to_string(index) + " is not a cancellable single-fault entry");
+    home_of[index] = word_index(bank, int(entry.row));
+  }
+  return home_of;
+}
+
 // Cycle of the first spare write of a word's value after a cycle, which
 // must go to the spare of the given entry
 int64_t spare_write_into(Bench& bench, const ArrayLog& log, int bank, uint32_t target, uint64_t value, int entry,
@@ -564,13 +576,7 @@ void test_cover_chain_cut_victim_test(Bench& bench) {
   const int bank      = 3;
   const int max_delay = 48;
   auto      singles   = fill_with_singles(bench, bank, 600);
-  std::map<int, uint32_t> home_of;  // entry index to its word
-  for (int index = 0; index < kSpareEntries; ++index) {
-    CamEntry entry = read_cam_entry(bench, bank, index);
-    expect(entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable,
-           "entry " + std::to_string(index) + " is not a cancellable single-fault entry");
-    home_of[index] = word_index(bank, int(entry.row));
-  }
+  std::map<int, uint32_t> home_of = cancellable_homes(bench, bank);  // entry index to its word
   bench.ticks(400);
 
   std::vector<uint32_t> targets;
@@ -721,13 +727,7 @@ void test_cover_chain_waits(Bench& bench) {
   quiet_start(bench);
   const int bank    = 3;
   auto      singles = fill_with_singles(bench, bank, 600);
-  std::map<int, uint32_t> home_of;
-  for (int index = 0; index < kSpareEntries; ++index) {
-    CamEntry entry = read_cam_entry(bench, bank, index);
-    expect(entry.state == HF_BISR_REMAP_STATE_VALID && !entry.multi && entry.cancellable,
-           "entry " + std::to_string(index) + " is not a cancellable single-fault entry");
-    home_of[index] = word_index(bank, int(entry.row));
-  }
+  std::map<int, uint32_t> home_of = cancellable_homes(bench, bank);  // entry index to its word
   bench.ticks(400);
   pop_log(bench);
   uint32_t repairs = read_register(bench, reg::kRepairCount);

@@ -2730,6 +2730,34 @@ bool took_spare_test(const ArrayLog& log, int bank, int row, size_t from) {
   return written == 0xF && read;
 }
 
+// Distinct rows of a full restored bank whose first two victims lie out of
+// the sweep's reach early in it: the restore order ends with the second and
+// then the first victim, so that the first lands in entry 0
+struct SkipRows {
+  int              first_row;
+  int              next_row;
+  int              multi_row;
+  std::vector<int> rows;
+};
+
+SkipRows pick_skip_rows(Bench& bench) {
+  std::set<int> used;
+  auto pick = [&](int lowest) {
+    for (;;) {
+      int row = lowest + int(bench.random_below(uint64_t(kHomeRows - lowest)));
+      if (used.insert(row).second) return row;
+    }
+  };
+  SkipRows picked;
+  picked.first_row = pick(kHomeRows / 4);
+  picked.next_row  = pick(kHomeRows / 4);
+  picked.multi_row = pick(0);
+  while (picked.rows.size() < 62) picked.rows.push_back(pick(0));
+  picked.rows.push_back(picked.next_row);
+  picked.rows.push_back(picked.first_row);
+  return picked;
+}
+
 // A full restored bank after a multi-fault allocation that skipped entry 0
 // and cancelled entry 1: both hold the multi region, not cancellable, and
 // every other entry is as restored, with one repair more than the restore.
@@ -2774,21 +2802,12 @@ void test_restore_cancel_skip_home_bad(Bench& bench) {
   ones.check = 0xFF;
 
   // the victims' rows out of the sweep's reach at the allocation
-  std::set<int> used;
-  auto pick = [&](int lowest) {
-    for (;;) {
-      int row = lowest + int(bench.random_below(uint64_t(kHomeRows - lowest)));
-      if (used.insert(row).second) return row;
-    }
-  };
-  const int        first_row = pick(kHomeRows / 4);
-  const int        next_row  = pick(kHomeRows / 4);
-  const int        multi_row = pick(0);
-  const uint32_t   multi     = word_index(kBank, multi_row);
-  std::vector<int> rows;
-  while (rows.size() < 62) rows.push_back(pick(0));
-  rows.push_back(next_row);
-  rows.push_back(first_row);
+  const SkipRows          picked    = pick_skip_rows(bench);
+  const int               first_row = picked.first_row;
+  const int               next_row  = picked.next_row;
+  const int               multi_row = picked.multi_row;
+  const std::vector<int>& rows      = picked.rows;
+  const uint32_t          multi     = word_index(kBank, multi_row);
 
   // reset with the sweep held
   bench.top->boot_march_en_i = 0;
@@ -2980,21 +2999,12 @@ void test_restore_cancel_skip_unprepared(Bench& bench) {
   const Code72      ones     = test_pattern(1);
 
   // the victims' rows out of the sweep's reach at the allocation
-  std::set<int> used;
-  auto pick = [&](int lowest) {
-    for (;;) {
-      int row = lowest + int(bench.random_below(uint64_t(kHomeRows - lowest)));
-      if (used.insert(row).second) return row;
-    }
-  };
-  const int        first_row = pick(kHomeRows / 4);
-  const int        next_row  = pick(kHomeRows / 4);
-  const int        multi_row = pick(0);
-  const uint32_t   multi     = word_index(kBank, multi_row);
-  std::vector<int> rows;
-  while (rows.size() < 62) rows.push_back(pick(0));
-  rows.push_back(next_row);
-  rows.push_back(first_row);
+  const SkipRows          picked    = pick_skip_rows(bench);
+  const int               first_row = picked.first_row;
+  const int               next_row  = picked.next_row;
+  const int               multi_row = picked.multi_row;
+  const std::vector<int>& rows      = picked.rows;
+  const uint32_t          multi     = word_index(kBank, multi_row);
 
   // reset with the sweep held
   bench.top->boot_march_en_i = 0;
