@@ -2759,9 +2759,13 @@ SkipRows pick_skip_rows(Bench& bench) {
 }
 
 // A full restored bank after a multi-fault allocation that skipped entry 0
-// and cancelled entry 1: both hold the multi region, not cancellable, and
-// every other entry is as restored, with one repair more than the restore.
+// and cancelled entry 1 during the sweep: both spares hold zeros, both
+// entries hold the multi region, not cancellable, and every other entry is
+// as restored, with one repair more than the restore.
 void expect_after_skip(Bench& bench, int bank, int first_row, int multi_row, const std::vector<int>& rows) {
+  const Code72 zero = hsiao::encode(0);
+  expect(bench.cells.peek(bank, kHomeRows) == zero, "the spare of entry 0 does not hold zeros");
+  expect(bench.cells.peek(bank, kHomeRows + 1) == zero, "the spare of entry 1 does not hold zeros");
   for (int index = 0; index < 64; ++index) {
     CamEntry    entry = read_cam_entry(bench, bank, index);
     std::string name  = "entry " + std::to_string(index);
@@ -2932,9 +2936,6 @@ void test_restore_cancel_skip_home_bad(Bench& bench) {
 
   // entry 0's word stays in its spare, which the sweep writes
   expect(spare_swept > 0, "the sweep wrote no zeros into the spare of entry 0 after the skip");
-  expect(bench.cells.peek(kBank, kHomeRows) == zero, "the spare of entry 0 does not hold zeros");
-  expect(bench.cells.peek(kBank, kHomeRows + 1) == zero, "the spare of entry 1 does not hold zeros");
-
   expect_after_skip(bench, kBank, first_row, multi_row, rows);
 
   // error log
@@ -3191,9 +3192,6 @@ void test_restore_cancel_skip_unprepared(Bench& bench) {
 
   // entry 0's word stays in its spare, which the sweep writes
   expect(spare_swept > 0, "the sweep wrote no zeros into the spare of entry 0 after the skip");
-  expect(bench.cells.peek(kBank, kHomeRows) == zero, "the spare of entry 0 does not hold zeros");
-  expect(bench.cells.peek(kBank, kHomeRows + 1) == zero, "the spare of entry 1 does not hold zeros");
-
   expect_after_skip(bench, kBank, first_row, multi_row, rows);
 
   // error log
