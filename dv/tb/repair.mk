@@ -17,12 +17,16 @@ TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repa
                   restore_cancel_skip_home_bad:1 restore_cancel_skip_home_bad:2 \
                   restore_cancel_skip_unprepared:1 restore_cancel_skip_unprepared:2 \
                   repair_target_test_chain:1 repair_target_test_chain:2 \
-                  repair_target_retest_link:1
+                  repair_target_retest_link:1 repair_pass_found_worst:1 \
+                  repair_pass_found_worst:2
 
 # The design serves the words queued in one bank one after another, so a
 # word with pairs and repairs of its bank ahead of it misses the 256 cycles
 # of the repair bound without queue terms.
 TOP_KNOWN_FAIL += repair_queued_bank_target
+
+# A pass-found two-fault word waits out diagnosis without room, past 256 cycles
+TOP_KNOWN_FAIL += repair_pass_found_worst
 
 # After a target spare fails its test on the repair path, the design starts
 # the further target test 4 cycles after the failing test's last access

@@ -4948,6 +4948,502 @@ void test_repair_target_retest_link(Bench& bench) {
 }
 
 // ============================================================================
+// Two-fault word found by a pass element in a crowded window
+// ============================================================================
+
+// The word under test W is the last word of its row in address order, so
+// the pass elements of every other bank on that row run in the 14 intervals
+// before its own, as close together as the scheduler runs them.
+constexpr int     kCrowdBank       = 7;
+constexpr int     kCrowdLaneRows   = 3;
+constexpr int     kCrowdPatrolRows = 10;
+constexpr int     kCrowdAllocs     = 21;
+// New uncorrectable words of each other bank, one every kCrowdPairGap
+// cycles from its second element on W's row on, each asking for a pair.
+// To keep diagnosis without room, five come first, four cycles apart, and
+// two more for each bank whose lane word comes later.
+constexpr int     kCrowdPairWaves  = 10;
+constexpr int64_t kCrowdPairGap    = 30;
+constexpr int     kCrowdRoomFirst  = 5;
+constexpr int     kCrowdRoomEarly  = 2;
+
+struct CrowdRound {
+  const char* name;
+  int         row;
+  bool        room;
+  int         fresh_row;
+  int         alloc_row;
+};
+
+struct DiagSample {
+  int64_t  cycle = 0;
+  uint32_t fails = 0;
+};
+
+struct FreshRead {
+  int64_t  cycle = 0;
+  uint32_t word  = 0;
+};
+
+// Words with one soft flip, read corrected until they are written again
+std::vector<uint32_t> soft_ce_words(Bench& bench, const std::vector<int>& banks, int first_row, int per_bank) {
+  std::vector<uint32_t> words;
+  for (int bank : banks) {
+    for (int index = 0; index < per_bank; ++index) {
+      uint32_t word = word_index(bank, first_row + 5 * index);
+      write_word(bench, word, bench.random());
+      words.push_back(word);
+    }
+  }
+  bench.drain();
+  bench.ticks(8);
+  for (uint32_t word : words) flip(bench, word, int(bench.random_below(72)));
+  return words;
+}
+
+// Stuck cells that agree with the word's contents, so that host reads stay
+// clean and only an element finds them. Returns the cells, lowest first.
+std::vector<int> stick_agreeing(Bench& bench, uint32_t word, const std::vector<int>& bits) {
+  Code72 cells = bench.cells.peek(RefModel::bank_of(word), RefModel::row_of(word));
+  for (int bit : bits) stick(bench, word, bit, cells.bit(bit));
+  bench.model.touch(word);
+  return bits;
+}
+
+std::vector<int> cell_choice(Bench& bench, int count) {
+  auto bits = two_bits(bench);
+  if (count == 1) return {bits.first};
+  return {bits.first, bits.second};
+}
+
+// One round: W in bank 7 with two stuck cells, found by its first pass
+// element. The other seven banks fill the March's report lane and the
+// diagnosis intake: their elements on the three rows up to W's find one or
+// two stuck cells (on W's row only the second element of each word, so that
+// no waiting report stalls the March ahead of W), new uncorrectable words start
+// diagnostic pairs, flagged words keep uncorrectable events queued in banks
+// 5 and 6, corrected reads of every bank keep the bank queues waiting, the
+// patrol writes back flipped words, and software allocations run. Bank 7
+// sees only corrected reads of other rows and reads and writes to W. The
+// new words of each bank start once its lane elements have run, so that
+// their pairs park none of them. With room set, enough of them come to
+// leave diagnosis without room for the March, and the uncorrectable floods
+// read them again. Returns W's latency from the last read of the element
+// that found it to its spare write.
+int64_t crowd_round(Bench& bench, const CrowdRound& setup) {
+  const std::string name = setup.name;
+  quiet_start(bench);
+  bench.set_scrub(false, false);
+  const std::vector<int> others = {0, 1, 2, 3, 4, 5, 6};
+  const uint32_t target = word_index(kCrowdBank, setup.row);
+
+  // lane words, W and the patrol's words
+  std::vector<uint32_t> lane;
+  for (int row = setup.row - kCrowdLaneRows + 1; row <= setup.row; ++row) {
+    for (int bank : others) {
+      lane.push_back(word_index(bank, row));
+      write_word(bench, lane.back(), bench.random());
+    }
+  }
+  uint64_t target_data = bench.random();
+  write_word(bench, target, target_data);
+  std::vector<uint32_t> patrol_words;
+  for (int row = 0; row < kCrowdPatrolRows; ++row) {
+    for (int bank : others) {
+      patrol_words.push_back(word_index(bank, row));
+      write_word(bench, patrol_words.back(), bench.random());
+    }
+  }
+  bench.drain();
+  bench.ticks(8);
+  std::map<uint32_t, std::vector<int>> stuck;
+  std::map<uint32_t, int64_t>          stuck_from;
+  std::map<int, uint32_t>              late;  // bank to its word on W's row
+  for (uint32_t word : lane) {
+    int count = (RefModel::row_of(word) + RefModel::bank_of(word)) % 2 == 0 ? 2 : 1;
+    std::vector<int> bits = cell_choice(bench, count);
+    if (RefModel::row_of(word) == setup.row) {
+      late[RefModel::bank_of(word)] = word;
+      stuck[word] = bits;
+      bench.model.touch(word);
+    } else {
+      stuck[word] = stick_agreeing(bench, word, bits);
+    }
+  }
+  stuck[target] = stick_agreeing(bench, target, cell_choice(bench, 2));
+
+  // flood words
+  auto ce_words      = soft_ce_words(bench, {0, 1, 2, 3, 4, 5, 6, 7}, 3000, 3);
+  // The flagged words' entries are the first that new findings replace, so
+  // with room short their reads would ask for pairs again in banks 5 and 6
+  // and park those banks' lane elements. The uncorrectable floods then use
+  // the words of the room stream once their banks' lane elements have run.
+  std::vector<uint32_t> flagged_words;
+  if (!setup.room) flagged_words = soft_ue_words(bench, {5, 6}, 3600, 4);
+  std::vector<uint32_t> ue_pool = flagged_words;
+  int  fresh_per_bank = kCrowdPairWaves + (setup.room ? kCrowdRoomFirst + 6 * kCrowdRoomEarly : 0);
+  std::vector<std::vector<uint32_t>> fresh(others.size());
+  std::vector<uint32_t> fresh_words;
+  for (int index = 0; index < fresh_per_bank; ++index) {
+    auto words = soft_ue_words(bench, others, setup.fresh_row + 11 * index, 1);
+    for (size_t bank = 0; bank < words.size(); ++bank) fresh[bank].push_back(words[bank]);
+    fresh_words.insert(fresh_words.end(), words.begin(), words.end());
+  }
+  std::vector<uint32_t> alloc_words;
+  for (int index = 0; index < kCrowdAllocs; ++index) {
+    alloc_words.push_back(word_index(others[size_t(index) % others.size()], setup.alloc_row + 3 * (index / 7)));
+  }
+  Timing timing = calibrate(bench, word_index(kCrowdBank, 3900));
+
+  uint32_t fails_start    = bench.apb_read(reg::kMarchFailCount);
+  uint32_t repairs_start  = bench.apb_read(reg::kRepairCount);
+  uint32_t deferred_start = bench.apb_read(reg::kDeferredCount);
+  uint32_t scrub_ce_start = bench.apb_read(reg::kScrubCeCount);
+  uint32_t host_ce_start  = bench.apb_read(reg::kHostCeCount);
+  uint32_t host_ue_start  = bench.apb_read(reg::kHostUeCount);
+  uint32_t log_drop_start = bench.apb_read(reg::kErrlogDropCount);
+
+  ArrayLog log(bench);
+  int64_t  enabled = bench.cycle;
+  bench.set_march(true, kMarchInterval);
+  const int64_t due       = element_due(enabled, target);
+  const int64_t flood_at  = due - 600;
+  const int64_t patrol_at = due - 400;
+  const int64_t alloc_at  = due - 300;
+  const int64_t target_at = due - 100;
+
+  // March progress on W's row, seen in the array log: the stuck cells of
+  // each lane word there appear once its first element has made its last
+  // read, and the new uncorrectable words follow the March.
+  std::vector<FreshRead>  schedule;
+  std::map<int, int64_t>  first_access;
+  std::set<int>           second_seen;
+  size_t                  scanned = 0;
+  auto plan = [&](int64_t cycle, uint32_t word) { schedule.push_back({cycle, word}); };
+  auto watch = [&]() {
+    bool added = false;
+    for (; scanned < log.accesses.size(); ++scanned) {
+      const Access& access = log.accesses[scanned];
+      if (access.row != setup.row || access.bank == kCrowdBank) continue;
+      int bank = access.bank;
+      if (!first_access.count(bank)) {
+        first_access[bank] = access.cycle;
+      } else if (!second_seen.count(bank) && access.cycle >= first_access[bank] + 12) {
+        second_seen.insert(bank);
+        int first = setup.room ? kCrowdRoomFirst + kCrowdRoomEarly * (kCrowdBank - 1 - bank) : 0;
+        for (int index = 0; index < first + kCrowdPairWaves; ++index) {
+          int64_t at = index < first ? 1 + 4 * index : 1 + kCrowdPairGap * (index - first + (setup.room ? 1 : 0));
+          plan(access.cycle + at, fresh[size_t(bank)][size_t(index)]);
+        }
+        added = true;
+      }
+    }
+    if (added) {
+      std::sort(schedule.begin(), schedule.end(),
+                [](const FreshRead& left, const FreshRead& right) { return left.cycle < right.cycle; });
+    }
+    // The first element's last read is at slot 9, and the second cannot
+    // read before slot 11, so cells stuck at their restored value from
+    // then on fail only the second element.
+    for (auto& item : first_access) {
+      auto word = late.find(item.first);
+      if (word == late.end() || bench.cycle < item.second + 11) continue;
+      stick_agreeing(bench, word->second, stuck[word->second]);
+      stuck_from[word->second] = bench.cycle;
+      late.erase(word);
+    }
+  };
+
+  // traffic
+  WordTraffic to_target(bench, target, timing, target_data);
+  for (int bit : stuck[target]) to_target.agree(bit, bench.cells.peek(kCrowdBank, setup.row).bit(bit));
+  bool     floods_on   = false;
+  bool     target_on   = false;
+  size_t   fresh_next  = 0;
+  int      read_turn   = 0;
+  int      write_turn  = 0;
+  uint64_t ce_reads    = 0;
+  uint64_t ue_reads    = 0;
+  uint64_t ue_partials = 0;
+  auto feed = [&]() {
+    watch();
+    while (fresh_next < schedule.size() && schedule[fresh_next].cycle <= bench.cycle) {
+      uint32_t word = schedule[fresh_next++].word;
+      bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, uint32_t(RefModel::bank_of(word))));
+      if (setup.room) ue_pool.push_back(word);
+    }
+    // Reads of one ID to different banks return in order, so each bank
+    // gets IDs of its own to keep the port from waiting on that order.
+    while (floods_on && bench.axi.reads_pending() < 16) {
+      int pick = read_turn++ % 6;
+      if (pick == 0 && target_on) {
+        to_target.push_read();
+      } else if (pick == 2 && !ue_pool.empty()) {
+        uint32_t word = ue_pool[bench.random_below(ue_pool.size())];
+        bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 8 + uint32_t(RefModel::bank_of(word))));
+        ++ue_reads;
+      } else {
+        uint32_t word = ce_words[size_t(ce_reads++) % ce_words.size()];
+        bench.submit(bench.make_read(bench.address_of(word), 0, 3, BurstIncr, 8 + uint32_t(RefModel::bank_of(word))));
+      }
+    }
+    while (floods_on && bench.axi.writes_pending() < 12) {
+      if (write_turn++ % 3 == 0 && target_on) {
+        to_target.push_write();
+      } else if (ue_pool.empty()) {
+        break;
+      } else {
+        uint32_t word = ue_pool[bench.random_below(ue_pool.size())];
+        bench.submit(bench.make_write(bench.address_of(word), {bench.random()},
+                                      {uint8_t(1u << bench.random_below(8))}, 3, BurstIncr,
+                                      8 + uint32_t(RefModel::bank_of(word))));
+        ++ue_partials;
+      }
+    }
+  };
+  EveryCycle driver(bench, feed);
+
+  tick_until(bench, flood_at);
+  floods_on = true;
+  tick_until(bench, patrol_at);
+  for (uint32_t word : patrol_words) flip(bench, word, int(bench.random_below(72)));
+  bench.set_scrub(true, false, 16);
+
+  // MARCH_FAIL_COUNT is polled and the error log popped throughout, and
+  // allocations are placed whenever REMAP_ALLOC is free.
+  std::vector<DiagSample>                   samples;
+  std::vector<Record>                       records;
+  std::vector<std::pair<int64_t, uint32_t>> placed;
+  size_t   alloc_next = 0;
+  int64_t  served     = -1;
+  size_t   mark       = 0;
+  int64_t  limit      = due + 3000;
+  while (bench.cycle < limit) {
+    if (bench.cycle >= target_at && !target_on) {
+      target_on = true;
+      mark      = log.mark();
+    }
+    if (target_on && served < 0) {
+      if (const Access* access = log.spare_write(kCrowdBank, to_target.values, mark)) served = access->cycle;
+    }
+    if (served >= 0 && bench.cycle > served + 40 && fresh_next == schedule.size()) break;
+    DiagSample sample;
+    sample.cycle = bench.cycle;
+    sample.fails = bench.apb_read(reg::kMarchFailCount);
+    samples.push_back(sample);
+    uint32_t data0 = bench.apb_read(reg::kErrlogData0);
+    if (data0 != 0) records.push_back(decode_record(data0, bench.apb_read(reg::kErrlogData1)));
+    if (bench.cycle >= alloc_at && alloc_next < alloc_words.size() && !alloc_busy(bench)) {
+      uint32_t word = alloc_words[alloc_next++];
+      bench.model.touch(word);
+      bench.apb_write(reg::kRemapAlloc, remap_alloc_value(word, false));
+      placed.push_back({bench.cycle, word});
+    }
+  }
+  int64_t window_end = bench.cycle;
+  target_on = false;
+  floods_on = false;
+  bench.drain();
+  bench.set_scrub(false, false);
+  bench.set_march(false, kMarchInterval);
+  bench.ticks(3000);
+  std::printf("%s: %llu corrected reads, %llu uncorrectable reads, %llu failing partial writes, %zu new "
+              "uncorrectable words, %zu allocations, from %lld to %lld\n",
+              name.c_str(), static_cast<unsigned long long>(ce_reads), static_cast<unsigned long long>(ue_reads),
+              static_cast<unsigned long long>(ue_partials), fresh_next, placed.size(),
+              static_cast<long long>(flood_at), static_cast<long long>(window_end));
+  expect(served >= 0, name + ": " + word_name(target) + " not served from a spare within 3000 cycles of its "
+                                                        "element being due:" +
+                          debug_rows(log, kCrowdBank, setup.row));
+
+  // the element that found W and its last read
+  std::vector<Element> elements = find_elements(log);
+  const Element* finder = nullptr;
+  for (const auto& element : elements) {
+    if (element.bank == kCrowdBank && element.row == setup.row && element.start < served) {
+      finder = &element;
+      break;
+    }
+  }
+  expect(finder != nullptr, name + ": no pass element on " + word_name(target) + " before its spare write");
+  std::vector<int64_t> element_reads;
+  for (const auto& access : log.of_row(kCrowdBank, setup.row, 0, 0)) {
+    if (access.cycle >= finder->start && access.cycle <= finder->start + 9) element_reads.push_back(access.cycle);
+  }
+  expect(element_reads.size() == 5, name + ": the element on " + word_name(target) + " at " +
+                                        std::to_string(finder->start) + " made " +
+                                        std::to_string(element_reads.size()) + " reads, expected 5");
+  int64_t found   = element_reads[4];
+  int64_t close   = finder->close();
+  int64_t latency = served - found;
+
+  // pass elements with failing bits, and those of other banks closed by W's close
+  int           closed_before = 0;
+  int           failing_total = 0;
+  std::set<int> row_banks;
+  int64_t       row_first = finder->start;
+  for (const auto& element : elements) {
+    uint32_t word = word_index(element.bank, element.row);
+    if (!stuck.count(word) || (stuck_from.count(word) && element.start < stuck_from[word])) continue;
+    ++failing_total;
+    if (element.bank == kCrowdBank) continue;
+    if (element.close() <= close) ++closed_before;
+    if (element.row == setup.row && element.start < finder->start) {
+      row_banks.insert(element.bank);
+      row_first = std::min(row_first, element.start);
+    }
+  }
+
+  // Reports taken by the intake, from the polls. A poll reads the counter
+  // in its second cycle, so the count ahead at W's close is an upper
+  // estimate by the reports taken in the few cycles after the last poll
+  // before it. No element after W's fails before W's report has left the
+  // lane, and pairs on the flood words prove no bit, so W's report is taken
+  // once the counter has passed every failing element closed before W.
+  const DiagSample* before_close = nullptr;
+  const DiagSample* reported     = nullptr;
+  for (const auto& sample : samples) {
+    if (sample.cycle + 1 < close) before_close = &sample;
+    if (sample.cycle >= close && !reported && int(sample.fails - fails_start) > closed_before) reported = &sample;
+  }
+  expect(before_close != nullptr, name + ": no poll of MARCH_FAIL_COUNT before W's close");
+  int     lane_ahead  = closed_before - int(before_close->fails - fails_start);
+  int64_t report_wait = reported ? reported->cycle + 1 - close : -1;
+
+  // diagnostic pairs of other banks from the first element on W's row to W's spare write
+  std::set<uint32_t> diagnosed(fresh_words.begin(), fresh_words.end());
+  diagnosed.insert(flagged_words.begin(), flagged_words.end());
+  std::set<int> pair_banks;
+  int           pair_elements = 0;
+  for (const auto& element : elements) {
+    if (!diagnosed.count(word_index(element.bank, element.row))) continue;
+    if (element.start <= served && element.close() >= row_first) {
+      pair_banks.insert(element.bank);
+      ++pair_elements;
+    }
+  }
+  int allocs_near = 0;
+  for (const auto& item : placed) allocs_near += item.first >= found - 200 && item.first <= served;
+  uint32_t deferred = bench.apb_read(reg::kDeferredCount) - deferred_start;
+
+  std::printf("%s: %s element at %lld, last read %lld, close %lld, served at %lld, %lld cycles; %d failing "
+              "elements of other banks closed by the close, %d of their reports not yet taken; W's report seen "
+              "%lld cycles after the close; %d pair elements in %zu banks, %d allocations placed, %u findings "
+              "deferred\n",
+              name.c_str(), word_name(target).c_str(), static_cast<long long>(finder->start),
+              static_cast<long long>(found), static_cast<long long>(close), static_cast<long long>(served),
+              static_cast<long long>(latency), closed_before, lane_ahead, static_cast<long long>(report_wait),
+              pair_elements, pair_banks.size(), allocs_near, deferred);
+  metric("repair_pass_found_worst_" + name + "_cycles", double(latency));
+  metric("repair_pass_found_worst_" + name + "_lane_ahead", double(lane_ahead));
+  metric("repair_pass_found_worst_" + name + "_report_wait_cycles", double(report_wait));
+  metric("repair_pass_found_worst_" + name + "_pair_banks", double(pair_banks.size()));
+  metric("repair_pass_found_worst_" + name + "_row_spread_cycles", double(finder->start - row_first));
+  metric("repair_pass_found_worst_" + name + "_deferred", double(deferred));
+
+  // the case was built
+  Ingredients have;
+  have.need(row_banks.size() == others.size(),
+            "failing elements of only " + std::to_string(row_banks.size()) + " other banks on row " +
+                std::to_string(setup.row) + " started before W's element");
+  have.need(!setup.room || lane_ahead > 0, "no report of another bank waiting in the lane at W's close");
+  have.need(pair_banks.size() >= 4, "diagnostic pairs in only " + std::to_string(pair_banks.size()) +
+                                        " other banks from the first element on W's row to W's spare write");
+  have.need(allocs_near > 0, "no allocation placed around W's repair");
+  have.need(bench.apb_read(reg::kScrubCeCount) > scrub_ce_start, "no scrub write-back during the window");
+  have.need(bench.apb_read(reg::kHostCeCount) > host_ce_start, "no corrected host read during the window");
+  have.need(bench.apb_read(reg::kHostUeCount) > host_ue_start, "no uncorrectable host read during the window");
+  expect(have.missing.empty(), name + ": case not built: " + have.text());
+
+  // Counts. A finding that meets diagnosis without room may replace a
+  // single-fault lane word's entry, so with room short those words are
+  // counted, not required.
+  expect_register(bench, reg::kMarchFailCount, fails_start + uint32_t(failing_total), name + ": MARCH_FAIL_COUNT");
+  uint32_t mapped = 0;
+  int      single_unmapped = 0;
+  std::vector<uint32_t> candidates = lane;
+  candidates.push_back(target);
+  for (const auto& item : placed) candidates.push_back(item.second);
+  for (uint32_t word : candidates) {
+    bool in_spare = mapped_entry_of(bench, word) >= 0;
+    mapped += in_spare ? 1 : 0;
+    bool optional = setup.room && stuck.count(word) && stuck[word].size() == 1;
+    if (!in_spare && optional) ++single_unmapped;
+    expect(in_spare || optional, name + ": " + word_name(word) + " not in a spare");
+  }
+  if (single_unmapped > 0) std::printf("%s: %d single-fault lane words left in their home rows\n", name.c_str(),
+                                       single_unmapped);
+  expect_register(bench, reg::kRepairCount, repairs_start + mapped, name + ": REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, name + ": UNREPAIRED_COUNT");
+  if (!setup.room) expect(deferred == 0, name + ": " + std::to_string(deferred) + " findings deferred");
+
+  // log records of the lane words and W that were not dropped
+  int  target_entry = mapped_entry_of(bench, target);
+  bool target_march = false;
+  for (const auto& record : records) {
+    uint32_t word  = word_index(record.bank, record.row);
+    auto     cells = stuck.find(word);
+    if (cells == stuck.end() || record.spare) continue;
+    if (record.kind == 6) {
+      expect(record.count == int(cells->second.size()) && record.bit == cells->second[0],
+             name + ": MARCH record of " + word_name(word) + " with count " + std::to_string(record.count) +
+                 " and bit " + std::to_string(record.bit) + ", expected " + std::to_string(cells->second.size()) +
+                 " and " + std::to_string(cells->second[0]));
+      target_march = target_march || word == target;
+    }
+    if (record.kind == 8 && word == target) {
+      expect(target_march, name + ": REPAIRED record of " + word_name(target) + " ahead of its MARCH record");
+      expect(record.entry == target_entry, name + ": REPAIRED record of " + word_name(target) + " names entry " +
+                                               std::to_string(record.entry) + ", the word is in entry " +
+                                               std::to_string(target_entry));
+    }
+  }
+  uint32_t log_drops = bench.apb_read(reg::kErrlogDropCount) - log_drop_start;
+  metric("repair_pass_found_worst_" + name + "_log_drops", double(log_drops));
+  expect(target_march || log_drops > 0,
+         name + ": no MARCH record of " + word_name(target) + " popped and no record dropped");
+
+  // host beats to W and the data of every word
+  // The port issues reads in order, so a beat to W can wait behind reads
+  // of other banks that the crowd holds up and reach bank 7 later than its
+  // handshake shows. The hold found here is an upper estimate and is
+  // printed, and the exact hold is left to LockWaitRead_A and
+  // LockWaitWrite_A.
+  HoldReport hold = to_target.analyse(log);
+  int writes_during = 0;
+  for (const auto& beat : to_target.writes) writes_during += beat.accepted > found && beat.accepted < served;
+  metric("repair_pass_found_worst_" + name + "_hold_estimate_cycles", double(hold.worst));
+  expect(writes_during > 0, name + ": no host write to W passed between its finding and its spare write");
+  expect(hold.unmatched == 0, name + ": " + std::to_string(hold.unmatched) + " host beats to W not found in the "
+                                                                              "array log");
+  bench.check_counts((name + ": after the window").c_str());
+  bench.read_back({target});
+  bench.read_back(lane);
+  bench.read_back(ce_words);
+  bench.read_back(flagged_words);
+  bench.read_back(fresh_words);
+  bench.read_back(patrol_words);
+  bench.read_back(alloc_words);
+  return latency;
+}
+
+// W is found once under the lane and intake crowd alone and once with
+// diagnosis also kept without room for the March. Cell faults outlive the
+// reset between the rounds, so the second round's rows come earlier in the
+// pass. Each latency is held to the 256 cycles of the repair bound after
+// both rounds have run their other checks.
+void test_repair_pass_found_worst(Bench& bench) {
+  const CrowdRound rounds[] = {{"crowd", 28, false, 2000, 3800}, {"room", 12, true, 2200, 3850}};
+  std::vector<int64_t> latencies;
+  for (const auto& round : rounds) latencies.push_back(crowd_round(bench, round));
+  for (size_t index = 0; index < latencies.size(); ++index) {
+    expect(latencies[index] <= kRepairBound,
+           std::string(rounds[index].name) + ": W served from a spare " + std::to_string(latencies[index]) +
+               " cycles after the last read of the element that found it, bound " + std::to_string(kRepairBound));
+  }
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 
@@ -4984,6 +5480,7 @@ const NamedCase kCases[] = {
     {"sweep_migration_unswept_row_bad",  300000, test_sweep_migration_unswept_row_bad},
     {"repair_target_test_chain",         400000, test_repair_target_test_chain},
     {"repair_target_retest_link",        100000, test_repair_target_retest_link},
+    {"repair_pass_found_worst",          200000, test_repair_pass_found_worst},
 };
 
 }  // namespace
