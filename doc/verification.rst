@@ -737,6 +737,18 @@ interface specification.
 |                              | further target test held to the close cycle |             |
 |                              | of the failing one, known to fail           |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``repair_pass_found_worst``  | a two-fault word W of bank 7, the last      | 8.1, 8.2,   |
+|                              | word of its row, found by its first pass    | 8.3         |
+|                              | element while the other banks' elements     |             |
+|                              | on the three rows up to W's fail at one or  |             |
+|                              | two cells, new uncorrectable words start    |             |
+|                              | pairs in every other bank, corrected reads  |             |
+|                              | keep every bank queue waiting, the patrol   |             |
+|                              | writes back flipped words, allocations run  |             |
+|                              | and host beats to W never stop. A second    |             |
+|                              | round also keeps diagnosis without room     |             |
+|                              | for the March, and is known to fail         |             |
++------------------------------+---------------------------------------------+-------------+
 
 ``lock_full_table`` runs 4 rounds and fails unless some round shows each
 ingredient: a held read and a held partial write passing between the
@@ -1426,6 +1438,13 @@ within the last 80 cycles, twice the intake bound) is reported with a
 |                              | ``..._traffic_failed_test_gap_cycles``,            |
 |                              | ``..._traffic_host_accesses``                      |
 +------------------------------+----------------------------------------------------+
+| ``repair_pass_found_worst``  | ``repair_pass_found_worst_<round>_cycles`` for     |
+|                              | the rounds ``crowd`` and ``room``,                 |
+|                              | ``..._lane_ahead``, ``..._report_wait_cycles``,    |
+|                              | ``..._pair_banks``, ``..._row_spread_cycles``,     |
+|                              | ``..._deferred``, ``..._log_drops``,               |
+|                              | ``..._hold_estimate_cycles``                       |
++------------------------------+----------------------------------------------------+
 
 ``march_word_traffic`` also bounds the start of each element under
 traffic. An element starts 16 cycles after the one before, and it may wait
@@ -1555,6 +1574,113 @@ latest at 1,483 cycles. Each was traced through the events of diagnosis and
 the array writes of its spare. Each had been migrated 27 to 37 cycles after
 its finding read with all-zeros data, and the test had taken a later host
 write of the spare for its migration.
+
+8.4 Words found by a pass element
+=================================
+
+``repair_pass_found_worst`` measures the repair of a two-fault word W found
+by a transparent pass element. The interface specification (section 8.1)
+gives such a word no bound within 256 cycles, and the test holds it to the
+256 cycles of the requirement all the same. W is the last word of its row
+in bank 7, so the elements of the other seven banks on that row run in the
+14 intervals before W's own, as close together as the pass scheduler places
+them. No other word of bank 7 has a finding, so nothing of W's bank is ahead
+of it in diagnosis. The latency runs from the fifth read of the element that
+found W to the spare write of its migration.
+
+Each of the two rounds starts from a reset, with ``MARCH_CTRL.INTERVAL`` at
+16, the patrol at an interval of 16 and the demand scrub off. The table
+below gives what the other banks do around W.
+
++---------------------+--------------------------------------+--------------------------------------+
+| Source              | Round ``crowd`` (W on row 28)        | Round ``room`` (W on row 12)         |
++=====================+======================================+======================================+
+| pass lane           | banks 0 to 6 on the three rows up to W's, one or two stuck cells a          |
+|                     | word. On W's row the cells are placed after each word's first element,      |
+|                     | so that only the second element reports                                     |
++---------------------+--------------------------------------+--------------------------------------+
+| diagnostic pairs    | new words with two soft flips in     | the same, after 5 new words four     |
+|                     | each other bank, one every 30 cycles | cycles apart and 2 more for each     |
+|                     | from the start of the bank's second  | bank whose lane word comes later     |
+|                     | element on W's row                   |                                      |
++---------------------+--------------------------------------+--------------------------------------+
+| uncorrectable reads | flagged words of banks 5 and 6, read | the new words above, read and        |
+|                     | and given failing partial writes     | written the same way                 |
++---------------------+--------------------------------------+--------------------------------------+
+| corrected reads     | three flipped words in each of the eight banks, read in turn                |
++---------------------+--------------------------------------+--------------------------------------+
+| scrub               | the patrol over flipped words of rows 0 to 9 of banks 0 to 6                |
++---------------------+--------------------------------------+--------------------------------------+
+| allocations         | 21 single-fault allocations in banks 0 to 6, each written once              |
+|                     | ``REMAP_ALLOC`` reads free                                                  |
++---------------------+--------------------------------------+--------------------------------------+
+| host beats to W     | reads and full and partial writes from 100 cycles before W's element is     |
+|                     | due to its spare write                                                      |
++---------------------+--------------------------------------+--------------------------------------+
+
+A round fails unless every part was seen: a failing element of each other
+bank on W's row started before W's, pair elements in four other banks or
+more from the first element on W's row to W's spare write, an allocation
+written from 200 cycles before the finding on, and a rise of
+``SCRUB_CE_COUNT``, ``HOST_CE_COUNT`` and ``HOST_UE_COUNT``. The room round
+also needs a report of another bank in the lane at W's close.
+``MARCH_FAIL_COUNT`` must rise by the failing elements that the array log
+shows, and ``REPAIR_COUNT`` by the words found in a spare. W, every
+multi-fault lane word and every allocation must be in a spare,
+``UNREPAIRED_COUNT`` must stay 0, and so must ``DEFERRED_COUNT`` in the
+crowd round. A finding that meets diagnosis without room may replace the
+entry of a single-fault lane word, so the room round counts those words and
+does not require them. The error log is popped throughout, and each
+``MARCH`` record of a lane word or of W that was not dropped must give its
+count of stuck cells and its lowest one, and W's ``REPAIRED`` record its
+entry. A host write to W must pass between the finding and the spare write,
+and every word is read back through the model.
+
+The reports ahead of W in the lane are the failing elements of other banks
+closed by W's close less the reports counted in ``MARCH_FAIL_COUNT`` at the
+last poll before it, an upper estimate by the reports taken in the few
+cycles between. No element after W's fails before W's report has left the
+lane, and the pairs of the flood words prove no bit, so W's report has been
+taken once the counter passes all of them. The intake grants of other
+sources are not seen at the ports. The hold of host beats to W is printed
+and not gated, because a beat to W can wait at the port behind reads of
+other banks and reach bank 7 later than its handshake shows.
+``LockWaitRead_A`` and ``LockWaitWrite_A`` check the exact hold.
+
+The table below gives the results on this build. Latencies are in cycles.
+
+=====  ====  =======  =============  ====================  ========
+Round  Seed  Latency  Lane reports   W's report taken      Findings
+                      ahead at the   after its element's   deferred
+                      close          close
+=====  ====  =======  =============  ====================  ========
+crowd  1     23       0              8                     0
+crowd  2     24       1              16                    0
+room   1     795      2              788                   109
+room   2     1,361    3              1,347                 168
+=====  ====  =======  =============  ====================  ========
+
+In the crowd round the lane held at most one report at W's close, the
+intake took W's report within 16 cycles of the close, and W was served
+within 24 cycles. The crowd did not keep the
+intake busy enough to slow the March's port below one report per interval.
+With pairs in six banks and elements stepping, the floods reached about
+330 corrected and 70 uncorrectable reads and 300 failing partial writes in
+930 cycles, and events of one row merge in their bank queue. The lane
+cannot be filled by failing both elements of the lane words either,
+because an engine takes no new pass element while its report waits, so
+such words stall the March ahead of W instead.
+
+In the room round the March is held back while diagnosis lacks room
+(interface specification, section 8.2), and the specification counts no
+held-back cycle against the intake wait, so nothing bounds the hold. New
+words ahead of a bank's lane element would park that element, so each
+bank's stream starts after its element on W's row, and the lane held 2 and
+3 reports at W's close. Words of the stream whose idle entries were replaced
+asked for pairs again when read (more pair elements ran than two per new
+word), so the hold lasted as long as the floods, and W waited 788 and 1,347
+cycles for its report. The round misses the 256 cycles of the requirement,
+and the test is a known failure.
 
 ---------------------------------
 9 Code coverage and cover points
