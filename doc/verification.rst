@@ -1939,6 +1939,10 @@ measures it.
 | spare within 256 cycles, no      | test``                           | word queued behind     |
 | write lost                       |                                  | pairs or repairs of    |
 |                                  |                                  | its bank (section 8.2) |
+|                                  |                                  | and for a word found   |
+|                                  |                                  | by a pass element      |
+|                                  |                                  | while diagnosis lacks  |
+|                                  |                                  | room (section 8.4)     |
 +----------------------------------+----------------------------------+------------------------+
 | March pass detects 99% of        | ``march_pass_*`` in ``make       | measured on one whole  |
 | stuck-at and transition and 90%  | march-pass``, ``march_cov_*`` in | pass, no scrub         |
