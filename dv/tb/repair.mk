@@ -18,7 +18,7 @@ TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repa
                   restore_cancel_skip_unprepared:1 restore_cancel_skip_unprepared:2 \
                   repair_target_test_chain:1 repair_target_test_chain:2 \
                   repair_target_retest_link:1 repair_pass_found_worst:1 \
-                  repair_pass_found_worst:2
+                  repair_pass_found_worst:2 repair_pass_found_crowd:1
 
 # The design serves the words queued in one bank one after another, so a
 # word with pairs and repairs of its bank ahead of it misses the 256 cycles

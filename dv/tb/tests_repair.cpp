@@ -5443,6 +5443,16 @@ void test_repair_pass_found_worst(Bench& bench) {
   }
 }
 
+// The crowd round alone, so that its checks guard the design while the
+// round without room stays a known failure
+void test_repair_pass_found_crowd(Bench& bench) {
+  const CrowdRound round   = {"crowd", 28, false, 2000, 3800};
+  int64_t          latency = crowd_round(bench, round);
+  expect(latency <= kRepairBound, "crowd: W served from a spare " + std::to_string(latency) +
+                                      " cycles after the last read of the element that found it, bound " +
+                                      std::to_string(kRepairBound));
+}
+
 // ============================================================================
 // Test table
 // ============================================================================
@@ -5481,6 +5491,7 @@ const NamedCase kCases[] = {
     {"repair_target_test_chain",         400000, test_repair_target_test_chain},
     {"repair_target_retest_link",        100000, test_repair_target_retest_link},
     {"repair_pass_found_worst",          200000, test_repair_pass_found_worst},
+    {"repair_pass_found_crowd",          200000, test_repair_pass_found_crowd},
 };
 
 }  // namespace
