@@ -748,6 +748,10 @@ interface specification.
 |                              | round also keeps diagnosis without room     |             |
 |                              | for the March, and is known to fail         |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``repair_pass_found_crowd``  | the first round of                          | 8.1, 8.2,   |
+|                              | ``repair_pass_found_worst`` alone, with all | 8.3         |
+|                              | its checks and W served within 256 cycles   |             |
++------------------------------+---------------------------------------------+-------------+
 
 ``lock_full_table`` runs 4 rounds and fails unless some round shows each
 ingredient: a held read and a held partial write passing between the

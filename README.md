@@ -61,7 +61,7 @@ from the top-level tests on seed 1 unless stated.
 | One transparent pass, intra-word coupling faults detected | 90% | 98.69% (4,214 faults, 55 misses; inversion 99.65%, idempotent 96.65%, state 99.85%) | `make march-pass` |
 | Two-fault word found by a read with nothing of its bank ahead, served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 223 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
 | Two-fault word found by a pass element, derived worst case | within 256 cycles | not met by construction, see the known issues | derivation |
-| Two-fault word found by a pass element, measured with the other seven banks crowding the March's report lane and the diagnosis intake | within 256 cycles, no write lost | 23 and 24 cycles (seeds 1 and 2); 795 and 1,361 with diagnosis also kept without room for the March. Missed, see the known issues | `make test` (`repair_pass_found_worst`) |
+| Two-fault word found by a pass element, measured with the other seven banks crowding the March's report lane and the diagnosis intake | within 256 cycles, no write lost | 23 and 24 cycles (seeds 1 and 2); 795 and 1,361 with diagnosis also kept without room for the March. Missed, see the known issues | `make test` (`repair_pass_found_worst`, `repair_pass_found_crowd`) |
 | Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 42 found by a read, 72 with the CAM full, 88 under back-to-back beats to the word, 77 in the built worst case, 86 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 88 and 100 at worst in the random repair test | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`) |
 | Two-fault word queued behind pairs and repairs of its bank | within 256 cycles | 65, 131, 197 and 263 cycles for four words of one bank found in consecutive beats with the CAM full. Derived worst case 256 + 66 p + 164 r for p pairs and r repairs ahead (946 for the fourth word). Missed, see the known issues | `make test` (`repair_queued_bank`, `repair_queued_bank_target`) |
 | Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 37 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 10 | `make test` (`lock_full_table`) |
@@ -165,7 +165,8 @@ at a mean one-minute load of 19.1, since other work shared the machine,
 with 277 tests passed, two known failures and none failed. Elab was done
 at 135 s, the proofs at 476 s (the cover task of the remap control took
 475 s), lint at 1,272 s, the tests at 2,200 s, coverage at 2,515 s and the
-mutants at 2,550 s.
+mutants at 2,550 s. `repair_pass_found_worst`, a known failure, and
+`repair_pass_found_crowd` were added after that run.
 
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
@@ -200,7 +201,8 @@ tools/README.rst.
   word is served within 24 cycles, but while new uncorrectable words of the
   other banks keep diagnosis without room, the March is held back
   (interface specification, section 8.2) and the word's report waited 788
-  and 1,347 cycles on seeds 1 and 2. The test is a known failure.
+  and 1,347 cycles on seeds 1 and 2. The test is a known failure, and
+  `repair_pass_found_crowd` runs its crowded round alone, which passes.
   Multi-fault pass reports need a priority of their own in the lane and at
   the intake, and a bound on the room hold.
 - A two-fault word queued behind diagnostic pairs or repairs of its bank
