@@ -71,7 +71,7 @@ from the top-level tests on seed 1 unless stated.
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack | hf_bank, hf_axi_port, hf_scrub and hf_regs pass; hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -352 and -288 ps), table below | `make pnr` |
 | Routed unit netlists against RTL | equal | 6 of 6 equal, the macros as black boxes (hf_bank, hf_scrub and hf_diag on this RTL, the other units on their unchanged RTL) | `make equiv` |
 | Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 12 s) | `make gate` |
-| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.4%; 118 of 120 properties hit and 2 excluded; 105 of 105 points | `make coverage` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.5%; 118 of 120 properties hit and 2 excluded; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
 | Mutants, every row of the table in CI | killed by a test or proved equivalent by eqy, at most two waived | 81 of 81 rows run: 76 killed, 3 proved equivalent by eqy, 2 waived, none surviving | `make mutants` |
 | Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected in one run beside other work; the ownership model 10 s, `pipe` 22 s, `pipe_pair` 40 s | `make model` |
@@ -160,13 +160,11 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run. Its last run took 2,550 s (43 minutes) on 8 cores
-at a mean one-minute load of 19.1, since other work shared the machine,
-with 277 tests passed, two known failures and none failed. Elab was done
-at 135 s, the proofs at 476 s (the cover task of the remap control took
-475 s), lint at 1,272 s, the tests at 2,200 s, coverage at 2,515 s and the
-mutants at 2,550 s. `repair_pass_found_worst`, a known failure, and
-`repair_pass_found_crowd` were added after that run.
+machine during the run. Its last run took 2,659 s (44 minutes) on 8 cores
+at a mean one-minute load of 14.4, since other work shared the machine,
+with 278 tests passed, four known failures and none failed. Elab was done
+at 169 s, the proofs at 790 s, lint at 2,452 s, the tests at 2,455 s,
+coverage at 2,629 s and the mutants at 2,659 s.
 
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
@@ -278,9 +276,9 @@ tools/README.rst.
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- CI aims at half an hour and takes longer: 2,550 s in the last run, at a
-  mean load of 19.1 with other work on the machine, and 2,080 s in the run
-  before, at 8.2. The mutants and coverage end last, since every mutant of
+- CI aims at half an hour and takes longer: 2,659 s in the last run, at a
+  mean load of 14.4 with other work on the machine, and 2,080 s in an
+  earlier run at 8.2. The mutants and coverage end last, since every mutant of
   the top level builds the top-level testbench again.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
   the next, took 1,129 s in the simulator beside other runs, so it
