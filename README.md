@@ -299,8 +299,6 @@ tools/README.rst.
   for yices to reach the re-home cover at step 37, and one CI run at a
   mean load of 8.3 ended it at the 600-second limit of the other proofs.
   It now has a limit of 1,500 s of its own and starts first in CI.
-- The last run of `.ci/run` took 35 minutes, past the half-hour aim for
-  CI, with lint done only at 1,291 s.
 - Some harness compiles of the top-level mutant builds miss the compiler
   cache although the unchanged tree's objects are in it, and the cause is
   not found, so a mutant may compile the testbench C++ again.
