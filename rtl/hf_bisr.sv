@@ -125,6 +125,7 @@ module hf_bisr
   logic         [NumBanks-1:0] bank_event_valid;
   bank_event_t  [NumBanks-1:0] bank_event;
   logic         [NumBanks-1:0] bank_event_ready;
+  head_next_t   [NumBanks-1:0][1:0] bank_event_next;
 
   logic         [NumBanks-1:0] rep_valid;
   rep_req_t     [NumBanks-1:0] rep;
@@ -157,9 +158,10 @@ module hf_bisr
   logic                        march_event_valid;
   march_event_t                march_event;
   logic                        march_event_ready;
+  logic                        [1:0] march_event_next;
+  logic                        pair_event_next;
   logic                        pair_event_valid;
   march_event_t                pair_event;
-  logic                        pair_event_ready;
 
   logic                        alloc_valid;
   alloc_req_t                  alloc;
@@ -299,6 +301,7 @@ module hf_bisr
       .event_valid_o      (bank_event_valid[b]),
       .event_o            (bank_event[b]),
       .event_ready_i      (bank_event_ready[b]),
+      .event_next_o       (bank_event_next[b]),
       .event_drop_o       (event_drop[b]),
       .rep_valid_i        (rep_valid[b]),
       .rep_i              (rep[b]),
@@ -376,9 +379,10 @@ module hf_bisr
     .event_valid_o      (march_event_valid),
     .event_o            (march_event),
     .event_ready_i      (march_event_ready),
+    .event_next_o       (march_event_next),
+    .pair_event_next_o  (pair_event_next),
     .pair_event_valid_o (pair_event_valid),
     .pair_event_o       (pair_event),
-    .pair_event_ready_i (pair_event_ready),
     .boot_done_o      (boot_done),
     .boot_ran_o       (boot_ran),
     .pass_count_o     (pass_count),
@@ -430,12 +434,14 @@ module hf_bisr
     .bank_event_valid_i  (bank_event_valid),
     .bank_event_i        (bank_event),
     .bank_event_ready_o  (bank_event_ready),
+    .bank_event_next_i   (bank_event_next),
     .march_event_valid_i (march_event_valid),
     .march_event_i       (march_event),
     .march_event_ready_o (march_event_ready),
+    .march_event_next_i  (march_event_next),
+    .pair_event_next_i   (pair_event_next),
     .pair_event_valid_i  (pair_event_valid),
     .pair_event_i        (pair_event),
-    .pair_event_ready_o  (pair_event_ready),
     .pair_valid_o        (pair_valid),
     .pair_row_o          (pair_row),
     .pair_ready_i        (pair_ready),

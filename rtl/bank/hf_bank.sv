@@ -60,10 +60,11 @@ module hf_bank
     output logic         fault_full_o,
 
     // Error events to diagnosis
-    output logic        event_valid_o,
-    output bank_event_t event_o,
-    input  logic        event_ready_i,
-    output logic        event_drop_o,
+    output logic              event_valid_o,
+    output bank_event_t       event_o,
+    input  logic              event_ready_i,
+    output head_next_t  [1:0] event_next_o,
+    output logic              event_drop_o,
 
     // Host read and RMW read counting pulses, by decode status
     output logic host_ce_o,
@@ -416,6 +417,7 @@ module hf_bank
       .valid_o     (event_valid_o),
       .event_o     (event_o),
       .ready_i     (event_ready_i),
+      .next_o      (event_next_o),
       .handover_o  (handover),
       .drop_o      (event_drop_o)
   );

@@ -21,19 +21,22 @@ module hf_diag
     input logic    boot_done_i,
 
     // Bank event FIFOs
-    input  logic        [NumBanks-1:0] bank_event_valid_i,
-    input  bank_event_t [NumBanks-1:0] bank_event_i,
-    output logic        [NumBanks-1:0] bank_event_ready_o,
+    input  logic        [NumBanks-1:0]      bank_event_valid_i,
+    input  bank_event_t [NumBanks-1:0]      bank_event_i,
+    output logic        [NumBanks-1:0]      bank_event_ready_o,
+    input  head_next_t  [NumBanks-1:0][1:0] bank_event_next_i,
 
     // Element reports and boot events
-    input  logic         march_event_valid_i,
-    input  march_event_t march_event_i,
-    output logic         march_event_ready_o,
+    input  logic               march_event_valid_i,
+    input  march_event_t       march_event_i,
+    output logic               march_event_ready_o,
+    input  logic         [1:0] march_event_next_i,
 
-    // Merged reports of diagnostic pairs
-    input  logic         pair_event_valid_i,
-    input  march_event_t pair_event_i,
-    output logic         pair_event_ready_o,
+    // Merged reports of diagnostic pairs, taken in the cycle they are
+    // offered, each announced one cycle ahead
+    input logic         pair_event_next_i,
+    input logic         pair_event_valid_i,
+    input march_event_t pair_event_i,
 
     // Diagnostic pairs, one per bank
     output logic [NumBanks-1:0] pair_valid_o,
@@ -92,12 +95,14 @@ module hf_diag
       .bank_event_valid_i (bank_event_valid_i),
       .bank_event_i       (bank_event_i),
       .bank_event_ready_o (bank_event_ready_o),
+      .bank_event_next_i  (bank_event_next_i),
       .march_event_valid_i(march_event_valid_i),
       .march_event_i      (march_event_i),
       .march_event_ready_o(march_event_ready_o),
+      .march_event_next_i (march_event_next_i),
+      .pair_event_next_i  (pair_event_next_i),
       .pair_event_valid_i (pair_event_valid_i),
       .pair_event_i       (pair_event_i),
-      .pair_event_ready_o (pair_event_ready_o),
       .rep_done_valid_i   (rep_done_valid_i),
       .rep_done_i         (rep_done_i),
       .rep_done_ready_o   (rep_done_ready_o),
@@ -116,8 +121,8 @@ module hf_diag
 
   // Two marks beside the intake register: a bank event that absorbed a
   // readable read of its row, and a scrub report that stands for a host
-  // read handed over by a bank queue. Both are taken from the grant of the
-  // same cycle, so they follow the event into the lookup stage.
+  // read handed over by a bank queue. Both are sampled with the take, so
+  // they follow the event into the lookup stage.
   logic        [NumBanks-1:0] bank_readable;
   logic                       readable_q;
   logic                       handover_q;
@@ -234,7 +239,7 @@ module hf_diag
   logic [NumBanks-1:0] rep_busy;
   logic [NumBanks-1:0] pair_busy;
 
-  assign pair_done = pair_event_valid_i && pair_event_ready_o;
+  assign pair_done = pair_event_valid_i;
 
   hf_diag_dispatch u_dispatch (
       .clk_i            (clk_i),

@@ -252,7 +252,10 @@ module hf_diag_cam
   // are taken only while enough replaceable entries remain for them and for
   // the events already on the way. Unrepaired records count as replaceable
   // only once many of them pile up, so that a few are never displaced and
-  // counted twice, and many can never stall the March for good.
+  // counted twice, and many can never stall the March for good. The flag
+  // of cycle t comes from the entries of cycle t-1, which leave out the
+  // events granted in the four cycles before t, so an event granted in t
+  // finds an entry with more than four open.
   localparam int unsigned EventsInFlight = 4;
 
   entry_vec_t open_vec;

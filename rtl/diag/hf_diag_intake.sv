@@ -17,19 +17,22 @@ module hf_diag_intake
     // verilator lint_on SYNCASYNCNET
 
     // Bank event FIFOs
-    input  logic        [NumBanks-1:0] bank_event_valid_i,
-    input  bank_event_t [NumBanks-1:0] bank_event_i,
-    output logic        [NumBanks-1:0] bank_event_ready_o,
+    input  logic        [NumBanks-1:0]      bank_event_valid_i,
+    input  bank_event_t [NumBanks-1:0]      bank_event_i,
+    output logic        [NumBanks-1:0]      bank_event_ready_o,
+    input  head_next_t  [NumBanks-1:0][1:0] bank_event_next_i,
 
     // Element reports and boot events
-    input  logic         march_event_valid_i,
-    input  march_event_t march_event_i,
-    output logic         march_event_ready_o,
+    input  logic               march_event_valid_i,
+    input  march_event_t       march_event_i,
+    output logic               march_event_ready_o,
+    input  logic         [1:0] march_event_next_i,
 
-    // Merged reports of diagnostic pairs
-    input  logic         pair_event_valid_i,
-    input  march_event_t pair_event_i,
-    output logic         pair_event_ready_o,
+    // Merged reports of diagnostic pairs, taken in the cycle they are
+    // offered, each announced one cycle ahead
+    input logic         pair_event_next_i,
+    input logic         pair_event_valid_i,
+    input march_event_t pair_event_i,
 
     // Remap completions
     input  logic      [NumBanks-1:0] rep_done_valid_i,
@@ -63,31 +66,52 @@ module hf_diag_intake
   // Requests
   // ==========================================================================
 
+  // The arbiter grants in one cycle and the granted source is taken in the
+  // next, from the take register, so that no ready depends on a valid of the
+  // same cycle. The bank queues and the March announce their offer of the
+  // next cycle for both outcomes of this cycle's take, and they request on
+  // that announcement, so that an event is taken in the first cycle it is
+  // offered, as before a grant of its own cycle. A bank head is taken as it
+  // is then. The other sources hold their offer until taken, so a granted
+  // one still offers when it is taken, and one under its take offers the
+  // event that leaves, so it requests again in the cycle after. A pair report
+  // is announced one cycle ahead and taken in the cycle it is offered.
+  //
   // A source offers while it holds an event, and requests while it may also
   // be taken. The March and software requests wait for room in the CAM. A
   // pair report always finds its entry, which waits for it.
   source_vec_t offer;
   source_vec_t request;
   source_vec_t urgent;
+  source_vec_t grant;
+  source_vec_t take_q;
+  head_next_t [NumBanks-1:0] bank_next;
 
   always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_next[b] = bank_event_next_i[b][take_q[b]];
+    end
+
     offer                        = '0;
-    offer[NumBanks-1:0]          = bank_event_valid_i;
-    offer[SrcMarch]              = march_event_valid_i;
     offer[SrcDoneBase+:NumBanks] = rep_done_valid_i;
     offer[SrcAlloc]              = alloc_valid_i;
     offer[SrcScrub]              = scrub_event_valid_i;
-    offer[SrcPair]               = pair_event_valid_i;
-
-    request                      = offer;
-    request[SrcMarch]            = march_event_valid_i && march_room_i;
-    request[SrcAlloc]            = alloc_valid_i && room_i;
-
-    urgent                       = '0;
+    offer                        = offer & ~take_q;
     for (int b = 0; b < NumBanks; b++) begin
-      urgent[b] = bank_event_valid_i[b] && (bank_event_i[b].status == EccUncorr);
+      offer[b] = bank_next[b].valid;
     end
-    urgent[SrcScrub] = scrub_event_valid_i && (scrub_event_i.kind == ScrubUncorr);
+    offer[SrcMarch]   = march_event_next_i[take_q[SrcMarch]];
+    offer[SrcPair]    = pair_event_next_i;
+
+    request           = offer;
+    request[SrcMarch] = offer[SrcMarch] && march_room_i;
+    request[SrcAlloc] = offer[SrcAlloc] && room_i;
+
+    urgent            = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      urgent[b] = bank_next[b].uncorr;
+    end
+    urgent[SrcScrub] = offer[SrcScrub] && (scrub_event_i.kind == ScrubUncorr);
   end
 
   // ==========================================================================
@@ -98,7 +122,6 @@ module hf_diag_intake
   // OverdueAfter. A source held back for room keeps its count.
   wait_t       [NumSources-1:0] wait_q;
   source_vec_t                  overdue;
-  source_vec_t                  grant;
 
   for (genvar s = 0; s < NumSources; s++) begin : g_wait
     assign overdue[s] = request[s] && (wait_q[s] == wait_t'(OverdueAfter));
@@ -177,12 +200,20 @@ module hf_diag_intake
     end
   end
 
-  assign bank_event_ready_o  = grant[NumBanks-1:0];
-  assign march_event_ready_o = grant[SrcMarch];
-  assign rep_done_ready_o    = grant[SrcDoneBase+:NumBanks];
-  assign alloc_ready_o       = grant[SrcAlloc];
-  assign scrub_event_ready_o = grant[SrcScrub];
-  assign pair_event_ready_o  = grant[SrcPair];
+  // The sources granted in the last cycle are taken in this one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= '0;
+    end else begin
+      take_q <= grant;
+    end
+  end
+
+  assign bank_event_ready_o  = take_q[NumBanks-1:0];
+  assign march_event_ready_o = take_q[SrcMarch];
+  assign rep_done_ready_o    = take_q[SrcDoneBase+:NumBanks];
+  assign alloc_ready_o       = take_q[SrcAlloc];
+  assign scrub_event_ready_o = take_q[SrcScrub];
 
   // ==========================================================================
   // Normalization
@@ -326,7 +357,7 @@ module hf_diag_intake
     endcase
   end
 
-  // AND-OR select by the one-hot grant
+  // AND-OR select by the one-hot take
   diag_event_t selected;
   log_rec_t    selected_record;
 
@@ -334,8 +365,8 @@ module hf_diag_intake
     selected        = '0;
     selected_record = '0;
     for (int s = 0; s < NumSources; s++) begin
-      selected        = selected | (candidate[s] & {$bits(diag_event_t) {grant[s]}});
-      selected_record = selected_record | (record[s] & {$bits(log_rec_t) {grant[s]}});
+      selected        = selected | (candidate[s] & {$bits(diag_event_t) {take_q[s]}});
+      selected_record = selected_record | (record[s] & {$bits(log_rec_t) {take_q[s]}});
     end
   end
 
@@ -351,12 +382,12 @@ module hf_diag_intake
     if (!rst_ni) begin
       event_valid_q <= 1'b0;
     end else begin
-      event_valid_q <= |grant;
+      event_valid_q <= |take_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (|grant) begin
+    if (|take_q) begin
       event_q     <= selected;
       event_log_q <= selected_record;
     end
@@ -374,14 +405,31 @@ module hf_diag_intake
   `HF_ASSERT(GrantRequested_A, (grant & ~request) == '0)
   `HF_ASSERT(WorkConserving_A, (|request) == (|grant))
   `HF_ASSERT(PairFirst_A, request[SrcPair] |-> grant[SrcPair])
+  // A granted source still offers when it is taken, and a pair report comes
+  // exactly when announced
+  source_vec_t offered;
+
+  always_comb begin
+    offered                        = '0;
+    offered[NumBanks-1:0]          = bank_event_valid_i;
+    offered[SrcMarch]              = march_event_valid_i;
+    offered[SrcDoneBase+:NumBanks] = rep_done_valid_i;
+    offered[SrcAlloc]              = alloc_valid_i;
+    offered[SrcScrub]              = scrub_event_valid_i;
+    offered[SrcPair]               = pair_event_valid_i;
+  end
+
+  `HF_ASSERT(TakeOffered_A, (take_q & ~offered) == '0)
+  `HF_ASSERT(PairAsAnnounced_A, pair_event_valid_i == take_q[SrcPair])
+  `HF_ASSERT(PairFromElement_A, pair_event_valid_i |-> pair_event_i.origin == MarchElement)
   `HF_ASSERT(OverdueFirst_A, overdue_any && !request[SrcPair] |-> ((grant & overdue) != '0))
   // An uncorrectable event is taken before any source that is not overdue
   `HF_ASSERT(UncorrFirst_A,
              urgent_any && !overdue_any && !request[SrcPair] |-> ((grant & urgent) != '0))
 
-  // Every source with an event is taken after at most WaitMax cycles in
-  // which it may be taken. The count is the testbench's own and not the
-  // design's.
+  // Every source with an event is granted after at most WaitMax cycles in
+  // which it may be granted, and taken in the cycle after. The count is the
+  // testbench's own and not the design's.
   wait_t [NumSources-1:0] age_q;
 
   for (genvar s = 0; s < NumSources; s++) begin : g_age
@@ -398,24 +446,28 @@ module hf_diag_intake
     `HF_ASSERT(WaitBounded_A, age_q[s] < wait_t'(WaitBound))
   end
 
-  // An uncorrectable event at the head of its bank queue is taken after at
-  // most WaitMax cycles, whatever the other sources offer
+  // An uncorrectable event at the head of its bank queue is taken at most
+  // TakeWaitMax cycles after it reached the head, whatever the other sources
+  // offer: granted after at most WaitMax cycles and taken in the cycle after
 `ifndef SYNTHESIS
 `ifndef HF_NO_SVA
   for (genvar b = 0; b < NumBanks; b++) begin : g_ue_wait
     wait_t ue_wait_q;
+    logic  ue_head;
+
+    assign ue_head = bank_event_valid_i[b] && (bank_event_i[b].status == EccUncorr);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ue_wait_q <= '0;
-      end else if (!urgent[b] || grant[b]) begin
+      end else if (!ue_head || take_q[b]) begin
         ue_wait_q <= '0;
-      end else if (ue_wait_q != wait_t'(WaitBound)) begin
+      end else if (ue_wait_q != wait_t'(TakeWaitMax + 1)) begin
         ue_wait_q <= ue_wait_q + wait_t'(1);
       end
     end
 
-    `HF_ASSERT(UeIntakeBound_A, ue_wait_q <= wait_t'(WaitMax))
+    `HF_ASSERT(UeIntakeBound_A, ue_wait_q <= wait_t'(TakeWaitMax))
   end
 
   // The wait bound counts on pair reports of one bank being PairSpacing
@@ -427,7 +479,7 @@ module hf_diag_intake
     spacing_t since_q;
     logic     pair_taken;
 
-    assign pair_taken = grant[SrcPair] && (pair_event_i.bank == bank_t'(b));
+    assign pair_taken = take_q[SrcPair] && (pair_event_i.bank == bank_t'(b));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -447,15 +499,12 @@ module hf_diag_intake
 `endif
 
   // The March, remap, software and scrub requesters hold their offer until
-  // taken. Bank heads are exempt: an uncorrectable event may displace a
-  // queued one.
+  // taken. Bank heads stay valid but are exempt from holding their event: an
+  // uncorrectable event may displace a queued one.
   `HF_ASSERT(MarchHeld_A,
              (march_event_valid_i && !march_event_ready_o) |=> (march_event_valid_i && $stable
              (march_event_i)))
   `HF_ASSERT(AllocHeld_A, (alloc_valid_i && !alloc_ready_o) |=> (alloc_valid_i && $stable(alloc_i)))
-  `HF_ASSERT(PairHeld_A,
-             (pair_event_valid_i && !pair_event_ready_o) |=> (pair_event_valid_i && $stable
-             (pair_event_i)))
   `HF_ASSERT(ScrubHeld_A,
              (scrub_event_valid_i && !scrub_event_ready_o) |=> (scrub_event_valid_i && $stable
              (scrub_event_i)))
@@ -467,7 +516,13 @@ module hf_diag_intake
                )))
   end
 
+  for (genvar b = 0; b < NumBanks; b++) begin : g_head_held
+    `HF_ASSERT(HeadHeld_A,
+               (bank_event_valid_i[b] && !bank_event_ready_o[b]) |=> bank_event_valid_i[b])
+  end
+
   `HF_ASSERT_KNOWN(RequestKnown_A, request)
+  `HF_ASSERT_KNOWN(TakeKnown_A, take_q)
   `HF_ASSERT_KNOWN(EventValidKnown_A, event_valid_q)
 
   `HF_COVER(OverdueGrant_C, overdue_any && urgent_any)

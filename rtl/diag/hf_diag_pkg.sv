@@ -22,16 +22,20 @@ package hf_diag_pkg;
   localparam int unsigned SrcPair = 2 * NumBanks + 3;
   localparam int unsigned NumSources = 2 * NumBanks + 4;
 
-  // Intake wait bound. Pair reports go first, at most one per bank in any
-  // PairSpacing cycles. A source that has waited OverdueAfter cycles goes
-  // ahead of uncorrectable events and is served after at most every other
-  // overdue source once, so it waits OverdueAfter + OverdueOthers cycles
-  // plus the pair reports taken in between, WaitMax in all.
-  localparam int unsigned OverdueAfter = 8;
+  // Intake wait bound. The intake grants a source in one cycle and takes
+  // it in the next. Pair reports go first, at most one per bank in any
+  // PairSpacing cycles. A source that has waited OverdueAfter cycles for a
+  // grant goes ahead of uncorrectable events and is granted after at most
+  // every other overdue source once, so it waits OverdueAfter +
+  // OverdueOthers cycles plus the pair reports granted in between, WaitMax
+  // in all, and is taken in the cycle after, TakeWaitMax cycles after it
+  // first offered.
+  localparam int unsigned OverdueAfter = 7;
   localparam int unsigned PairSpacing = 24;
   localparam int unsigned OverdueOthers = NumSources - 2;
   localparam int unsigned PairGrantsMax = 2 * NumBanks;
   localparam int unsigned WaitMax = OverdueAfter + OverdueOthers + PairGrantsMax;
+  localparam int unsigned TakeWaitMax = WaitMax + 1;
   localparam int unsigned WaitBound = WaitMax + 1;
   localparam int unsigned WaitW = $clog2(WaitBound + 1);
 

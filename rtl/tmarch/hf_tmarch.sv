@@ -48,13 +48,16 @@ module hf_tmarch
     output logic                  remap_hold_o,
     output logic                  pass_start_o,
 
-    // Diagnosis: pass reports and boot events, and merged pair reports
-    output logic         event_valid_o,
-    output march_event_t event_o,
-    input  logic         event_ready_i,
-    output logic         pair_event_valid_o,
-    output march_event_t pair_event_o,
-    input  logic         pair_event_ready_i,
+    // Diagnosis: pass reports and boot events, and merged pair reports,
+    // which the intake takes in the cycle they are offered and which are
+    // announced one cycle ahead
+    output logic               event_valid_o,
+    output march_event_t       event_o,
+    input  logic               event_ready_i,
+    output logic         [1:0] event_next_o,
+    output logic               pair_event_next_o,
+    output logic               pair_event_valid_o,
+    output march_event_t       pair_event_o,
 
     // Status
     output logic        boot_done_o,
@@ -360,6 +363,15 @@ module hf_tmarch
     return (upper != '0) ? lowest_upper : lowest_all;
   endfunction
 
+  // The engines' reports are granted in one cycle and taken in the next,
+  // from the grant register, so that no ready depends on a valid of the same
+  // cycle. An engine holds its report until taken. A report is granted only
+  // when the stage is sure to have room in the next cycle whatever the
+  // intake does then: the stage or the event register is empty after this
+  // cycle. Boot events come from inside the unit and are picked in the cycle
+  // they load. Boot events come before the sweep and reports after it, and a
+  // report taken in a cycle goes ahead of a boot event.
+
   // Picked source, ahead of the count stage
   typedef struct packed {
     march_event_t event_raw;
@@ -367,45 +379,69 @@ module hf_tmarch
     logic         invert;
   } staged_t;
 
-  logic       [NumBanks-1:0] source;
-  logic       [NumBanks-1:0] pick;
+  logic       [NumBanks-1:0] boot_pick;
+  logic       [NumBanks-1:0] rpt_pick;
+  logic       [NumBanks-1:0] rpt_grant_d;
+  logic       [NumBanks-1:0] rpt_grant_q;
   rr_t                       rr_q;
-  rr_t                       pick_index;
-  logic                      pick_boot;
+  rr_t                       boot_index;
+  rr_t                       rpt_index;
+  rr_t                       take_index;
   boot_fail_t                fail_pick;
-  elem_rpt_t                 rpt_pick;
+  elem_rpt_t                 rpt_taken;
   staged_t                   stage_d;
   staged_t                   stage_q;
   logic                      stage_valid_q;
+  logic                      stage_free;
   logic                      stage_load;
   logic                      stage_move;
+  logic                      stage_valid_next;
+  logic                      event_valid_next;
+  logic                      room_next;
+  logic                      boot_load;
+  logic                      rpt_take;
   logic                      event_valid_q;
 
-  assign source     = boot_fail_valid | elem_rpt_valid_i;
-  assign pick       = rr_pick(source, rr_q);
-  assign stage_move = stage_valid_q && (!event_valid_q || event_ready_i);
-  assign stage_load = (source != '0) && (!stage_valid_q || stage_move);
+  assign stage_move       = stage_valid_q && (!event_valid_q || event_ready_i);
+  assign stage_free       = !stage_valid_q || stage_move;
+  assign rpt_take         = (rpt_grant_q != '0);
+  assign boot_pick        = rr_pick(boot_fail_valid, rr_q);
+  assign boot_load        = (boot_fail_valid != '0) && stage_free && !rpt_take;
+  assign stage_load       = boot_load || rpt_take;
+
+  // Room in the next cycle, with the intake taking nothing then
+  assign stage_valid_next = stage_load || (stage_valid_q && !stage_move);
+  assign event_valid_next = stage_move || (event_valid_q && !event_ready_i);
+  assign room_next        = !stage_valid_next || !event_valid_next;
+
+  // A report under its take offers the report that leaves
+  assign rpt_pick         = rr_pick(elem_rpt_valid_i & ~rpt_grant_q, rr_q);
+  assign rpt_grant_d      = (room_next && (boot_fail_valid == '0)) ? rpt_pick : '0;
 
   always_comb begin
-    pick_index = '0;
-    pick_boot  = 1'b0;
+    boot_index = '0;
+    rpt_index  = '0;
+    take_index = '0;
     fail_pick  = '0;
-    rpt_pick   = '0;
+    rpt_taken  = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      pick_index = pick_index | (pick[b] ? rr_t'(b) : '0);
-      pick_boot  = pick_boot | (pick[b] && boot_fail_valid[b]);
-      fail_pick  = fail_pick | (pick[b] ? boot_fail[b] : '0);
-      rpt_pick   = rpt_pick | (pick[b] ? elem_rpt_i[b] : '0);
+      boot_index = boot_index | (boot_pick[b] ? rr_t'(b) : '0);
+      rpt_index  = rpt_index | (rpt_pick[b] ? rr_t'(b) : '0);
+      take_index = take_index | (rpt_grant_q[b] ? rr_t'(b) : '0);
+      fail_pick  = fail_pick | (boot_pick[b] ? boot_fail[b] : '0);
+      rpt_taken  = rpt_taken | (rpt_grant_q[b] ? elem_rpt_i[b] : '0);
     end
   end
 
   always_comb begin
-    stage_d                  = '0;
-    stage_d.event_raw.bank   = bank_t'(pick_index);
-    stage_d.event_raw.origin = pick_boot ? MarchBoot : MarchElement;
-    stage_d.event_raw.rpt    = rpt_pick;
-    if (pick_boot) begin
-      stage_d.event_raw.rpt           = '0;
+    stage_d = '0;
+    if (rpt_take) begin
+      stage_d.event_raw.bank   = bank_t'(take_index);
+      stage_d.event_raw.origin = MarchElement;
+      stage_d.event_raw.rpt    = rpt_taken;
+    end else begin
+      stage_d.event_raw.bank          = bank_t'(boot_index);
+      stage_d.event_raw.origin        = MarchBoot;
       stage_d.event_raw.rpt.row       = fail_pick.row;
       stage_d.event_raw.rpt.phys      = phys_row_t'(fail_pick.row);
       stage_d.event_raw.rpt.fail_mask = fail_pick.fail_mask;
@@ -418,11 +454,17 @@ module hf_tmarch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
+      rpt_grant_q   <= '0;
       rr_q          <= '0;
     end else begin
+      rpt_grant_q <= rpt_grant_d;
+      if (boot_load) begin
+        rr_q <= boot_index + rr_t'(1);
+      end else if (rpt_grant_d != '0) begin
+        rr_q <= rpt_index + rr_t'(1);
+      end
       if (stage_load) begin
         stage_valid_q <= 1'b1;
-        rr_q          <= pick_index + rr_t'(1);
       end else if (stage_move) begin
         stage_valid_q <= 1'b0;
       end
@@ -435,8 +477,8 @@ module hf_tmarch
     end
   end
 
-  assign boot_fail_ready  = stage_load ? (pick & boot_fail_valid) : '0;
-  assign elem_rpt_ready_o = stage_load ? (pick & ~boot_fail_valid) : '0;
+  assign boot_fail_ready  = boot_load ? boot_pick : '0;
+  assign elem_rpt_ready_o = rpt_grant_q;
 
   // Counts of a boot read, taken in a stage of their own to keep the adder
   // trees off the arbiter
@@ -473,8 +515,12 @@ module hf_tmarch
     end
   end
 
-  assign event_valid_o = event_valid_q;
-  assign event_o       = event_q;
+  assign event_valid_o   = event_valid_q;
+  assign event_o         = event_q;
+
+  // Event register of the next cycle without a take and with one
+  assign event_next_o[0] = event_valid_q || stage_valid_q;
+  assign event_next_o[1] = stage_valid_q;
 
   // ==========================================================================
   // Pair reports
@@ -482,48 +528,56 @@ module hf_tmarch
 
   // Merged pair reports have a register of their own and the top level of
   // the diagnosis intake, so no pass report or boot event delays them. Banks
-  // with a report take turns.
-  logic         [NumBanks-1:0] pair_pick;
+  // with a report take turns. A report is granted in one cycle and taken in
+  // the next, from the grant register. The intake takes the pair register
+  // in the cycle it is offered, announced by the grant, so the register is
+  // free for a take in every cycle.
+  logic         [NumBanks-1:0] pair_grant_d;
+  logic         [NumBanks-1:0] pair_grant_q;
   rr_t                         pair_rr_q;
   rr_t                         pair_index;
-  elem_rpt_t                   pair_rpt_pick;
-  logic                        pair_load;
+  rr_t                         pair_take_index;
+  elem_rpt_t                   pair_rpt_taken;
+  logic                        pair_take;
   logic                        pair_valid_q;
   march_event_t                pair_q;
 
-  assign pair_pick = rr_pick(pair_rpt_valid_i, pair_rr_q);
-  assign pair_load = (pair_rpt_valid_i != '0) && (!pair_valid_q || pair_event_ready_i);
+  assign pair_grant_d = rr_pick(pair_rpt_valid_i & ~pair_grant_q, pair_rr_q);
+  assign pair_take    = (pair_grant_q != '0);
 
   always_comb begin
-    pair_index    = '0;
-    pair_rpt_pick = '0;
+    pair_index      = '0;
+    pair_take_index = '0;
+    pair_rpt_taken  = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      pair_index    = pair_index | (pair_pick[b] ? rr_t'(b) : '0);
-      pair_rpt_pick = pair_rpt_pick | (pair_pick[b] ? pair_rpt_i[b] : '0);
+      pair_index      = pair_index | (pair_grant_d[b] ? rr_t'(b) : '0);
+      pair_take_index = pair_take_index | (pair_grant_q[b] ? rr_t'(b) : '0);
+      pair_rpt_taken  = pair_rpt_taken | (pair_grant_q[b] ? pair_rpt_i[b] : '0);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pair_grant_q <= '0;
       pair_valid_q <= 1'b0;
       pair_rr_q    <= '0;
     end else begin
-      if (pair_load) begin
-        pair_valid_q <= 1'b1;
-        pair_rr_q    <= pair_index + rr_t'(1);
-      end else if (pair_event_ready_i) begin
-        pair_valid_q <= 1'b0;
+      pair_grant_q <= pair_grant_d;
+      pair_valid_q <= pair_take;
+      if (pair_grant_d != '0) begin
+        pair_rr_q <= pair_index + rr_t'(1);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pair_load) begin
-      pair_q <= '{origin: MarchElement, bank: bank_t'(pair_index), rpt: pair_rpt_pick};
+    if (pair_take) begin
+      pair_q <= '{origin: MarchElement, bank: bank_t'(pair_take_index), rpt: pair_rpt_taken};
     end
   end
 
-  assign pair_rpt_ready_o   = pair_load ? pair_pick : '0;
+  assign pair_rpt_ready_o   = pair_grant_q;
+  assign pair_event_next_o  = pair_take;
   assign pair_event_valid_o = pair_valid_q;
   assign pair_event_o       = pair_q;
 
@@ -545,7 +599,7 @@ module hf_tmarch
   march_class_e last_class;
 
   assign pass_taken    = event_valid_q && event_ready_i && (event_q.origin == MarchElement);
-  assign pair_taken    = pair_valid_q && pair_event_ready_i;
+  assign pair_taken    = pair_valid_q;
   assign element_taken = pass_taken || pair_taken;
   assign taken         = pair_taken ? pair_q.rpt : event_q.rpt;
   assign taken_bank    = pair_taken ? pair_q.bank : event_q.bank;
@@ -606,17 +660,19 @@ module hf_tmarch
                          (elem_o))
   `HF_ASSERT(ElemAfterInit_A, (elem_valid_o != '0) |-> init_done_o)
   `HF_ASSERT(EventHold_A, event_valid_o && !event_ready_i |=> event_valid_o && $stable(event_o))
-  `HF_ASSERT(PairEventHold_A,
-             pair_event_valid_o && !pair_event_ready_i |=> pair_event_valid_o && $stable
-             (pair_event_o))
   `HF_ASSERT(OneTaken_A, !(pass_taken && pair_taken))
-  `HF_ASSERT(PairPickOneHot_A, pair_load |-> $onehot(pair_pick))
+  `HF_ASSERT(PairGrantOneHot_A, $onehot0(pair_grant_q))
+  `HF_ASSERT(PairTakeOffered_A, (pair_grant_q & ~pair_rpt_valid_i) == '0)
+  `HF_ASSERT(RptGrantOneHot_A, $onehot0(rpt_grant_q))
+  `HF_ASSERT(RptTakeOffered_A, (rpt_grant_q & ~elem_rpt_valid_i) == '0)
+  `HF_ASSERT(RptTakeRoom_A, rpt_take |-> stage_free)
+  `HF_ASSERT(BootNoReport_A, !((boot_fail_valid != '0) && (elem_rpt_valid_i != '0)))
   `HF_ASSERT(PairEventMerged_A,
              pair_event_valid_o |-> pair_event_o.rpt.diag && pair_event_o.rpt.second)
   `HF_ASSERT(PassEventNoPair_A,
              event_valid_o && (event_o.origin == MarchElement) |-> !event_o.rpt.diag)
   `HF_ASSERT(OneEventSource_A, $onehot0(boot_fail_ready | elem_rpt_ready_o))
-  `HF_ASSERT(PickOneHot_A, stage_load |-> $onehot(pick))
+  `HF_ASSERT(PickOneHot_A, boot_load |-> $onehot(boot_pick))
   `HF_ASSERT(PassSpacing_A, load_pass |=> !load_pass [* MinInterval - 1])
   `HF_ASSERT(HoldWhileSpares_A, (retire_valid_o != '0) |-> remap_hold_o)
   `HF_ASSERT_KNOWN(ValidKnown_A, {mnt_valid_o, elem_valid_o, event_valid_o, pair_event_valid_o,
@@ -632,12 +688,13 @@ module hf_tmarch
   // A merged report is offered by its engine two cycles after element 1's
   // close, and the intake takes it at most PairReportMax cycles after that
   // close: it waits in turn behind the reports of the seven other banks for
-  // the pair register, and the intake takes the register in the cycle it is
-  // offered. The count is the testbench's own.
+  // a grant, one a cycle, is taken into the pair register in the cycle after
+  // its grant, and the intake takes the register in the cycle it is offered.
+  // The count is the testbench's own.
 `ifndef SYNTHESIS
 `ifndef HF_NO_SVA
   localparam int unsigned PairReportDelay = 2;
-  localparam int unsigned PairReportMax = PairReportDelay + NumBanks;
+  localparam int unsigned PairReportMax = PairReportDelay + NumBanks + 1;
   localparam int unsigned ReportAgeW = $clog2(PairReportMax + 2);
 
   typedef logic [ReportAgeW-1:0] report_age_t;
@@ -672,6 +729,8 @@ module hf_tmarch
   `HF_COVER(PairReportsTwoBanks_C, $countones(pair_rpt_valid_i) > 1)
   `HF_COVER(PassWrap_C, offer_take && offer_pass_end_q)
   `HF_COVER(BootEvent_C, event_valid_o && event_ready_i && (event_o.origin == MarchBoot))
-  `HF_COVER(EventStall_C, event_valid_o && !event_ready_i && (source != '0))
+  `HF_COVER(EventStall_C,
+            event_valid_o && !event_ready_i && ((boot_fail_valid | elem_rpt_valid_i) != '0))
+  `HF_COVER(RptWaitRoom_C, (elem_rpt_valid_i != '0) && !room_next)
 
 endmodule : hf_tmarch
