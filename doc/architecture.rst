@@ -693,9 +693,15 @@ what the queue holds after the head that diagnosis takes in the same cycle.
 |                                    | full                                           |
 +------------------------------------+------------------------------------------------+
 
+The queue builds its next state for both outcomes of the take of this
+cycle, and diagnosis's ready only selects one. Both heads that the next
+state would give, valid and uncorrectable or not, leave the bank as
+``event_next_o``, so that diagnosis can grant the queue in the cycle before
+it takes the head (section 9.1).
+
 The handover is decided from the registered entries and leaves out the pop
-of the same cycle, which keeps the intake grant off the path to hf_scrub. A
-third uncorrectable row can therefore be handed over in a cycle in which
+of the same cycle, which keeps the intake's ready off the path to hf_scrub.
+A third uncorrectable row can therefore be handed over in a cycle in which
 diagnosis takes the head. It leaves the bank on the demand tap of section
 8.2 with ``demand_uncorr_o`` set, whatever ``DEMAND_EN`` says, and with the
 physical row and syndrome of the read (``demand_phys_o``,
@@ -1054,14 +1060,39 @@ and the end of a pass advances ``PASS_COUNT``. Diagnostic pairs do not pass
 through hf_tmarch, because hf_diag sends them to each bank's engine
 directly (section 9.3), whatever ``ENABLE`` says.
 
-Reports go to hf_diag on two ports. Pass reports and boot events share one,
-through the pick and count stages of the boot events. Merged pair reports
-take a register of their own, loaded from the banks in turn, and have the
-top level of the diagnosis intake (section 9.1). A pair report is therefore
-offered to the intake one cycle after the engine offers it, or up to 7
-cycles later when every other bank offers one first. Each report taken on
-either port drives ``MARCH_FAIL_COUNT`` and ``DIAG_LAST``, and the intake
-takes at most one of them in a cycle.
+Reports go to hf_diag on two ports. Pass reports and boot events share one
+through a count stage of hf_tmarch's own, a register in which the counts of
+a boot read are made, and the event register that diagnosis takes. Merged
+pair reports take a register of their own and have the top level of the
+diagnosis intake (section 9.1). On both lanes an engine's report is granted
+in one cycle, round robin over the banks, and taken from the grant register
+in the next, so no ready to an engine depends on a valid of the same cycle.
+The report under its take is left out of the grant in that cycle, and every
+engine holds its report until it is taken.
+
+On the pass lane a report is granted only when the count stage is sure to
+have room in the next cycle whatever diagnosis does then, which means that
+the stage or the event register is empty after the grant cycle
+(``RptTakeRoom_A``). Boot events come from ``hf_boot_march`` inside the unit
+and are picked and loaded into the count stage in the same cycle. They come
+before the sweep and element reports after it (``BootNoReport_A``), and a
+report taken in a cycle goes ahead of a boot event. The event register
+announces to diagnosis whether it will hold an event in the next cycle, for
+a take in this cycle (the count stage holds one) and without a take (the
+register or the stage holds one), so the intake can grant it a cycle ahead
+(section 9.1).
+
+On the pair lane at most one report is granted each cycle. The granted
+report is taken into the pair register in the next cycle, and the take
+announces it to diagnosis on ``pair_event_next``. The register offers it in
+the cycle after, and the intake takes it then, so the pair port has no ready
+and the register is free for a take in every cycle. A pair report is
+therefore taken by the intake two cycles after its grant, and it is granted
+in the cycle the engine offers it, or up to 7 cycles later when every other
+bank offers one first. ``PairReportBound_A`` checks that the intake takes a
+merged report at most 11 cycles (``PairReportMax``) after element 1's close.
+Each report taken on either port drives ``MARCH_FAIL_COUNT`` and
+``DIAG_LAST``, and the intake takes at most one of them in a cycle.
 
 A transparent pass covers every logical word (home rows in service and
 mapped spares) and, through the remap retests, every free spare. Retired
@@ -1342,50 +1373,87 @@ hf_diag takes one event per cycle from 20 sources: the eight bank event
 queues, hf_tmarch (pass reports and boot events on one port, merged pair
 reports on another), the eight remap completions, the software allocation
 from hf_regs and hf_scrub. Every source except the bank queues holds its
-offer until it is taken, so the intake itself drops nothing.
+offer until it is taken, and a bank queue keeps a head until it is taken,
+so the intake itself drops nothing.
+
+The arbiter grants a source in one cycle, and the grant is registered in the
+take register. In the next cycle the granted source is taken, and every
+ready output of the intake is a bit of the take register. Each unit is laid
+out alone, with half the clock period for each side of a port between two
+units, so a ready must not depend on a valid of the same cycle.
+
+The bank event queues and the pass lane of hf_tmarch announce their offer
+of the next cycle, once for a take in this cycle and once without
+(``event_next``), from registers and from their own next-state logic, and
+the intake requests for them on the announcement that its take register
+selects. Such a source is therefore granted in the cycle before its offer
+and taken in the first cycle of the offer, as with a grant in the cycle of
+the offer, and it can be taken in every cycle. A bank queue computes its
+next state for both outcomes of the take, and the ready only selects one
+(``NextHead_A``). The announcement gives the head's class, so an
+uncorrectable head ranks at level 2 from its first cycle. The head's
+content can change before the take, when an uncorrectable event passes a
+corrected one or a later event of its row merges into it, and it is taken as
+it stands in the take cycle (``HeadHeld_A``, ``TakeOffered_A``).
+
+The remap completions, the software allocation and hf_scrub hold their
+offer until it is taken, and the intake requests for them on the offer
+itself. A granted one still offers when it is taken. One under its take
+offers the event that leaves, so it does not request in that cycle and can
+be taken every other cycle at most. These sources offer far less often than
+that.
+
+The pair report port has no ready. hf_tmarch announces each merged pair
+report one cycle before it offers it (``pair_event_next``, section 7.2), the
+intake grants level 0 on the announcement, and it takes the report in the
+cycle it is offered (``PairAsAnnounced_A``).
 
 Each source has a wait counter that counts the cycles in which it requests
-without a grant. It saturates at 8 and clears on a grant or when the offer
-goes away. The levels below are served in order, and the first level with a
-member wins. Levels 1 to 3 each have a round-robin arbiter with its own
-pointer.
+without a grant. It saturates at 7 and clears on a grant or when the offer
+goes away, which includes the take cycle. The levels below are served in
+order, and the first level with a member wins. Levels 1 to 3 each have a
+round-robin arbiter with its own pointer.
 
 =====  ====================================================================
 Level  Members
 =====  ====================================================================
-0      the pair report port of hf_tmarch
-1      overdue sources, whose counter stands at 8
+0      the announced pair report of hf_tmarch
+1      overdue sources, whose counter stands at 7
 2      uncorrectable events: bank heads with an uncorrectable status and
        scrub reads found uncorrectable
 3      every request
 =====  ====================================================================
 
-A pair report is taken in the cycle it is offered, so it never waits at the
-intake. Each bank runs one pair at a time, and its next pair is requested
-only after the intake has taken the report of the one before, so two pair
-reports of one bank are at least 24 cycles apart (``PairSpacing_A``). Level
-0 therefore takes at most 8 grants in any 24 cycles, and at most 16 in any
-48.
+A pair report is granted on its announcement and taken in the cycle it is
+offered, so it never waits at the intake. Each bank runs one pair at a
+time, and its next pair is requested only after the intake has taken the
+report of the one before, so two pair reports of one bank are at least 24
+cycles apart (``PairSpacing_A``). Level 0 therefore makes at most 8 grants
+in any 24 cycles, and at most 16 in any 48.
 
-Any other source becomes overdue after 8 cycles of waiting. The overdue
-round robin then serves at most the 18 other sources of levels 1 to 3 once
-each before it. Counting the pair reports taken in between, it is taken
-within the first 35 cycles after it became overdue, because 35 cycles hold
-at most 16 pair reports (two per bank) and leave 19 grants for the overdue
-sources. No source therefore waits more than 8 + 18 + 16 = 42 cycles, the
-bound of the interface specification (section 8.2). The same holds for an
-uncorrectable event at the head of a bank queue, whose level 2 can only
-shorten its wait. The overdue flags come from registered counters compared
-with a constant, so the bound adds one gate level ahead of the intake
-register. ``WaitBounded_A`` checks the 42 cycles with a counter of its own
-for every source, and ``UeIntakeBound_A`` for every uncorrectable bank head,
-counted from the cycle in which it is at the head.
+Any other source becomes overdue after 7 cycles of waiting for a grant. The
+overdue round robin then grants at most the 18 other sources of levels 1 to
+3 once each before it. Counting the pair reports granted in between, it is
+granted within 35 cycles counted from the one in which it became overdue,
+because 35 cycles hold at most 16 pair grants (two per bank) and leave 19
+grants for the overdue sources. No source therefore waits more than 7 + 18 +
+16 = 41 cycles for its grant (``WaitMax``), and it is taken in the cycle
+after, at most 42 cycles after it first offered (``TakeWaitMax``). This is
+the bound of the interface specification (section 8.2), and an overdue
+source is taken ahead of the rest once it has waited 8 cycles. The same
+holds for an uncorrectable event at the head of a bank queue, whose level 2
+can only shorten its wait. The overdue flags come from registered counters
+compared with a constant, so the bound adds one gate level ahead of the take
+register. ``WaitBounded_A`` checks the grant wait of 41 cycles with a
+counter of its own for every source, and ``UeIntakeBound_A`` checks, for
+every bank, that an uncorrectable event is taken at most 42 cycles after the
+first cycle in which it is at the head of the queue.
 
 The March and the software allocation request only while the room flags of
 the CAM allow (section 9.2). Their counters hold while they are held back,
 which is the reading of the bound that the interface specification gives.
 
-The selected event is normalized into one record with a bank, logical and
+The taken event is normalized into one record with a bank, logical and
 physical row, mask of failing bits and a kind, as the table below gives.
 
 ==============  ==========================================================
@@ -1446,7 +1514,7 @@ whose ``readable`` bit is set (section 4.9) has absorbed a corrected read of
 the word in its bank queue, so it is handled as if the flag were already
 cleared and asks for a pair whatever its syndrome. The intake normalizes
 bank events without the bit, so hf_diag registers it beside the intake
-register from the grant of the same cycle and sets ``readable`` in the event
+register from the take of the same cycle and sets ``readable`` in the event
 for the lookup stage. ``ReadableOfEvent_A`` checks that the mark belongs to
 the uncorrectable host event in the intake register.
 
@@ -1497,12 +1565,17 @@ The March and the software allocation wait rather than be deferred. The CAM
 registers two room flags for the intake. ``room`` is set while more than 4
 entries are free, idle or pending single-fault repairs that are not software
 allocations, unrepaired entries left out, or while 16 or more unrepaired
-entries are held. The margin covers the events already between the
-arbiter and the update stage. ``march_room`` is also set while a
-multi-fault repair is held, because the report it needs can sit behind the
-stalled one. A March report can then find no room, and it is deferred. Pair
-reports always find their entry, which waits for them and cannot be
-replaced, so they never wait for room.
+entries are held. The intake grants with the flags registered in the cycle
+before the grant and takes the granted source in the cycle after it. An
+event granted in cycle t is written into the entries at the end of cycle
+t + 3, so the entries that the flag of cycle t was built from leave out the
+events granted in cycles t - 4 to t - 1. With the event itself these are 5
+events, and more than 4 open entries (``EventsInFlight``) leave an entry
+for each. ``march_room`` is also set while a multi-fault repair
+is held, because the report it needs can sit behind the stalled one. A March
+report can then find no room, and it is deferred. Pair reports always find
+their entry, which waits for them and cannot be replaced, so they never wait
+for room.
 
 9.3 Policy and dispatch
 =======================
@@ -1617,7 +1690,7 @@ out those that passed it over, and fails when the count reaches
 ``PairWaitBound`` (32). ``PairPickNotRewritten_A`` and
 ``DispatchNotRewritten_A`` check that no pick meets a write of its entry.
 
-The table below gives the cycles from the intake grant of an event to the
+The table below gives the cycles from the intake's take of an event to the
 request it leads to. The first row holds for a bank with no pair pending, no
 repair dispatched and no older entry with a multi-fault repair pending, and
 ``PairIssueBound_A`` stops counting if such a repair appears while the entry
@@ -1628,10 +1701,10 @@ dispatched or offered).
 +--------------------------------------+--------+---------+----------------------+
 | From, to                             | Cycles | At most | Assertion            |
 +======================================+========+=========+======================+
-| grant of the event that asks for a   | 5      | 6       | ``PairIssueBound_A`` |
+| take of the event that asks for a    | 5      | 6       | ``PairIssueBound_A`` |
 | pair to the pair offered to its bank |        |         |                      |
 +--------------------------------------+--------+---------+----------------------+
-| grant of a merged pair report with   | 5      | 9       | ``DispatchBound_A``  |
+| take of a merged pair report with    | 5      | 9       | ``DispatchBound_A``  |
 | two or more bits to the repair       |        |         |                      |
 | command accepted                     |        |         |                      |
 +--------------------------------------+--------+---------+----------------------+
@@ -1874,10 +1947,11 @@ read of the finding read in stage A.
 | T1   | array read to the event at the head of    | 3      | ``EventFromRead_A``,        | 4.9     |
 |      | the bank's event queue                    |        | ``UncorrAtHead_A``          |         |
 +------+-------------------------------------------+--------+-----------------------------+---------+
-| T2   | intake wait of the uncorrectable event    | 42     | ``UeIntakeBound_A``         | 9.1     |
+| T2   | intake wait of the uncorrectable event,   | 42     | ``UeIntakeBound_A``         | 9.1     |
+|      | from the head of the queue to its take    |        |                             |         |
 +------+-------------------------------------------+--------+-----------------------------+---------+
-| T3   | intake grant to the pair offered to the   | 6      | ``PairIssueBound_A``        | 9.3     |
-|      | bank's element engine                     |        |                             |         |
+| T3   | intake take of the event to the pair      | 6      | ``PairIssueBound_A``        | 9.3     |
+|      | offered to the bank's element engine      |        |                             |         |
 +------+-------------------------------------------+--------+-----------------------------+---------+
 | T4   | pair offered to element 0's first access  | 17     | ``PairStartBound_A``,       | 4.2,    |
 |      | passing L                                 |        | ``RepairStartBound_A``      | 7.1     |
@@ -1885,7 +1959,7 @@ read of the finding read in stage A.
 | T5   | element 0's first access to element 1's   | 28     | ``PairLength_A``,           | 4.2,    |
 |      | close                                     |        | ``ChainWaitBound_A``        | 7.1     |
 +------+-------------------------------------------+--------+-----------------------------+---------+
-| T6   | element 1's close to the merged report    | 10     | ``PairReportBound_A``       | 7.2,    |
+| T6   | element 1's close to the merged report    | 11     | ``PairReportBound_A``       | 7.2,    |
 |      | taken by the intake                       |        |                             | 9.1     |
 +------+-------------------------------------------+--------+-----------------------------+---------+
 | T7   | report taken to the remap command         | 9      | ``DispatchBound_A``         | 9.3     |
@@ -1903,16 +1977,18 @@ read of the finding read in stage A.
 |      | copy-back read or a failed home check),   |        |                             |         |
 |      | which cancels the second prepared victim  |        |                             |         |
 +------+-------------------------------------------+--------+-----------------------------+---------+
-|      | total                                     | 193    |                             |         |
+|      | total                                     | 194    |                             |         |
 +------+-------------------------------------------+--------+-----------------------------+---------+
 
 The terms are derived as follows.
 
-* T2. A source becomes overdue after 8 cycles of waiting, and the overdue
-  round robin then serves each of the 18 other sources once before it. Pair
-  reports rank above every other source, and each bank runs one pair at a
-  time, 24 cycles at least, so the 35 cycles after the event becomes overdue
-  hold at most 16 pair grants.
+* T2. A source becomes overdue after 7 cycles of waiting for a grant, and
+  the overdue round robin then grants each of the 18 other sources once
+  before it. Pair reports rank above every other source, and each bank runs
+  one pair at a time, 24 cycles at least, so the 35 cycles from the one in
+  which the event becomes overdue hold at most 16 pair grants. The event is
+  granted at most 41 cycles after it reached the head and taken in the
+  cycle after.
 * T3 is 5 cycles (intake register, update, per-bank choice, pick, offer),
   and one more when a March report of the same word is merged in the pick
   cycle.
@@ -1930,9 +2006,10 @@ The terms are derived as follows.
   waits at most 6 cycles, when a held partial write to the word passes in
   the gap behind three older entries and its write-back follows (section
   4.3). With no held beat it passes in the close cycle.
-* T6 is 2 cycles in the engine and at most 7 behind other banks' pair
-  reports in hf_tmarch's pair register, and the intake takes a pair report in
-  the cycle it is offered.
+* T6 is 2 cycles in the engine, at most 7 behind other banks' pair reports
+  for the grant of hf_tmarch's pair lane, 1 from the grant to the take into
+  the pair register, which announces the report, and 1 in the register,
+  where the intake takes the report in the cycle it is offered.
 * T7 is 5 cycles (lookup, update, choice, pick, command accepted), 2 more
   when the entry is under update in the pick cycle and 2 more while a
   fault-table set of diagnosis is under way in the bank. No entry of the
@@ -1958,12 +2035,12 @@ The terms are derived as follows.
   cycles. For the first victim this adds 17 cycles to T9, which becomes 49.
   For the second victim the test and its link of 2 add 13 cycles to T10,
   which becomes 41, because the link of 6 into its copy-back is already
-  counted there. The sum with both victims unprepared is 223, still under
+  counted there. The sum with both victims unprepared is 224, still under
   the bound. ``ChainLength_A`` adds 13 cycles for each victim tested on the
   path (section 6.5), and ``chain_victim_unprepared`` builds T9 and T10 of
   this case.
 
-The sum is 193 cycles, 63 under the bound. A word found by a March element
+The sum is 194 cycles, 62 under the bound. A word found by a March element
 with two or more failing bits needs no pair, and the element lists the pair
 in the fault table before it releases the word. Its repair then costs T7 to
 T10 (87 cycles) after its report is taken. The report waits in the March's
@@ -1993,11 +2070,11 @@ repair is pending or dispatched, and a repair is not dispatched while an
 older entry wants a pair or any pair of its bank runs. Each item ahead of W
 therefore delays W by its whole run and by the cycles until diagnosis sees
 it end. A pair ahead
-costs at most T3 + T4 + T5 + T6 and the 5 cycles to the next pick, 66
+costs at most T3 + T4 + T5 + T6 and the 5 cycles to the next pick, 67
 cycles. A repair ahead costs at most T7, T8 to T10 with both victims
 unprepared, the intake wait of its completion (42) and the 5 cycles to the
 next pick, 164 cycles. A word with p pairs and r repairs of its bank ahead
-of it is therefore served within 256 + 66 p + 164 r cycles. No word waits
+of it is therefore served within 256 + 67 p + 164 r cycles. No word waits
 without bound, since every item ahead ends and the number ahead is at most
 the 32 entries of the diagnosis CAM.
 
@@ -2006,7 +2083,7 @@ The miss grows with the queue, because a bank serves its pairs and repairs
 one after another, and with the CAM full a single repair ahead can cost 164
 cycles. Four two-fault words of one bank found in consecutive beats with the
 CAM full have 0, 1, 2 and 3 pairs and repairs ahead, and their derived worst
-cases are 256, 486, 716 and 946 cycles. ``repair_queued_bank`` measures 65,
+cases are 256, 487, 718 and 949 cycles. ``repair_queued_bank`` measures 65,
 131, 197 and 263 cycles for them in ``make test``. The first three words
 are within the target and the fourth misses it.
 
@@ -2089,9 +2166,9 @@ the section that now holds it.
 |                                | event in a full queue is lost  |                        |
 |                                | (4.9)                          |                        |
 +--------------------------------+--------------------------------+------------------------+
-| Uncorrectable events always    | sources waiting 8 cycles go    | completions and the    |
-| first at the intake (9.1)      | first, 42-cycle bound (9.1)    | March starved by a     |
-|                                |                                | flood of uncorrectable |
+| Uncorrectable events always    | sources that waited 7 cycles   | completions and the    |
+| first at the intake (9.1)      | for a grant go first, 42-cycle | March starved by a     |
+|                                | bound (9.1)                    | flood of uncorrectable |
 |                                |                                | reads                  |
 +--------------------------------+--------------------------------+------------------------+
 | Multi-fault finding without a  | deferred and counted apart,    | unrepaired means no    |

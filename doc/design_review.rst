@@ -28,7 +28,9 @@ construction, held before it was built. Rows starting with V come from a
 review of the changed rules of the repair path (per-bank diagnostic pairs,
 merged pair reports, the repair chain and the queued bound). Rows C-1 to
 C-5 come from a review of the rule that a repair made before the sweep has
-ended writes the zero codeword. Rows M-1 to M-8
+ended writes the zero codeword. Row L-1 is a fault that the unit layouts
+found rather than a review, kept here with its fix because the fix changed
+the architecture. Rows M-1 to M-8
 are the counterexamples of the protocol models, checked before the RTL of the
 repair loop was written. Tests are top-level tests of
 the C++ testbench unless stated, and a test that is not written yet is
@@ -455,6 +457,31 @@ the architecture document.
 |        |         | tests and the copy-back of a    | copy-back writes the word       |                                  |
 |        |         | cancellation write home rows    | afterwards.                     |                                  |
 |        |         | then.                           |                                 |                                  |
++--------+---------+---------------------------------+---------------------------------+----------------------------------+
+| L-1    | high    | Each unit is laid out alone,    | The intake grants in one cycle  | ``WaitBounded_A``,               |
+|        |         | with half the clock period for  | and takes the granted source in | ``UeIntakeBound_A``,             |
+|        |         | each side of a port between two | the next, and every ready is    | ``TakeOffered_A``,               |
+|        |         | units. hf_diag drove every      | the take register. hf_tmarch    | ``NextHead_A``,                  |
+|        |         | intake ready from the arbiter's | grants its reports the same     | ``PairAsAnnounced_A``,           |
+|        |         | grant, and hf_tmarch drove the  | way. The bank queues and the    | ``RptTakeRoom_A`` and            |
+|        |         | readies to the engines from     | March lane announce their offer | ``PairReportBound_A`` in every   |
+|        |         | their valids and from the       | of the next cycle for both      | test, the queued bounds of       |
+|        |         | intake's readies, all in the    | outcomes of the take, so they   | ``repair_queued_bank``,          |
+|        |         | same cycle. These paths through | are still taken in the first    | ``pairs_eight_banks``, and the   |
+|        |         | a unit had no time left under   | cycle of an offer, and          | unit layouts of ``make pnr``.    |
+|        |         | the port budget and missed it   | hf_tmarch announces each pair   |                                  |
+|        |         | in the unit layouts.            | report a cycle ahead, so the    |                                  |
+|        |         |                                 | pair port has no ready. Sources |                                  |
+|        |         |                                 | turn overdue after 7 cycles     |                                  |
+|        |         |                                 | instead of 8, which keeps the   |                                  |
+|        |         |                                 | intake wait at 42 (4.9, 7.2,    |                                  |
+|        |         |                                 | 9.1, 9.2). T6 becomes 11, the   |                                  |
+|        |         |                                 | bound 194 (224 with both        |                                  |
+|        |         |                                 | victims unprepared) and a pair  |                                  |
+|        |         |                                 | ahead 67 cycles (12.1, 12.2),   |                                  |
+|        |         |                                 | so the 486 of rows R2-1 and V-2 |                                  |
+|        |         |                                 | becomes 487 and the 223 of row  |                                  |
+|        |         |                                 | V-6 becomes 224.                |                                  |
 +--------+---------+---------------------------------+---------------------------------+----------------------------------+
 
 -----------------------------------

@@ -717,14 +717,14 @@ finding event diagnosis takes while no diagnostic pair or repair of its bank
 is pending or ahead of it. A word found by a transparent pass element has
 no bound within 256 cycles, because its report can wait in the March's
 report queue behind the reports of other banks. A word with p pairs and r repairs of its bank ahead of it, and
-still pending at its finding read, is served within 256 + 66 p + 164 r
+still pending at its finding read, is served within 256 + 67 p + 164 r
 cycles. Whenever p + r is greater than zero this bound misses the target,
 because the pairs and repairs of one bank are served one after another. For
 example, when a host read finds a word of a bank uncorrectable and a scrub
 read finds another word of the bank one cycle later, and diagnosis takes the
 scrub's finding first, the scrub's word is served first. The host's word is
-served within 486 cycles (256 + 66 + 164), which misses the target by up to
-230 cycles. Two cases are outside these figures, a flagged word read again
+served within 487 cycles (256 + 67 + 164), which misses the target by up to
+231 cycles. Two cases are outside these figures, a flagged word read again
 with the flag's syndrome and a row handed to the demand scrub, and section
 8.2 gives both.
 
@@ -951,22 +951,28 @@ handed-over row has no figure in cycles.
 Diagnosis takes one event a cycle from its sources: the eight bank event
 queues, the March (pass reports and boot reads), the merged reports of
 diagnostic pairs, the scrub, the eight remap completions and
-``REMAP_ALLOC``. A pair report is taken in the cycle it is offered, ahead of
-every other source. Next, a source that has waited 8 cycles goes ahead of
-the rest. Otherwise uncorrectable events (host, partial-write and scrub
-reads) go first. Among the other sources of one level, each is taken in
-turn. Every source with an event waiting, an uncorrectable event at the head
-of its bank queue included, is taken after it has waited at most 42 cycles,
-whatever the other sources offer, and the intake drops no event. The March
-and ``REMAP_ALLOC`` are held back while diagnosis lacks room for them, and
-for these two sources the 42 cycles count only the cycles in which they are
-not held back. ``REMAP_ALLOC`` is held back unless, in the cycle before,
-at least 5 entries were free, idle without an unrepaired word, or waiting
-single-fault repairs that are not software allocations, or diagnosis held 16
-or more unrepaired words. The March is held back under the same rule, except
-when in the cycle before a multi-fault repair was waiting until its word
-reads correctable, because it waits for a report that may be queued behind
-the held one. A March report taken that way can find no room and is then
+``REMAP_ALLOC``. Diagnosis chooses the source it takes one cycle ahead and
+takes it in the next cycle. A pair report is taken in the cycle it is
+offered, ahead of every other source. Next, a source that has waited 7
+cycles to be chosen goes ahead of the rest, so it is taken ahead of them
+once it has waited 8 cycles. Otherwise uncorrectable events (host,
+partial-write and scrub reads) go first. Among the other sources of one
+level, each is taken in turn. Every source with an event waiting is taken
+after it has waited at most 42 cycles, whatever the other sources offer, and
+the intake drops no event. For an uncorrectable event at the head of its
+bank queue the 42 cycles count from the first cycle in which it is at the
+head. The March and ``REMAP_ALLOC`` are held back while diagnosis lacks room
+for them, and for these two sources the 42 cycles count only the cycles in
+which they are not held back. A source that is held back in a cycle is not
+chosen in it, and so it is not taken in the cycle after. ``REMAP_ALLOC`` is
+held back in a cycle unless, in the cycle before, at least 5 entries were
+free, idle without an unrepaired word, or waiting single-fault repairs that
+are not software allocations, or diagnosis held 16 or more unrepaired words.
+It is therefore taken in a cycle only when the cycle two before it was such
+a cycle. The March is held back under the same rule, except when in the
+cycle before a multi-fault repair was waiting until its word reads
+correctable, because it waits for a report that may be queued behind the
+held one. A March report taken that way can find no room and is then
 deferred. Pair reports are never held back.
 
 8.3 Transparent March

@@ -217,23 +217,36 @@ top level only.
 +----------------+------------------------------------------------------------------+
 
 hf_diag has no testbench of its own. Its concurrent assertions run in every
-top-level test, and the table below lists those that check the rules of the
-interface specification, section 8.2, and the error-log rules of section
-9.5.
+top-level test, and the table below lists those that check the intake, the
+rules of the interface specification, section 8.2, and the error-log rules
+of section 9.5.
 
 +--------------------------+------------------------------------------------------------+
 | Assertion                | Rule                                                       |
 +==========================+============================================================+
-| ``WaitBounded_A``        | every intake source, while it may be taken, waits at most  |
-|                          | 42 cycles, counted apart from the design's counters        |
+| ``WaitBounded_A``        | every intake source is granted after at most 41 cycles in  |
+|                          | which it may be granted, counted apart from the design's   |
+|                          | counters, and taken in the cycle after                     |
 +--------------------------+------------------------------------------------------------+
-| ``UncorrFirst_A``,       | uncorrectable events go first unless a source is overdue,  |
-| ``MarchOverdueFirst_A``  | and the March first among overdue sources                  |
+| ``UeIntakeBound_A``      | an uncorrectable event is taken at most 42 cycles after    |
+|                          | the first cycle in which it is at the head of its bank     |
+|                          | queue                                                      |
++--------------------------+------------------------------------------------------------+
+| ``PairFirst_A``,         | an announced pair report is granted ahead of every other   |
+| ``PairAsAnnounced_A``,   | source and offered exactly in the cycle of its take, and   |
+| ``PairFromElement_A``    | it comes from an element                                   |
++--------------------------+------------------------------------------------------------+
+| ``OverdueFirst_A``,      | after pair reports, overdue sources go first, and then     |
+| ``UncorrFirst_A``        | uncorrectable events                                       |
 +--------------------------+------------------------------------------------------------+
 | ``MarchHeld_A``,         | every source but the bank queues holds its offer until it  |
-| ``ScrubHeld_A``,         | is taken                                                   |
+| ``ScrubHeld_A``,         | is taken, and a bank queue keeps a head until it is taken  |
 | ``DoneHeld_A``,          |                                                            |
-| ``AllocHeld_A``          |                                                            |
+| ``AllocHeld_A``,         |                                                            |
+| ``HeadHeld_A``           |                                                            |
++--------------------------+------------------------------------------------------------+
+| ``TakeOffered_A``,       | a source granted in one cycle still offers when it is      |
+| ``TakeKnown_A``          | taken in the next, and the take register is never unknown  |
 +--------------------------+------------------------------------------------------------+
 | ``FindingKept_A``        | a finding merges, takes an entry or is deferred            |
 +--------------------------+------------------------------------------------------------+
@@ -258,8 +271,39 @@ interface specification, section 8.2, and the error-log rules of section
 +--------------------------+------------------------------------------------------------+
 
 The covers ``OverdueGrant_C``, ``Deferred_C`` and ``RecordReplaced_C`` mark
-an overdue source taken during uncorrectable events, a deferred finding and
-a replaced unrepaired entry.
+an overdue source granted during uncorrectable events, a deferred finding
+and a replaced unrepaired entry.
+
+hf_tmarch has no testbench of its own either. The table below lists the
+assertions of its two report lanes to diagnosis (architecture
+specification, section 7.2), which run in every top-level test.
+
++------------------------------+--------------------------------------------------------+
+| Assertion                    | Rule                                                   |
++==============================+========================================================+
+| ``RptGrantOneHot_A``,        | at most one engine's report is granted in a cycle on   |
+| ``PairGrantOneHot_A``        | each lane                                              |
++------------------------------+--------------------------------------------------------+
+| ``RptTakeOffered_A``,        | a granted report is still offered by its engine when   |
+| ``PairTakeOffered_A``        | it is taken in the next cycle                          |
++------------------------------+--------------------------------------------------------+
+| ``RptTakeRoom_A``            | a pass report is taken only when the count stage has   |
+|                              | room for it                                            |
++------------------------------+--------------------------------------------------------+
+| ``BootNoReport_A``           | a boot event and an element report are never offered   |
+|                              | in the same cycle                                      |
++------------------------------+--------------------------------------------------------+
+| ``PairReportBound_A``        | diagnosis takes a merged report within                 |
+|                              | ``PairReportMax`` cycles of element 1's close (T6 of   |
+|                              | the architecture specification, section 12.1)          |
++------------------------------+--------------------------------------------------------+
+
+The cover ``RptWaitRoom_C`` marks an engine's report that is not granted
+because the count stage may have no room in the next cycle.
+
+Each bank event queue checks with ``NextHead_A`` that its head in every
+cycle is the one it announced to diagnosis for the take outcome of the cycle
+before, on which the intake's grants rely.
 
 ---------------------
 6 Top-level tests
@@ -579,6 +623,13 @@ interface specification.
 |                              | writes on banks 6 and 7, two repairs one    |             |
 |                              | after the other in bank 2 and an element    |             |
 |                              | report in bank 3                            |             |
++------------------------------+---------------------------------------------+-------------+
+| ``pairs_eight_banks``        | one two-fault word in each bank, read back  | 8.1, 8.2    |
+|                              | to back as one burst and as eight single    |             |
+|                              | reads, so that eight diagnostic pairs run   |             |
+|                              | together and their merged reports meet in   |             |
+|                              | the pair register, each word within 256     |             |
+|                              | cycles                                      |             |
 +------------------------------+---------------------------------------------+-------------+
 | ``march_reports_busy``       | 24 consecutive single-fault words under     | 8.2, 8.3    |
 |                              | UE_ONLY with uncorrectable reads and        |             |
@@ -1423,6 +1474,10 @@ within the last 80 cycles, twice the intake bound) is reported with a
 |                              | ``..._second_repair_cycles``,                      |
 |                              | ``..._report_cycles``, ``..._event_drops``         |
 +------------------------------+----------------------------------------------------+
+| ``pairs_eight_banks``        | ``pairs_eight_banks_burst_cycles``,                |
+|                              | ``pairs_eight_banks_scattered_cycles``, and one    |
+|                              | figure for each bank of each round                 |
++------------------------------+----------------------------------------------------+
 | ``repair_untested_target``   | ``repair_untested_target_cycles``,                 |
 |                              | ``repair_back_to_back_cycles``                     |
 +------------------------------+----------------------------------------------------+
@@ -1464,7 +1519,7 @@ access in the cycle its request is presented, which is stage L. The array
 read of a host beat is therefore the cycle after its logged read, and the
 latency runs from there to the logged spare write of the migration, at the
 end of which the entry turns valid. The test prints the latency beside the
-derived bound (``repair_bound::kDerived``, 223 cycles) and fails above 256.
+derived bound (``repair_bound::kDerived``, 224 cycles) and fails above 256.
 The table below gives the parts of the case and how each is observed.
 
 +--------------------------------------+----------------------------------------------------+
@@ -1518,7 +1573,7 @@ cancelled entries are checked at the end. The metrics are
 
 ``repair_queued_bank`` reads four two-fault words of bank 3 uncorrectable in
 consecutive beats with the CAM full. A word with p pairs and r repairs of
-its bank ahead of it must be served within 256 + 66 p + 164 r cycles
+its bank ahead of it must be served within 256 + 67 p + 164 r cycles
 (``repair_bound`` in ``dv/tb/bench.h``). This is the design's derived worst
 case, not the target, and it misses the 256 cycles of the interface
 specification (section 8.1) whenever p + r is greater than zero. The order
