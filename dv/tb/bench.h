@@ -77,8 +77,8 @@ constexpr uint32_t kIrqEnableReset  = HF_BISR_IRQ_ENABLE_RESET;
 // bound with these costs added is the design's worst case, past the target.
 namespace repair_bound {
 constexpr int64_t kBase       = 256;
-constexpr int64_t kDerived    = 223;
-constexpr int64_t kPairCost   = 66;
+constexpr int64_t kDerived    = 224;
+constexpr int64_t kPairCost   = 67;
 constexpr int64_t kRepairCost = 164;
 }  // namespace repair_bound
 

@@ -1950,6 +1950,189 @@ void test_pairs_two_banks(Bench& bench) {
   bench.read_back(repaired);
 }
 
+// ============================================================================
+// Diagnostic pairs in eight banks
+// ============================================================================
+
+// One two-fault word in every bank, read back to back, either as one burst
+// over eight consecutive words (one row index in every bank) or as eight
+// single reads of different rows
+struct EightBankRound {
+  std::string name;
+  bool        burst;
+  int         first_row;
+  int         row_step;
+};
+
+struct EightBankWord {
+  uint32_t   word      = 0;
+  uint64_t   data      = 0;
+  int64_t    found     = -1;
+  int64_t    served    = -1;
+  int        spare_row = -1;
+  PairWindow pair;
+};
+
+// The eight pairs overlap, so their merged reports reach the pair register
+// within a few cycles of each other and leave it one bank a cycle. Each
+// word must still be served from a spare within the bound of its own
+// finding read. A word past the bound fails the round after the other
+// checks.
+void pairs_eight_banks_round(Bench& bench, const Timing& timing, const EightBankRound& setup,
+                             std::vector<uint32_t>& repaired) {
+  std::vector<EightBankWord> words(kBanks);
+  for (int bank = 0; bank < kBanks; ++bank) {
+    CamEntry pointers = read_cam_entry(bench, bank, 0);
+    expect(pointers.rc2f <= pointers.rc1f, setup.name + ": CAM of bank " + std::to_string(bank) + " full");
+    auto& entry = words[size_t(bank)];
+    entry.word  = prepare_two_fault(bench, word_index(bank, setup.first_row + setup.row_step * bank), entry.data);
+  }
+  uint32_t repairs  = bench.apb_read(reg::kRepairCount);
+  uint32_t fails    = bench.apb_read(reg::kMarchFailCount);
+  int64_t  drops    = optional_register(bench, reg::kEventDropCount);
+  int64_t  deferred = optional_register(bench, reg::kDeferredCount);
+  bench.ticks(20);
+
+  // finding reads
+  ArrayLog            log(bench);
+  std::vector<TxnPtr> probes;
+  if (setup.burst) {
+    probes.push_back(bench.make_read(bench.address_of(words[0].word), kBanks - 1, 3, BurstIncr, 6));
+  } else {
+    for (int bank = 0; bank < kBanks; ++bank) {
+      probes.push_back(bench.make_read(bench.address_of(words[size_t(bank)].word), 0, 3, BurstIncr, uint32_t(bank)));
+    }
+  }
+  for (const auto& probe : probes) bench.submit(probe);
+
+  int64_t limit   = bench.cycle + 3000;
+  auto    pending = [&]() {
+    return std::count_if(words.begin(), words.end(), [](const EightBankWord& entry) { return entry.served < 0; });
+  };
+  while (pending() > 0 && bench.cycle < limit) {
+    bench.tick();
+    for (int bank = 0; bank < kBanks; ++bank) {
+      auto& entry = words[size_t(bank)];
+      if (entry.served >= 0) continue;
+      if (const Access* access = log.spare_write(bank, {entry.data})) {
+        entry.served    = access->cycle;
+        entry.spare_row = access->row;
+      }
+    }
+  }
+  bench.drain();
+  bench.ticks(100);
+
+  // The first array read of every word is its host beat: the R beat fixes
+  // its cycle, and a patrol read ahead of it would give another.
+  for (int bank = 0; bank < kBanks; ++bank) {
+    auto&       entry = words[size_t(bank)];
+    std::string where = setup.name + " " + word_name(entry.word);
+    const auto& probe = probes[setup.burst ? 0 : size_t(bank)];
+    size_t      beat  = setup.burst ? size_t(bank) : 0;
+    expect(probe->beat_cycles.size() > beat, where + ": finding read not answered");
+    expect(probe->beat_resp[beat] == RespSlvErr, where + ": finding read answered " +
+                                                     std::to_string(probe->beat_resp[beat]) + ", expected SLVERR");
+    int64_t host_read = probe->beat_cycles[beat] - 4 + timing.read_skew;
+    auto    reads     = log.reads(entry.word);
+    expect(!reads.empty(), where + ": no array read of the word");
+    expect(reads.front().cycle == host_read, where + ": first array read in cycle " +
+                                                 std::to_string(reads.front().cycle) + ", its R beat gives cycle " +
+                                                 std::to_string(host_read));
+    expect(hsiao::decode(reads.front().value).klass == EccClass::Uncorrectable,
+           where + ": finding read not uncorrectable at the array");
+    entry.found = reads.front().cycle;
+    entry.pair  = pair_window(log, entry.word, entry.found);
+    expect(entry.pair.last_read >= 0, where + ": no diagnostic pair on the word");
+  }
+
+  // latencies and spreads
+  int64_t     worst       = 0;
+  int64_t     after_close = 0;
+  std::string missed;
+  std::vector<int64_t> found;
+  std::vector<int64_t> served;
+  std::vector<int64_t> starts;
+  std::vector<int64_t> closes;
+  for (int bank = 0; bank < kBanks; ++bank) {
+    const auto& entry = words[size_t(bank)];
+    std::string where = setup.name + " " + word_name(entry.word);
+    std::printf("%s: read %lld, pair %lld to %lld, spare row %d written %lld\n", where.c_str(),
+                static_cast<long long>(entry.found), static_cast<long long>(entry.pair.first),
+                static_cast<long long>(entry.pair.close()), entry.spare_row, static_cast<long long>(entry.served));
+    expect(entry.served >= 0, where + ": not served from a spare within 3000 cycles of the reads");
+    expect(entry.served > entry.pair.close(), where + ": spare written in cycle " + std::to_string(entry.served) +
+                                                  ", before its pair closed in cycle " +
+                                                  std::to_string(entry.pair.close()));
+    int64_t latency = entry.served - entry.found;
+    worst           = std::max(worst, latency);
+    after_close     = std::max(after_close, entry.served - entry.pair.close());
+    metric("pairs_eight_banks_" + setup.name + "_bank" + std::to_string(bank) + "_cycles", double(latency));
+    if (latency > kRepairBound && missed.empty()) {
+      missed = where + ": served " + std::to_string(latency) + " cycles after its finding read, bound " +
+               std::to_string(kRepairBound);
+    }
+    found.push_back(entry.found);
+    served.push_back(entry.served);
+    starts.push_back(entry.pair.first);
+    closes.push_back(entry.pair.close());
+  }
+  auto spread = [](const std::vector<int64_t>& cycles) {
+    return *std::max_element(cycles.begin(), cycles.end()) - *std::min_element(cycles.begin(), cycles.end());
+  };
+  std::printf("%s: finding reads spread over %lld cycles, pair closes over %lld, spare writes over %lld, "
+              "worst %lld cycles, %lld from a pair's close\n", setup.name.c_str(),
+              static_cast<long long>(spread(found)), static_cast<long long>(spread(closes)),
+              static_cast<long long>(spread(served)), static_cast<long long>(worst),
+              static_cast<long long>(after_close));
+  metric("pairs_eight_banks_" + setup.name + "_cycles", double(worst));
+  metric("pairs_eight_banks_" + setup.name + "_close_to_spare_cycles", double(after_close));
+  metric("pairs_eight_banks_" + setup.name + "_read_spread_cycles", double(spread(found)));
+  metric("pairs_eight_banks_" + setup.name + "_close_spread_cycles", double(spread(closes)));
+  metric("pairs_eight_banks_" + setup.name + "_spare_spread_cycles", double(spread(served)));
+  expect(spread(found) <= 2 * (kBanks - 1),
+         setup.name + ": the eight finding reads spread over " + std::to_string(spread(found)) + " cycles");
+  expect(*std::max_element(starts.begin(), starts.end()) <= *std::min_element(closes.begin(), closes.end()),
+         setup.name + ": the eight pairs did not overlap");
+
+  // entries, counters and data
+  for (const auto& entry : words) {
+    std::string where = setup.name + " " + word_name(entry.word);
+    int         index = mapped_entry_of(bench, entry.word);
+    expect(index >= 0, where + ": not mapped after its repair");
+    expect(entry.spare_row == kHomeRows + index, where + ": spare row " + std::to_string(entry.spare_row) +
+                                                     " written, entry " + std::to_string(index) + " maps it");
+    expect(read_cam_entry(bench, RefModel::bank_of(entry.word), index).multi,
+           where + ": entry " + std::to_string(index) + " not multi-fault");
+  }
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(kBanks), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect_register(bench, reg::kMarchFailCount, fails + uint32_t(kBanks * DiagModel::kReportsPerPair),
+                  "MARCH_FAIL_COUNT, one report per pair");
+  expect(optional_register(bench, reg::kEventDropCount) == drops, setup.name + ": EVENT_DROP_COUNT rose");
+  expect(optional_register(bench, reg::kDeferredCount) == deferred, setup.name + ": DEFERRED_COUNT rose");
+  for (const auto& entry : words) {
+    auto read = bench.make_read(bench.address_of(entry.word));
+    bench.submit(read);
+    bench.drain();
+    expect(read->beat_resp[0] == RespOkay && read->beat_data[0] == entry.data,
+           setup.name + " " + word_name(entry.word) + ": read back " + hex64(read->beat_data[0]) + " with response " +
+               std::to_string(read->beat_resp[0]) + ", expected " + hex64(entry.data) + " with OKAY");
+    repaired.push_back(entry.word);
+  }
+  expect(missed.empty(), missed);
+}
+
+void test_pairs_eight_banks(Bench& bench) {
+  quiet_start(bench);
+  Timing timing = calibrate(bench, word_index(4, 3000));
+  std::vector<uint32_t> repaired;
+  pairs_eight_banks_round(bench, timing, {"burst", true, 1100, 0}, repaired);
+  pairs_eight_banks_round(bench, timing, {"scattered", false, 1300, 37}, repaired);
+  bench.check_counts("after pairs in eight banks");
+  bench.read_back(repaired);
+}
+
 // Cycles from element_due to the first read of a pass element that waits
 // for nothing, taken from word 0's element 0 after the March is enabled
 int64_t march_offset(Bench& bench, const ArrayLog& log, int64_t enabled) {
@@ -5466,6 +5649,7 @@ const NamedCase kCases[] = {
     {"repair_queued_bank_target", 100000, test_repair_queued_bank_target},
     {"repair_flagged_syndrome", 100000, test_repair_flagged_syndrome},
     {"pairs_two_banks",         100000, test_pairs_two_banks},
+    {"pairs_eight_banks",       100000, test_pairs_eight_banks},
     {"pair_parks_pass",         100000, test_pair_parks_pass},
     {"pair_report_overtakes",   100000, test_pair_report_overtakes},
     {"chain_victims_home_faulty", 200000, test_chain_victims_home_faulty},
