@@ -739,7 +739,7 @@ interface specification.
 |                              | close past a held read, a held partial      |             |
 |                              | write and the write-backs within 6 cycles,  |             |
 |                              | and the migration meets a full table and    |             |
-|                              | starts within 37 cycles (T6 to T8) of       |             |
+|                              | starts within 38 cycles (T6 to T8) of       |             |
 |                              | element 1's close                           |             |
 +------------------------------+---------------------------------------------+-------------+
 | ``repair_held_resumes``      | a two-fault word H whose repair comes back  | 8.1, 8.2    |

@@ -4088,7 +4088,7 @@ void test_pair_behind_repair(Bench& bench) {
 constexpr int64_t kChainWaitBound  = 6;             // architecture, section 4.3
 constexpr int64_t kElementClose    = 2;             // close after an element's fifth read
 constexpr int64_t kElementSlots    = 11;            // first read to close of an element
-constexpr int64_t kPairToMigration = 10 + 9 + 18;   // T6, T7 and T8 of the repair budget
+constexpr int64_t kPairToMigration = 11 + 9 + 18;   // T6, T7 and T8 of the repair budget
 constexpr int     kTableEntries    = 4;
 
 // One partial write in the array log: the read that took its entry and the

@@ -38,13 +38,13 @@ tests.
 | Function | State |
 |---|---|
 | AXI4 slave: INCR and WRAP bursts, AxLEN to 255, AxSIZE 0 to 3, narrow write merge, 8 reads and 8 writes outstanding, SLVERR responses | built, tested |
-| Bank pipeline: priority table, one sequence per bank, chain continuations taken in the close cycle, the slot kept for a waiting chain or repair start with no new partial write ahead of it, word lock taken only on a write table with room, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub port with a registered request and ready, scrub steps to the physical row with a watch on it, 2-entry event queue that merges events of one row and hands an uncorrectable row it cannot hold to the demand scrub | built, tested |
+| Bank pipeline: priority table, one sequence per bank, chain continuations taken in the close cycle, the slot kept for a waiting chain or repair start with no new partial write ahead of it, word lock taken only on a write table with room, held host beats with a 12-cycle bound, 16-cycle lock count for pass elements, 4-entry in-flight write table, read-modify-write, fault table with known-pair correction, scrub port with a registered request and ready, scrub steps to the physical row with a watch on it, 2-entry event queue that merges events of one row, hands an uncorrectable row it cannot hold to the demand scrub and announces its head of the next cycle for both outcomes of the take | built, tested |
 | Hsiao (72,64) SEC-DED with syndrome, bit position and detect-only mode | built, tested |
 | Remap CAM: RC2F and RC1F allocation, spare test, migration, re-home, tested-ahead entries, per-pass free-spare test, two victims prepared ahead of need, cancellation as one back-to-back chain (copy-back with a home-row check, test of the freed spare, migration), a victim whose preparation was cut tested on the chain within its bound, a repair that takes the place of a waiting background test | built, tested |
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release; diagnostic pairs in each bank's engine as one chain with one merged report, ahead of pass elements that have not started | built, tested |
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
 | Patrol and demand scrub: patrol walk at a registered interval, 4-entry demand queue of corrected host reads and handed-over uncorrectable words, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested |
-| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, per-bank diagnostic pairs before repair, pair reports first at the intake, intake wait bound of 42 cycles, findings of a bank served in the order taken, no repair dispatched beside a running pair of its bank, held repairs renewed in age when released, dispatch and replacement, flag with its syndrome and hold-off, scrub findings, deferral of findings without room, error-log records | built, tested |
+| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, per-bank diagnostic pairs before repair, intake grants a cycle ahead of the take with every ready from a register, pair reports announced and taken first at the intake, intake wait bound of 42 cycles, findings of a bank served in the order taken, no repair dispatched beside a running pair of its bank, held repairs renewed in age when released, dispatch and replacement, flag with its syndrome and hold-off, scrub findings, deferral of findings without room, error-log records | built, tested |
 | APB4 registers: controls, status, eleven event counters, remap read-out, allocation requests for restore, `init_hold_i` strap, 32-record error log, nine interrupt sources with enables | built, tested |
 
 ## Measured results
@@ -59,44 +59,48 @@ from the top-level tests on seed 1 unless stated.
 | One transparent pass, stuck-at faults detected | 99% | 99.86% (4,214 faults, 6 misses) | `make march-pass` |
 | One transparent pass, transition faults detected | 99% | 99.86% (4,214 faults, 6 misses) | `make march-pass` |
 | One transparent pass, intra-word coupling faults detected | 90% | 98.69% (4,214 faults, 55 misses; inversion 99.65%, idempotent 96.65%, state 99.85%) | `make march-pass` |
-| Two-fault word found by a read with nothing of its bank ahead, served from a spare, derived worst case | within 256 cycles, no write lost | 193 cycles with prepared victims, 223 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
+| Two-fault word found by a read with nothing of its bank ahead, served from a spare, derived worst case | within 256 cycles, no write lost | 194 cycles with prepared victims, 224 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
 | Two-fault word found by a pass element, derived worst case | within 256 cycles | not met by construction, see the known issues | derivation |
-| Two-fault word found by a pass element, measured with the other seven banks crowding the March's report lane and the diagnosis intake | within 256 cycles, no write lost | 23 and 24 cycles (seeds 1 and 2); 795 and 1,361 with diagnosis also kept without room for the March. Missed, see the known issues | `make test` (`repair_pass_found_worst`, `repair_pass_found_crowd`) |
-| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 42 found by a read, 72 with the CAM full, 88 under back-to-back beats to the word, 77 in the built worst case, 86 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 88 and 100 at worst in the random repair test | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`) |
-| Two-fault word queued behind pairs and repairs of its bank | within 256 cycles | 65, 131, 197 and 263 cycles for four words of one bank found in consecutive beats with the CAM full. Derived worst case 256 + 66 p + 164 r for p pairs and r repairs ahead (946 for the fourth word). Missed, see the known issues | `make test` (`repair_queued_bank`, `repair_queued_bank_target`) |
-| Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 37 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 10 | `make test` (`lock_full_table`) |
+| Two-fault word found by a pass element, measured with the other seven banks crowding the March's report lane and the diagnosis intake | within 256 cycles, no write lost | 31 and 31 cycles (seeds 1 and 2); 410 and 1,064 with diagnosis also kept without room for the March. Missed, see the known issues | `make test` (`repair_pass_found_worst`, `repair_pass_found_crowd`) |
+| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 95 under back-to-back beats to the word, 74 in the built worst case, 88 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 102 and 62 at worst in the random repair test (seeds 1 and 2), 47 to 48 for eight words of eight banks read back to back | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`, `pairs_eight_banks`) |
+| Two-fault word queued behind pairs and repairs of its bank | within 256 cycles | 66, 134, 202 and 270 cycles for four words of one bank found in consecutive beats with the CAM full. Derived worst case 256 + 67 p + 164 r for p pairs and r repairs ahead (949 for the fourth word). Missed, see the known issues | `make test` (`repair_queued_bank`, `repair_queued_bank_target`) |
+| Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 38 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 11 | `make test` (`lock_full_table`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
-| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +20 ps by the estimate of the whole design after buffering and clock tree (diagnosis slot to the pair-age flags of dispatch), +17.6 ps in a bank module alone (remap sequencer request to the CAM's victim flags); -306.4 ps with ideal clocks and unbuffered nets (remap CAM pointer to its entries), which the routed hf_bank meets | `make synth` |
-| Cells and macros | 56 macros | 332,072 cells, 56 macros | `make synth` |
-| Unit layouts at both corners | every net routed, no DRC violation, no negative slack | hf_bank, hf_axi_port, hf_scrub and hf_regs pass; hf_diag and hf_tmarch miss setup on input-to-output ready paths (slow corner -352 and -288 ps), table below | `make pnr` |
+| Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +44 ps by the estimate of the whole design after buffering and clock tree (AXI write issue register to the boot March request), +26.5 ps in a bank module alone (remap sequencer request to the write data of a home-row macro); -278.0 ps with ideal clocks and unbuffered nets on the same path, which the routed hf_bank meets | `make synth` |
+| Cells and macros | 56 macros | 338,596 cells, 56 macros | `make synth` |
+| Unit layouts at both corners | every net routed, no DRC violation, no negative slack | all six units pass, worst setup slack +20.0 ps at the slow corner (hf_bank), table below | `make pnr` |
 | Routed unit netlists against RTL | equal | 6 of 6 equal, the macros as black boxes (hf_bank, hf_scrub and hf_diag on this RTL, the other units on their unchanged RTL) | `make equiv` |
-| Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 12 s) | `make gate` |
+| Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 18 s) | `make gate` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.5%; 118 of 120 properties hit and 2 excluded; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
 | Mutants, every row of the table in CI | killed by a test or proved equivalent by eqy, at most two waived | 81 of 81 rows run: 76 killed, 3 proved equivalent by eqy, 2 waived, none surviving | `make mutants` |
 | Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected in one run beside other work; the ownership model 10 s, `pipe` 22 s, `pipe_pair` 40 s | `make model` |
 
-The table below gives the unit layouts of `make pnr` on this build, each
-unit laid out alone from syn/config.mk and syn/hf_bisr.sdc. hf_bank,
-hf_scrub and hf_diag were laid out on this RTL, and the RTL of the other
-units has not changed since their layouts. The block is
-past the cell count of one layout, so each unit is its own top, with the
-port budget that the SDC states once with its reason. A port between two
-units gives each side half the period. The host and init ports of a bank
-take a beat in the cycle it is offered, to keep the read latency at five
-cycles and the initialization at a row a cycle, so their readies follow
-their valids through the bank. The AXI port and the boot March drive and
-take these ports at registers, and the SDC gives them a quarter of the
-period on each side and the bank the half between. Slack is in ps.
+The table below gives the unit layouts of `make pnr` on this build, run
+after `make synth` from a clean checkout, each unit laid out alone from
+syn/config.mk and syn/hf_bisr.sdc. The block is past the cell count of one
+layout, so each unit is its own top, with the port budget that the SDC
+states once with its reason. hf_bank is laid out once for its eight
+instances, and hf_bisr itself holds only the instances and their wiring. A
+port between two units gives each side half the period, so no path may
+pass through a unit from an input to an output. The diagnosis intake and
+the report lanes of hf_tmarch therefore grant a cycle ahead and take from
+registered grants, and their readies leave registers. The host and init
+ports of a bank take a beat in the cycle it is offered, to keep the read
+latency at five cycles and the initialization at a row a cycle, so their
+readies follow their valids through the bank. The AXI port and the boot
+March drive and take these ports at registers, and the SDC gives them a
+quarter of the period on each side and the bank the half between. Slack is
+in ps.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| hf_bank | 43,509 | 7 | 19,106 | 42.1% | +47.8 | +41.0 | +366.2 | +13.7 | 0 | 0 | 191 s |
-| hf_axi_port | 9,884 | 0 | 1,458 | 44.8% | +162.8 | +22.6 | +353.0 | +12.4 | 0 | 0 | 264 s |
-| hf_diag | 57,628 | 0 | 7,121 | 45.9% | -351.6 | +74.6 | -199.3 | +33.8 | 0 | 0 | 180 s |
-| hf_tmarch | 15,074 | 0 | 1,874 | 51.1% | -287.7 | +13.8 | -164.3 | +9.2 | 0 | 0 | 113 s |
-| hf_scrub | 5,699 | 0 | 722 | 52.7% | +134.8 | +20.6 | +659.8 | +18.0 | 0 | 0 | 67 s |
-| hf_regs | 9,855 | 0 | 1,427 | 43.9% | +300.6 | +30.8 | +435.0 | +21.0 | 0 | 0 | 273 s |
+| hf_bank | 43,324 | 7 | 19,106 | 41.9% | +20.0 | +50.8 | +378.3 | +18.6 | 0 | 0 | 141 s |
+| hf_axi_port | 9,884 | 0 | 1,458 | 44.8% | +162.8 | +22.6 | +353.0 | +12.4 | 0 | 0 | 56 s |
+| hf_diag | 53,325 | 0 | 6,827 | 44.4% | +239.5 | +75.5 | +714.8 | +34.2 | 0 | 0 | 171 s |
+| hf_tmarch | 15,168 | 0 | 1,870 | 52.0% | +97.5 | +16.3 | +316.9 | +17.8 | 0 | 0 | 57 s |
+| hf_scrub | 5,699 | 0 | 722 | 52.7% | +134.8 | +20.6 | +659.8 | +18.0 | 0 | 0 | 52 s |
+| hf_regs | 9,855 | 0 | 1,427 | 43.9% | +300.6 | +30.8 | +435.0 | +21.0 | 0 | 0 | 62 s |
 
 The whole-pass figures come from one pass at MARCH_CTRL.INTERVAL 16 on
 the RTL of this build, over every row in service and every free spare of
@@ -113,14 +117,14 @@ gate counts toward the unit whose registers or macros it feeds.
 
 | Unit | Cells |
 |---|---|
-| hf_axi_port | 15,296 |
-| hf_bank, each of 8 | 30,456 to 30,715 |
-| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, scrub port register, glue | 11,631, 12,979, 3,387, 819, 690, 540, 524 |
-| hf_tmarch | 13,729 |
-| hf_scrub | 4,582 |
-| hf_diag | 44,746 |
-| hf_regs (with the 32-record error log) | 7,037 |
-| top-level glue and port logic | 2,103 |
+| hf_axi_port | 15,504 |
+| hf_bank, each of 8 | 31,065 to 31,228 |
+| in bank 0: hf_bank_pipe, hf_remap, hf_march_elem, hf_bank_events, hf_sram_wrap, scrub port register, glue | 11,744, 13,090, 3,417, 1,234, 667, 540, 536 |
+| hf_tmarch | 13,627 |
+| hf_scrub | 4,305 |
+| hf_diag | 46,987 |
+| hf_regs (with the 32-record error log) | 7,002 |
+| top-level glue and port logic | 2,145 |
 
 The fault campaign of `make campaign` is printed and not gated. It places
 Poisson hard and soft arrivals at the ratio of λh 10^-10 and 10^-11 to λs
@@ -196,19 +200,19 @@ tools/README.rst.
   so this case does not meet the 256-cycle bound by construction
   (doc/architecture.rst, section 12.1). `repair_pass_found_worst` builds
   the case. With the other seven banks crowding the lane and the intake the
-  word is served within 24 cycles, but while new uncorrectable words of the
+  word is served within 31 cycles, but while new uncorrectable words of the
   other banks keep diagnosis without room, the March is held back
-  (interface specification, section 8.2) and the word's report waited 788
-  and 1,347 cycles on seeds 1 and 2. The test is a known failure, and
+  (interface specification, section 8.2) and the word was served 410 and
+  1,064 cycles after its element on seeds 1 and 2. The test is a known failure, and
   `repair_pass_found_crowd` runs its crowded round alone, which passes.
   Multi-fault pass reports need a priority of their own in the lane and at
   the intake, and a bound on the room hold.
 - A two-fault word queued behind diagnostic pairs or repairs of its bank
   misses the 256-cycle repair target. Its derived worst case is 256 +
-  66 p + 164 r cycles for p pairs and r repairs ahead (architecture,
-  section 12.2), which is 946 cycles for the fourth of four words of one
+  67 p + 164 r cycles for p pairs and r repairs ahead (architecture,
+  section 12.2), which is 949 cycles for the fourth of four words of one
   bank found in consecutive beats with the CAM full. `repair_queued_bank`
-  measures 263 cycles for that word, and `repair_queued_bank_target`, which
+  measures 270 cycles for that word, and `repair_queued_bank_target`, which
   checks 256 cycles for each of the four, is a known failure. A bank serves
   its pairs and repairs one after another, so the miss grows with the
   queue.
@@ -234,16 +238,31 @@ tools/README.rst.
   checks the single cycle and stays a known failure;
   `repair_target_test_chain` checks the 4 cycles in `make test`. The gap
   makes no array access, so it does not delay the initialization sweep.
-- `make synth` meets 2,353 ps by 20 ps in the whole-design estimate, and
-  paths in diagnosis (slot update to the dispatch pair-age flags), in the
-  bank (remap sequencer request to the CAM's flags through the bank
-  grant) and in the scrub demand queue lie within about 50 ps of the
-  clock. Small RTL changes elsewhere moved the estimate between -18 and
-  +54 ps while this build was made, so the margin is thin.
-- The intake readies of hf_diag and the report readies of hf_tmarch depend
-  on their valids in the same cycle, so both units miss the port budget of
-  a unit layout on those input-to-output paths (see the layout figures
-  above).
+- `make synth` meets 2,353 ps by 44 ps in the whole-design estimate, and
+  paths in the bank (remap sequencer request to the macro write data) lie
+  within about 30 ps of the clock. Small RTL changes elsewhere have moved
+  the estimate by tens of ps, so the margin is thin.
+- The remap completions, the software allocation and the scrub hold their
+  offer at the diagnosis intake and have no announcement of their next
+  offer, so each of them is taken every other cycle at most, and the pass
+  lane of hf_tmarch takes an engine's report only when its count stage is
+  sure of room, one report every two cycles in a burst. The tests show no
+  loss from this, and its cost in a burst of pass reports is not measured.
+- A source held back for room at the intake (the March or the software
+  allocation) leaves the overdue round robin while it is held, and the
+  pointer can pass it. With the room flag changing often, a held source
+  can wait well past the 41 grant cycles that `WaitBounded_A` counts for
+  it, so the 42-cycle bound of the interface specification (section 8.2)
+  holds by construction only for sources that are never held back. This
+  was found by reasoning, and no top-level test changes the room that
+  often.
+- The room margin of the diagnosis CAM (architecture, section 9.2) counts
+  the events granted at the intake. A dispatch of a pending single-fault
+  repair in those cycles takes an entry that the margin counted as open,
+  and once 16 unrepaired words are held the margin counts none of the
+  records that the events on their way replace, so a March report or a
+  software allocation can then find no entry and is deferred. Both were
+  found by reasoning, and no test builds them.
 - No top-level test builds the case of protocol models case 15 (an entry
   that turns multi-fault after a younger pair of its bank was picked). The
   rule that removes it is checked by `RepairNotBesidePair_A` and by the
