@@ -71,8 +71,8 @@ module hf_diag_intake
   // same cycle. The bank queues and the March announce their offer of the
   // next cycle for both outcomes of this cycle's take, and they request on
   // that announcement, so that an event is taken in the first cycle it is
-  // offered, as before a grant of its own cycle. A bank head is taken as it
-  // is then. The other sources hold their offer until taken, so a granted
+  // offered and a source can be taken in every cycle. A bank head is taken
+  // as it is then. The other sources hold their offer until taken, so a granted
   // one still offers when it is taken, and one under its take offers the
   // event that leaves, so it requests again in the cycle after. A pair report
   // is announced one cycle ahead and taken in the cycle it is offered.
