@@ -2058,6 +2058,7 @@ construction because no lock is taken while the in-flight write table is
 full and no partial write but the held one takes an entry while a repair
 start or a chain continuation is offered. The assertions of the table check
 every simulation. ``repair_worst_case`` builds the case of the table in one bank,
+``pair_reports_crowded`` builds T6 at its worst with eight banks,
 and ``repair_queued_bank``, ``repair_behind_pass`` and
 ``repair_behind_alloc`` build the queued cases below.
 

@@ -631,6 +631,15 @@ interface specification.
 |                              | the pair register, each word within 256     |             |
 |                              | cycles                                      |             |
 +------------------------------+---------------------------------------------+-------------+
+| ``pair_reports_crowded``     | eight two-fault words of one row index, one | 8.1, 8.2    |
+|                              | a bank, read as one burst, with host beats  |             |
+|                              | and a pass element holding the earlier      |             |
+|                              | pairs back so that the element-1 closes     |             |
+|                              | fall within one cycle and the last report   |             |
+|                              | waits 7 cycles in the pair lane (T6 at its  |             |
+|                              | worst on seed 1, six banks in step on seed  |             |
+|                              | 2), each word within 256 cycles             |             |
++------------------------------+---------------------------------------------+-------------+
 | ``march_reports_busy``       | 24 consecutive single-fault words under     | 8.2, 8.3    |
 |                              | UE_ONLY with uncorrectable reads and        |             |
 |                              | diagnostic pairs keeping diagnosis busy,    |             |
@@ -1477,6 +1486,12 @@ within the last 80 cycles, twice the intake bound) is reported with a
 | ``pairs_eight_banks``        | ``pairs_eight_banks_burst_cycles``,                |
 |                              | ``pairs_eight_banks_scattered_cycles``, and one    |
 |                              | figure for each bank of each round                 |
++------------------------------+----------------------------------------------------+
+| ``pair_reports_crowded``     | ``pair_reports_crowded_cycles``,                   |
+|                              | ``..._close_spread_cycles``,                       |
+|                              | ``..._aligned_banks``,                             |
+|                              | ``..._close_to_spare_spread_cycles``, and one      |
+|                              | figure for each bank                               |
 +------------------------------+----------------------------------------------------+
 | ``repair_untested_target``   | ``repair_untested_target_cycles``,                 |
 |                              | ``repair_back_to_back_cycles``                     |

@@ -7,7 +7,8 @@ TOP_TB_CPP     += dv/tb/tests_repair.cpp
 TOP_TESTS      += repair_word_traffic:1 march_word_traffic:1 intake_flood:1 repair_worst_case:1 \
                   march_reports_busy:1 repair_untested_target:1 repair_queued_bank:1 \
                   repair_queued_bank_target:1 repair_flagged_syndrome:1 pairs_two_banks:1 \
-                  pairs_eight_banks:1 pairs_eight_banks:2 \
+                  pairs_eight_banks:1 pairs_eight_banks:2 pair_reports_crowded:1 \
+                  pair_reports_crowded:2 \
                   pair_parks_pass:1 pair_report_overtakes:1 chain_victims_home_faulty:1 \
                   chain_freed_spare_faulty:1 chain_copy_uncorrectable:1 \
                   repair_behind_pass:1 repair_behind_alloc:1 chain_background_waiting:1 \

@@ -4321,6 +4321,339 @@ void test_lock_full_table(Bench& bench) {
 }
 
 // ============================================================================
+// Pair reports crowded in the pair register
+// ============================================================================
+
+constexpr int kCrowdRow       = 1500;
+constexpr int kCrowdLeadRow   = 1400;
+constexpr int kCrowdPassBank  = 4;   // its pair follows a pass element of row 0
+constexpr int kCrowdAligned   = 6;   // closes that must fall within one cycle
+constexpr int kCrowdPassIndex = 2 * kCrowdPassBank;  // element 0 of word 4
+
+enum class BeatKind { Read, Full, Partial };
+
+// A beat to a crowded word, submitted a number of cycles after bank 0's
+// finding read reached the array. A beat ahead of the pair finds the word
+// uncorrectable.
+struct CrowdBeat {
+  int      bank;
+  BeatKind kind;
+  int      submit;
+  bool     ahead;
+};
+
+struct CrowdWord {
+  uint32_t             word     = 0;
+  uint64_t             data     = 0;
+  uint64_t             contents = 0;
+  int64_t              found    = -1;
+  int64_t              served   = -1;
+  int                  spare    = -1;
+  std::vector<int64_t> elements;
+  std::set<uint64_t>   values;
+};
+
+// Starts of the March elements on a row after a cycle: R1 at slot 0, the
+// writes at the even slots 2 to 8 and the reads at the odd slots 3 to 9.
+// Host beats cannot pass under the lock, so no other access fits this.
+std::vector<int64_t> element_starts(const ArrayLog& log, int bank, int row, int64_t after) {
+  std::map<int64_t, bool> accesses;
+  for (const auto& access : log.of_row(bank, row)) {
+    if (access.cycle > after) accesses[access.cycle] = access.write;
+  }
+  std::vector<int64_t> starts;
+  for (const auto& item : accesses) {
+    if (item.second) continue;
+    bool fits = true;
+    for (int slot = 2; slot <= 9 && fits; ++slot) {
+      auto found = accesses.find(item.first + slot);
+      fits = found != accesses.end() && found->second == (slot % 2 == 0);
+    }
+    if (fits) starts.push_back(item.first);
+  }
+  return starts;
+}
+
+// The largest set of cycles that lie within one cycle of each other
+std::vector<int> within_one(const std::vector<int64_t>& cycles) {
+  std::vector<int> best;
+  for (int64_t low : cycles) {
+    std::vector<int> group;
+    for (size_t index = 0; index < cycles.size(); ++index) {
+      if (cycles[index] == low || cycles[index] == low + 1) group.push_back(int(index));
+    }
+    if (group.size() > best.size()) best = group;
+  }
+  return best;
+}
+
+int64_t spread_of(const std::vector<int64_t>& cycles) {
+  return *std::max_element(cycles.begin(), cycles.end()) - *std::min_element(cycles.begin(), cycles.end());
+}
+
+// Eight two-fault words of one row index, one per bank, are read as one
+// burst, so that diagnosis takes their findings one a cycle and their pairs
+// would close one a cycle. Host beats and a pass element hold each pair
+// back by the cycles that separate its close from the last one, so that
+// the element-1 closes fall within one cycle and the merged reports meet at
+// the grant of the pair lane. A pair of bank 4 run first leaves the lane's
+// round robin at bank 5, so bank 4, which closes with the first group, is
+// granted last and waits 7 cycles (T6 of the repair budget at its worst).
+// Every word must still be served within the bound of its own finding read.
+// One of the pairs of banks 5 to 7 starts a cycle after the others, and
+// which one depends on the seed. Seed 1 puts it on bank 5, and all eight
+// closes then fall within one cycle, six of them in the same cycle. Seed 2
+// puts it on bank 6, which moves banks 6 and 7 out of step, and only six
+// closes fall within one cycle.
+void test_pair_reports_crowded(Bench& bench) {
+  quiet_start(bench);
+  bench.set_scrub(false, true);
+  Timing timing = calibrate(bench, word_index(kCrowdPassBank, 3000));
+
+  // Cycles are counted from bank 0's finding read, with element 0 of bank
+  // k's pair due at 10 + k and banks 5 and 6 both at 16. Partial writes
+  // that reach banks 1 to 3 just before their pairs hold element 0 on the
+  // row's write-table entry until cycles 14, 16 and 17, because the read is
+  // uncorrectable and frees its entry two cycles after its correct stage.
+  // Element 0's lock holds a read and a partial write to bank 0 and, behind
+  // them in the two issue registers, a read and a full write to bank 1, so
+  // that element 1 waits 6 and 2 cycles. Bank 4's element 0 follows a pass
+  // element of row 0 that closes at cycle 16. Banks 5 to 7 need nothing.
+  // On seed 1, element 1 of banks 0, 1, 2, 4, 5 and 6 then starts at cycle
+  // 27 and of banks 3 and 7 at 28.
+  const std::vector<CrowdBeat> beats = {
+      {1, BeatKind::Partial, 5, true},  {2, BeatKind::Partial, 7, true}, {3, BeatKind::Partial, 8, true},
+      {0, BeatKind::Partial, 9, false}, {1, BeatKind::Full, 9, false},
+      {0, BeatKind::Read, 9, false},    {1, BeatKind::Read, 9, false},
+  };
+  const int64_t pass_after_read = 5;  // pass element start after bank 0's finding read
+  const int64_t burst_lead      = 1;  // burst submitted to its first array read
+
+  // lane pointer
+  uint64_t lead_data = 0;
+  uint32_t lead      = prepare_two_fault(bench, word_index(kCrowdPassBank, kCrowdLeadRow), lead_data);
+  {
+    ArrayLog lead_log(bench);
+    read_word(bench, lead);
+    wait_for(bench, [&]() { return lead_log.spare_write(kCrowdPassBank, {lead_data}) != nullptr; }, 3000,
+             "leading pair of bank 4 served");
+    bench.drain();
+    bench.ticks(200);
+  }
+
+  std::vector<CrowdWord> words(kBanks);
+  for (int bank = 0; bank < kBanks; ++bank) {
+    auto& entry    = words[size_t(bank)];
+    entry.word     = prepare_two_fault(bench, word_index(bank, kCrowdRow), entry.data);
+    entry.contents = entry.data;
+    entry.values.insert(entry.data);
+  }
+  uint32_t repairs  = bench.apb_read(reg::kRepairCount);
+  uint32_t fails    = bench.apb_read(reg::kMarchFailCount);
+  int64_t  drops    = optional_register(bench, reg::kEventDropCount);
+  int64_t  deferred = optional_register(bench, reg::kDeferredCount);
+  bench.ticks(20);
+
+  // pass element of bank 4 row 0, eight elements after the first
+  ArrayLog log(bench);
+  bench.set_march(true, kMarchInterval);
+  int64_t first_element = -1;
+  wait_for(bench, [&]() {
+    first_element = log.first_read(word_index(0, 0));
+    return first_element >= 0;
+  }, 400, "first pass element");
+  int64_t pass_start = first_element + kCrowdPassIndex * kMarchInterval;
+
+  // finding reads and the beats that hold the pairs back
+  TxnPtr  probe = bench.make_read(bench.address_of(words[0].word), kBanks - 1, 3, BurstIncr, 6);
+  int64_t start = -1;
+  std::vector<std::pair<CrowdBeat, TxnPtr>> sent;
+  std::vector<uint64_t> before(beats.size());
+  auto pending = [&]() {
+    return std::count_if(words.begin(), words.end(), [](const CrowdWord& entry) { return entry.served < 0; });
+  };
+  {
+    EveryCycle driver(bench, [&]() {
+      if (start < 0) {
+        start = log.first_read(words[0].word);
+        if (start < 0) return;
+      }
+      // A held read passes ahead of the held write, so it returns the
+      // contents from before the writes submitted with it.
+      std::vector<uint64_t> held(kBanks);
+      for (int bank = 0; bank < kBanks; ++bank) held[size_t(bank)] = words[size_t(bank)].contents;
+      for (const auto& beat : beats) {
+        if (bench.cycle != start + beat.submit) continue;
+        auto&    entry   = words[size_t(beat.bank)];
+        uint32_t address = bench.address_of(entry.word);
+        before[sent.size()] = held[size_t(beat.bank)];
+        TxnPtr txn;
+        if (beat.kind == BeatKind::Read) {
+          txn = bench.make_read(address, 0, 3, BurstIncr, 8);
+        } else {
+          uint64_t data = bench.random();
+          uint8_t  strb = beat.kind == BeatKind::Full ? 0xFF : 0x0F;
+          txn = bench.make_write(address, {data}, {strb}, 3, BurstIncr, 9);
+          if (!beat.ahead) {
+            entry.contents = merge(entry.contents, data, strb);
+            entry.values.insert(entry.contents);
+          }
+        }
+        bench.submit(txn);
+        sent.push_back({beat, txn});
+      }
+      for (int bank = 0; bank < kBanks; ++bank) {
+        auto& entry = words[size_t(bank)];
+        if (entry.served >= 0) continue;
+        if (const Access* access = log.spare_write(bank, entry.values)) {
+          entry.served = access->cycle;
+          entry.spare  = access->row;
+        }
+      }
+    });
+    tick_until(bench, pass_start - pass_after_read - burst_lead);
+    bench.submit(probe);
+    tick_until(bench, pass_start + 2);
+    bench.set_march(false, kMarchInterval);
+    int64_t limit = bench.cycle + 3000;
+    while (pending() > 0 && bench.cycle < limit) bench.tick();
+    bench.drain();
+    bench.ticks(100);
+  }
+
+  // finding reads and beats
+  expect(start >= 0, "bank 0's finding read not seen in the array log");
+  for (int bank = 0; bank < kBanks; ++bank) {
+    auto&       entry = words[size_t(bank)];
+    std::string where = "crowded " + word_name(entry.word);
+    expect(probe->beat_cycles.size() > size_t(bank), where + ": finding read not answered");
+    expect(probe->beat_resp[size_t(bank)] == RespSlvErr, where + ": finding read answered " +
+                                                             std::to_string(probe->beat_resp[size_t(bank)]) +
+                                                             ", expected SLVERR");
+    int64_t host_read = probe->beat_cycles[size_t(bank)] - 4 + timing.read_skew;
+    entry.found       = log.first_read(entry.word);
+    expect(entry.found == host_read, where + ": first array read in cycle " + std::to_string(entry.found) +
+                                         ", its R beat gives cycle " + std::to_string(host_read));
+    entry.elements = element_starts(log, bank, kCrowdRow, entry.found);
+    expect(entry.elements.size() >= 2, where + ": " + std::to_string(entry.elements.size()) +
+                                           " March elements on the word after its finding read, expected a pair");
+  }
+  for (size_t index = 0; index < sent.size(); ++index) {
+    const auto& beat  = sent[index].first;
+    const auto& txn   = sent[index].second;
+    std::string where = "crowded " + word_name(words[size_t(beat.bank)].word) + " beat at cycle " +
+                        std::to_string(beat.submit);
+    if (beat.kind == BeatKind::Read) {
+      expect(txn->beats_done > 0 && txn->beat_resp[0] == RespOkay && txn->beat_data[0] == before[index],
+             where + ": read " + hex64(txn->beats_done > 0 ? txn->beat_data[0] : 0) + ", expected " +
+                 hex64(before[index]) + " with OKAY");
+    } else {
+      uint32_t expected = beat.ahead ? RespSlvErr : RespOkay;
+      expect(txn->resp_cycle >= 0 && txn->bresp == expected,
+             where + ": write answered " + std::to_string(txn->bresp) + ", expected " + std::to_string(expected));
+    }
+  }
+
+  // pass element ahead of bank 4's pair
+  auto    pass     = element_starts(log, kCrowdPassBank, 0, 0);
+  int64_t pass_run = -1;
+  for (int64_t cycle : pass) {
+    if (cycle < words[kCrowdPassBank].found + kElementSlots && cycle + kElementSlots > words[kCrowdPassBank].found) {
+      pass_run = cycle;
+    }
+  }
+  expect(pass_run >= 0, "no pass element on bank 4 row 0 around bank 4's finding read");
+  expect(words[kCrowdPassBank].elements[0] == pass_run + kElementSlots,
+         "bank 4's element 0 at cycle " + std::to_string(words[kCrowdPassBank].elements[0] - start) +
+             ", the pass element closed at " + std::to_string(pass_run + kElementSlots - start));
+
+  // closes, latencies and spare writes
+  std::vector<int64_t> closes;
+  std::vector<int64_t> latencies;
+  std::vector<int64_t> after_close;
+  std::string          missed;
+  for (int bank = 0; bank < kBanks; ++bank) {
+    const auto& entry = words[size_t(bank)];
+    std::string where = "crowded " + word_name(entry.word);
+    int64_t     close = entry.elements[1] + kElementSlots;
+    std::printf("%s: read %lld, element 0 at %lld, element 1 at %lld, close at %lld, spare row %d written at "
+                "%lld\n", where.c_str(), static_cast<long long>(entry.found - start),
+                static_cast<long long>(entry.elements[0] - start), static_cast<long long>(entry.elements[1] - start),
+                static_cast<long long>(close - start), entry.spare, static_cast<long long>(entry.served - start));
+    expect(entry.served >= 0, where + ": not served from a spare within 3000 cycles of the reads");
+    expect(entry.served > close, where + ": spare written in cycle " + std::to_string(entry.served) +
+                                     ", before its pair closed in cycle " + std::to_string(close));
+    int64_t latency = entry.served - entry.found;
+    metric("pair_reports_crowded_bank" + std::to_string(bank) + "_cycles", double(latency));
+    if (latency > kRepairBound && missed.empty()) {
+      missed = where + ": served " + std::to_string(latency) + " cycles after its finding read, bound " +
+               std::to_string(kRepairBound);
+    }
+    closes.push_back(close);
+    latencies.push_back(latency);
+    after_close.push_back(entry.served - close);
+  }
+  std::vector<int>     group = within_one(closes);
+  std::vector<int64_t> group_after;
+  std::string          members;
+  for (int bank : group) {
+    group_after.push_back(after_close[size_t(bank)]);
+    members += (members.empty() ? "" : " ") + std::to_string(bank);
+  }
+  int64_t worst = *std::max_element(latencies.begin(), latencies.end());
+  std::printf("crowded: element-1 closes spread over %lld cycles, banks %s within one cycle, spare write after "
+              "the close %lld to %lld cycles over them (spread %lld), worst %lld cycles after a finding read\n",
+              static_cast<long long>(spread_of(closes)), members.c_str(),
+              static_cast<long long>(*std::min_element(group_after.begin(), group_after.end())),
+              static_cast<long long>(*std::max_element(group_after.begin(), group_after.end())),
+              static_cast<long long>(spread_of(group_after)), static_cast<long long>(worst));
+  metric("pair_reports_crowded_close_spread_cycles", double(spread_of(closes)));
+  metric("pair_reports_crowded_aligned_banks", double(group.size()));
+  metric("pair_reports_crowded_close_to_spare_spread_cycles", double(spread_of(group_after)));
+  metric("pair_reports_crowded_cycles", double(worst));
+  expect(int(group.size()) >= kCrowdAligned, "only " + std::to_string(group.size()) +
+                                                 " element-1 closes within one cycle, the crowd was not built");
+
+  // The reports of the group are offered within two cycles and granted one
+  // a cycle, and the steps from the take to the spare write are the same in
+  // these quiet banks with free spares, so the spare writes keep the spread
+  // of the grants.
+  expect(spread_of(group_after) >= int64_t(group.size()) - 2,
+         "spare writes " + std::to_string(spread_of(group_after)) + " cycles apart after the closes of " +
+             std::to_string(group.size()) + " banks, the pair lane was not crowded");
+
+  // entries, counters and data
+  for (const auto& entry : words) {
+    std::string where = "crowded " + word_name(entry.word);
+    int         index = mapped_entry_of(bench, entry.word);
+    expect(index >= 0, where + ": not mapped after its repair");
+    expect(entry.spare == kHomeRows + index, where + ": spare row " + std::to_string(entry.spare) +
+                                                 " written, entry " + std::to_string(index) + " maps it");
+    expect(read_cam_entry(bench, RefModel::bank_of(entry.word), index).multi,
+           where + ": entry " + std::to_string(index) + " not multi-fault");
+  }
+  expect_register(bench, reg::kRepairCount, repairs + uint32_t(kBanks), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect_register(bench, reg::kMarchFailCount, fails + uint32_t(kBanks * DiagModel::kReportsPerPair),
+                  "MARCH_FAIL_COUNT, one report per pair");
+  expect(optional_register(bench, reg::kEventDropCount) == drops, "crowded: EVENT_DROP_COUNT rose");
+  expect(optional_register(bench, reg::kDeferredCount) == deferred, "crowded: DEFERRED_COUNT rose");
+  std::vector<uint32_t> repaired = {lead};
+  for (const auto& entry : words) {
+    auto read = bench.make_read(bench.address_of(entry.word));
+    bench.submit(read);
+    bench.drain();
+    expect(read->beat_resp[0] == RespOkay && read->beat_data[0] == entry.contents,
+           "crowded " + word_name(entry.word) + ": read back " + hex64(read->beat_data[0]) + " with response " +
+               std::to_string(read->beat_resp[0]) + ", expected " + hex64(entry.contents) + " with OKAY");
+    repaired.push_back(entry.word);
+  }
+  expect(missed.empty(), missed);
+  bench.check_counts("after crowded pair reports");
+  bench.read_back(repaired);
+}
+
+// ============================================================================
 // Victims left unprepared
 // ============================================================================
 
@@ -5650,6 +5983,7 @@ const NamedCase kCases[] = {
     {"repair_flagged_syndrome", 100000, test_repair_flagged_syndrome},
     {"pairs_two_banks",         100000, test_pairs_two_banks},
     {"pairs_eight_banks",       100000, test_pairs_eight_banks},
+    {"pair_reports_crowded",    100000, test_pair_reports_crowded},
     {"pair_parks_pass",         100000, test_pair_parks_pass},
     {"pair_report_overtakes",   100000, test_pair_report_overtakes},
     {"chain_victims_home_faulty", 200000, test_chain_victims_home_faulty},

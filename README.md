@@ -56,20 +56,20 @@ from the top-level tests on seed 1 unless stated.
 |---|---|---|---|
 | Read latency without contention, clean and corrected | exactly 5 cycles | 5 and 5 | `make test` (`latency`) |
 | Uniform random full-word traffic, March and scrub at their reset rates | 0.9 beats per cycle | 1.83 beats per cycle with single-beat bursts (0.92 read and 0.91 write), 1.92 with bursts; 0.98 reads only, 0.98 writes only | `make test` (`scrub_throughput`, `throughput_mixed`, `throughput_read`, `throughput_write`) |
-| One transparent pass, stuck-at faults detected | 99% | 99.86% (4,214 faults, 6 misses) | `make march-pass` |
-| One transparent pass, transition faults detected | 99% | 99.86% (4,214 faults, 6 misses) | `make march-pass` |
-| One transparent pass, intra-word coupling faults detected | 90% | 98.69% (4,214 faults, 55 misses; inversion 99.65%, idempotent 96.65%, state 99.85%) | `make march-pass` |
+| One transparent pass, stuck-at faults detected | 99% | 99.86% (4,207 faults, 6 misses) | `make march-pass` |
+| One transparent pass, transition faults detected | 99% | 99.86% (4,207 faults, 6 misses) | `make march-pass` |
+| One transparent pass, intra-word coupling faults detected | 90% | 98.65% (4,207 faults, 57 misses; inversion 99.93%, idempotent 96.39%, state 99.64%) | `make march-pass` |
 | Two-fault word found by a read with nothing of its bank ahead, served from a spare, derived worst case | within 256 cycles, no write lost | 194 cycles with prepared victims, 224 with none prepared (doc/architecture.rst, section 12.1), with the repair-start and chain waits of the arbiter proven at small sizes | derivation, `make formal` |
 | Two-fault word found by a pass element, derived worst case | within 256 cycles | not met by construction, see the known issues | derivation |
 | Two-fault word found by a pass element, measured with the other seven banks crowding the March's report lane and the diagnosis intake | within 256 cycles, no write lost | 31 and 31 cycles (seeds 1 and 2); 410 and 1,064 with diagnosis also kept without room for the March. Missed, see the known issues | `make test` (`repair_pass_found_worst`, `repair_pass_found_crowd`) |
-| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 95 under back-to-back beats to the word, 74 in the built worst case, 88 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 102 and 62 at worst in the random repair test (seeds 1 and 2), 47 to 48 for eight words of eight banks read back to back | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`, `pairs_eight_banks`) |
+| Two-fault word served from a spare, measured | within 256 cycles, no write lost | 23 found by the March, 43 found by a read, 74 with the CAM full, 95 under back-to-back beats to the word, 74 in the built worst case, 88 with a freed spare failing on the chain, 67 from its first access for a chain with both victims tested on it (derived 90), 78 during a flood of corrected reads, 102 and 62 at worst in the random repair test (seeds 1 and 2), 47 to 48 for eight words of eight banks read back to back, 56 at worst with the eight pair reports meeting in the pair lane | `make test` (`repair_latency*`, `repair_read_found_pair`, `repair_word_traffic`, `repair_worst_case`, `chain_*`, `ue_in_ce_flood`, `repair_random`, `pairs_eight_banks`, `pair_reports_crowded`) |
 | Two-fault word queued behind pairs and repairs of its bank | within 256 cycles | 66, 134, 202 and 270 cycles for four words of one bank found in consecutive beats with the CAM full. Derived worst case 256 + 67 p + 164 r for p pairs and r repairs ahead (949 for the fourth word). Missed, see the known issues | `make test` (`repair_queued_bank`, `repair_queued_bank_target`) |
 | Chain link and repair start behind a full in-flight write table | chain link within 6 cycles of the close, migration within 38 cycles of the pair's close (doc/architecture.rst, sections 4.3 and 12.1) | 6 and 11 | `make test` (`lock_full_table`) |
 | Host held on a locked word | at most 12 cycles | 11 with the March, 12 under back-to-back reads and writes to the word; proven at small sizes for held reads and writes | `make test` (`march_host_hold`, `repair_word_traffic`), `make formal` |
 | Clock, worst register-to-register setup slack at the slow corner | 425 MHz (2,353 ps), slack of 0 or more | +44 ps by the estimate of the whole design after buffering and clock tree (AXI write issue register to the boot March request), +26.5 ps in a bank module alone (remap sequencer request to the write data of a home-row macro); -278.0 ps with ideal clocks and unbuffered nets on the same path, which the routed hf_bank meets | `make synth` |
 | Cells and macros | 56 macros | 338,596 cells, 56 macros | `make synth` |
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack | all six units pass, worst setup slack +20.0 ps at the slow corner (hf_bank), table below | `make pnr` |
-| Routed unit netlists against RTL | equal | 6 of 6 equal, the macros as black boxes (hf_bank, hf_scrub and hf_diag on this RTL, the other units on their unchanged RTL) | `make equiv` |
+| Routed unit netlists against RTL | equal | 6 of 6 equal on this RTL, the macros as black boxes | `make equiv` |
 | Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 18 s) | `make gate` |
 | Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.5%; 118 of 120 properties hit and 2 excluded; 105 of 105 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
@@ -136,10 +136,10 @@ RTL of this build.
 
 | | UE_ONLY, λh 1e-10 | SPARE_WHILE_LAST, λh 1e-10 | UE_ONLY, λh 1e-11 | SPARE_WHILE_LAST, λh 1e-11 |
 |---|---|---|---|---|
-| hard and soft arrivals | 14 and 15,569 | 14 and 15,578 | 2 and 15,582 | 2 and 15,574 |
+| hard and soft arrivals | 14 and 15,572 | 14 and 15,573 | 2 and 15,578 | 2 and 15,578 |
 | silent wrong data | 0 | 0 | 0 | 0 |
-| flagged read beats | 483 | 480 | 459 | 403 |
-| repairs | 0 | 13 | 0 | 2 |
+| flagged read beats | 449 | 447 | 460 | 461 |
+| repairs | 0 | 11 | 0 | 1 |
 | unrepaired and deferred words | 0 | 0 | 0 | 0 |
 
 Nearly every flagged read is a double soft error in a word with no hard
@@ -263,6 +263,12 @@ tools/README.rst.
   records that the events on their way replace, so a March report or a
   software allocation can then find no entry and is deferred. Both were
   found by reasoning, and no test builds them.
+- `pair_reports_crowded` lines up all eight pair closes within one cycle,
+  with the last report 7 cycles behind the others in the pair lane, on
+  seed 1 only. On seed 2 one of banks 5 to 7 starts its pair a cycle later
+  than the schedule expects, so six closes line up and the last of them
+  waits 4 cycles. Which bank shifts depends on the seed, and the cause of
+  the shift is not found.
 - No top-level test builds the case of protocol models case 15 (an entry
   that turns multi-fault after a younger pair of its bank was picked). The
   rule that removes it is checked by `RepairNotBesidePair_A` and by the
@@ -300,7 +306,7 @@ tools/README.rst.
   earlier run at 8.2. The mutants and coverage end last, since every mutant of
   the top level builds the top-level testbench again.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
-  the next, took 1,129 s in the simulator beside other runs, so it
+  the next, took 955 s in the simulator beside other runs, so it
   runs in `make march-pass` and not in CI, and the pass-wrap cover property
   is left to it.
 - The ownership model of `make model` leaves out host requests that wait
