@@ -71,7 +71,7 @@ from the top-level tests on seed 1 unless stated.
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack | all six units pass, worst setup slack +20.0 ps at the slow corner (hf_bank), table below | `make pnr` |
 | Routed unit netlists against RTL | equal | 6 of 6 equal on this RTL, the macros as black boxes | `make equiv` |
 | Synthesized netlist | one top-level test, known control outputs after reset from X | both pass (`corrected_reads` in 3 s, reset from X in 18 s) | `make gate` |
-| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.5%; 118 of 120 properties hit and 2 excluded; 105 of 105 points | `make coverage` |
+| Line and branch coverage of the RTL, cover properties of the RTL, testbench cover points | 90%, every property and point hit | lines 98.4%, branches 97.5%; 119 of 121 properties hit and 2 excluded; 106 of 106 points | `make coverage` |
 | Formal proofs at small sizes | every proof and cover task passes | 12 of 12 | `make formal` |
 | Mutants, every row of the table in CI | killed by a test or proved equivalent by eqy, at most two waived | 81 of 81 rows run: 76 killed, 3 proved equivalent by eqy, 2 waived, none surviving | `make mutants` |
 | Protocol models | every property holds, each replay fails as expected, each model within 5 minutes | 21 of 21 cases as expected in one run beside other work; the ownership model 10 s, `pipe` 22 s, `pipe_pair` 40 s | `make model` |
@@ -164,11 +164,11 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run. Its last run took 2,659 s (44 minutes) on 8 cores
-at a mean one-minute load of 14.4, since other work shared the machine,
-with 278 tests passed, four known failures and none failed. Elab was done
-at 169 s, the proofs at 790 s, lint at 2,452 s, the tests at 2,455 s,
-coverage at 2,629 s and the mutants at 2,659 s.
+machine during the run. Its last run took 2,071 s (35 minutes) on 8 cores
+at a mean one-minute load of 8.4, with 282 tests passed, four known failures
+and none failed. Elab was done at 130 s, the proofs at 426 s, lint at
+1,231 s, the tests at 1,734 s, coverage at 2,031 s and the mutants at
+2,071 s.
 
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
@@ -301,9 +301,8 @@ tools/README.rst.
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- CI aims at half an hour and takes longer: 2,659 s in the last run, at a
-  mean load of 14.4 with other work on the machine, and 2,080 s in an
-  earlier run at 8.2. The mutants and coverage end last, since every mutant of
+- CI aims at half an hour and takes longer: 2,071 s in the last run, at a
+  mean load of 8.4. The mutants and coverage end last, since every mutant of
   the top level builds the top-level testbench again.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
   the next, took 955 s in the simulator beside other runs, so it
