@@ -8,35 +8,35 @@ package hf_pkg;
   // Geometry
   // ==========================================================================
 
-  localparam int unsigned NumBanks = 8;
-  localparam int unsigned BankW = $clog2(NumBanks);
-  localparam int unsigned HomeRows = 4096;
-  localparam int unsigned RowW = $clog2(HomeRows);
-  localparam int unsigned NumSpares = 64;
-  localparam int unsigned SpareW = $clog2(NumSpares);
-  localparam int unsigned PhysRows = HomeRows + NumSpares;
-  localparam int unsigned PhysRowW = RowW + 1;
-  localparam int unsigned DataW = 64;
-  localparam int unsigned CheckW = 8;
-  localparam int unsigned CodeW = DataW + CheckW;
-  localparam int unsigned StrbW = DataW / 8;
-  localparam int unsigned BitPosW = $clog2(CodeW);
+  localparam int unsigned NumBanks     = 8;
+  localparam int unsigned BankW        = $clog2(NumBanks);
+  localparam int unsigned HomeRows     = 4096;
+  localparam int unsigned RowW         = $clog2(HomeRows);
+  localparam int unsigned NumSpares    = 64;
+  localparam int unsigned SpareW       = $clog2(NumSpares);
+  localparam int unsigned PhysRows     = HomeRows + NumSpares;
+  localparam int unsigned PhysRowW     = RowW + 1;
+  localparam int unsigned DataW        = 64;
+  localparam int unsigned CheckW       = 8;
+  localparam int unsigned CodeW        = DataW + CheckW;
+  localparam int unsigned StrbW        = DataW / 8;
+  localparam int unsigned BitPosW      = $clog2(CodeW);
 
   // Byte address: [2:0] byte, [5:3] bank, [17:6] row
-  localparam int unsigned AddrW = 3 + BankW + RowW;
-  localparam int unsigned AddrBankLsb = 3;
-  localparam int unsigned AddrRowLsb = AddrBankLsb + BankW;
+  localparam int unsigned AddrW        = 3 + BankW + RowW;
+  localparam int unsigned AddrBankLsb  = 3;
+  localparam int unsigned AddrRowLsb   = AddrBankLsb + BankW;
 
   // ==========================================================================
   // AXI port
   // ==========================================================================
 
-  localparam int unsigned AxiIdW = 4;
-  localparam int unsigned AxiLenW = 8;
-  localparam int unsigned AxiOutstand = 8;
-  localparam int unsigned WrTagW = $clog2(AxiOutstand);
-  localparam int unsigned RBufDepth = 8;
-  localparam int unsigned WFifoDepth = 8;
+  localparam int unsigned AxiIdW       = 4;
+  localparam int unsigned AxiLenW      = 8;
+  localparam int unsigned AxiOutstand  = 8;
+  localparam int unsigned WrTagW       = $clog2(AxiOutstand);
+  localparam int unsigned RBufDepth    = 8;
+  localparam int unsigned WFifoDepth   = 8;
 
   typedef enum logic [1:0] {
     BurstFixed    = 2'b00,
@@ -56,27 +56,27 @@ package hf_pkg;
   // Bank pipeline
   // ==========================================================================
 
-  localparam int unsigned WifDepth = 4;  // in-flight write table
-  localparam int unsigned FaultDepth = 4;  // known-pair fault table
-  localparam int unsigned EventDepth = 2;  // host read events towards diagnosis
-  localparam int unsigned MaxSeqLen = 12;  // longest locked sequence
-  localparam int unsigned AgeLimit = 8;  // maintenance wait before priority 3
-  localparam int unsigned AgeW = $clog2(AgeLimit + 1);
+  localparam int unsigned WifDepth     = 4;   // in-flight write table
+  localparam int unsigned FaultDepth   = 4;   // known-pair fault table
+  localparam int unsigned EventDepth   = 2;   // host read events towards diagnosis
+  localparam int unsigned MaxSeqLen    = 12;  // longest locked sequence
+  localparam int unsigned AgeLimit     = 8;   // maintenance wait before priority 3
+  localparam int unsigned AgeW         = $clog2(AgeLimit + 1);
   localparam int unsigned LockAgeLimit = 16;  // lock request wait on host beats to its word
-  localparam int unsigned LockAgeW = $clog2(LockAgeLimit + 1);
-  localparam int unsigned HoldLimit = 12;  // host beat held on a locked word
+  localparam int unsigned LockAgeW     = $clog2(LockAgeLimit + 1);
+  localparam int unsigned HoldLimit    = 12;  // host beat held on a locked word
 
-  typedef logic [RowW-1:0] row_t;
+  typedef logic [RowW-1:0]     row_t;
   typedef logic [PhysRowW-1:0] phys_row_t;
-  typedef logic [BankW-1:0] bank_t;
-  typedef logic [DataW-1:0] data_t;
-  typedef logic [CheckW-1:0] check_t;
-  typedef logic [CodeW-1:0] code_t;
-  typedef logic [StrbW-1:0] strb_t;
-  typedef logic [BitPosW-1:0] bitpos_t;
-  typedef logic [CheckW-1:0] syndrome_t;
-  typedef logic [SpareW-1:0] spare_t;
-  typedef logic [WrTagW-1:0] wr_tag_t;
+  typedef logic [BankW-1:0]    bank_t;
+  typedef logic [DataW-1:0]    data_t;
+  typedef logic [CheckW-1:0]   check_t;
+  typedef logic [CodeW-1:0]    code_t;
+  typedef logic [StrbW-1:0]    strb_t;
+  typedef logic [BitPosW-1:0]  bitpos_t;
+  typedef logic [CheckW-1:0]   syndrome_t;
+  typedef logic [SpareW-1:0]   spare_t;
+  typedef logic [WrTagW-1:0]   wr_tag_t;
 
   // Decode outcome of one codeword
   typedef enum logic [1:0] {
@@ -153,9 +153,9 @@ package hf_pkg;
 
   // Error event from a bank read
   typedef enum logic [1:0] {
-    EvHostRead = 2'd0,
-    EvHostRmw  = 2'd1,
-    EvMaint    = 2'd2
+    EvHostRead  = 2'd0,
+    EvHostRmw   = 2'd1,
+    EvMaint     = 2'd2
   } ev_origin_e;
 
   typedef struct packed {
@@ -191,43 +191,43 @@ package hf_pkg;
   // Registers
   // ==========================================================================
 
-  localparam int unsigned ApbAddrW = 12;
-  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned ApbAddrW     = 12;
+  localparam int unsigned ApbDataW     = 32;
 
-  localparam logic [31:0] IdValue = 32'h4846_4253;  // "HFBS"
+  localparam logic [31:0] IdValue      = 32'h4846_4253;  // "HFBS"
   localparam logic [31:0] VersionValue = 32'h0002_0000;
 
-  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
-  localparam logic [ApbAddrW-1:0] RegVersion = 12'h004;
-  localparam logic [ApbAddrW-1:0] RegEccCtrl = 12'h008;
-  localparam logic [ApbAddrW-1:0] RegStatus = 12'h00C;
+  localparam logic [ApbAddrW-1:0] RegId          = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegVersion     = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegEccCtrl     = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegStatus      = 12'h00C;
   localparam logic [ApbAddrW-1:0] RegHostCeCount = 12'h010;
   localparam logic [ApbAddrW-1:0] RegHostUeCount = 12'h014;
-  localparam logic [ApbAddrW-1:0] RegInitCtrl = 12'h018;
-  localparam logic [ApbAddrW-1:0] RegRepairCtrl = 12'h01C;
-  localparam logic [ApbAddrW-1:0] RegMarchCtrl = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegInitCtrl    = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegRepairCtrl  = 12'h01C;
+  localparam logic [ApbAddrW-1:0] RegMarchCtrl   = 12'h020;
   localparam logic [ApbAddrW-1:0] RegMarchStatus = 12'h024;
-  localparam logic [ApbAddrW-1:0] RegRemapIndex = 12'h028;
-  localparam logic [ApbAddrW-1:0] RegRemapEntry = 12'h02C;
+  localparam logic [ApbAddrW-1:0] RegRemapIndex  = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegRemapEntry  = 12'h02C;
   localparam logic [ApbAddrW-1:0] RegRemapChange = 12'h030;
-  localparam logic [ApbAddrW-1:0] RegRemapAlloc = 12'h034;
+  localparam logic [ApbAddrW-1:0] RegRemapAlloc  = 12'h034;
   localparam logic [ApbAddrW-1:0] RegRepairCount = 12'h038;
-  localparam logic [ApbAddrW-1:0] RegUnrepCount = 12'h03C;
-  localparam logic [ApbAddrW-1:0] RegMarchFails = 12'h040;
-  localparam logic [ApbAddrW-1:0] RegDiagLast = 12'h044;
-  localparam logic [ApbAddrW-1:0] RegScrubCtrl = 12'h048;
+  localparam logic [ApbAddrW-1:0] RegUnrepCount  = 12'h03C;
+  localparam logic [ApbAddrW-1:0] RegMarchFails  = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegDiagLast    = 12'h044;
+  localparam logic [ApbAddrW-1:0] RegScrubCtrl   = 12'h048;
   localparam logic [ApbAddrW-1:0] RegScrubStatus = 12'h04C;
-  localparam logic [ApbAddrW-1:0] RegScrubCe = 12'h050;
-  localparam logic [ApbAddrW-1:0] RegScrubUe = 12'h054;
-  localparam logic [ApbAddrW-1:0] RegDemandDrop = 12'h058;
-  localparam logic [ApbAddrW-1:0] RegEventDrop = 12'h05C;
-  localparam logic [ApbAddrW-1:0] RegDeferred = 12'h060;
-  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h064;
-  localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h068;
-  localparam logic [ApbAddrW-1:0] RegLogStatus = 12'h06C;
-  localparam logic [ApbAddrW-1:0] RegLogDrop = 12'h070;
-  localparam logic [ApbAddrW-1:0] RegLogData0 = 12'h074;
-  localparam logic [ApbAddrW-1:0] RegLogData1 = 12'h078;
+  localparam logic [ApbAddrW-1:0] RegScrubCe     = 12'h050;
+  localparam logic [ApbAddrW-1:0] RegScrubUe     = 12'h054;
+  localparam logic [ApbAddrW-1:0] RegDemandDrop  = 12'h058;
+  localparam logic [ApbAddrW-1:0] RegEventDrop   = 12'h05C;
+  localparam logic [ApbAddrW-1:0] RegDeferred    = 12'h060;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus   = 12'h064;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable   = 12'h068;
+  localparam logic [ApbAddrW-1:0] RegLogStatus   = 12'h06C;
+  localparam logic [ApbAddrW-1:0] RegLogDrop     = 12'h070;
+  localparam logic [ApbAddrW-1:0] RegLogData0    = 12'h074;
+  localparam logic [ApbAddrW-1:0] RegLogData1    = 12'h078;
 
   // Repair policy
   typedef enum logic {
@@ -247,14 +247,14 @@ package hf_pkg;
   // ==========================================================================
 
   localparam int unsigned ScrubIntervalW = 24;
-  localparam int unsigned DemandDepth = 4;
-  localparam int unsigned DemandLanes = 2;  // host and partial-write reads a cycle
-  localparam int unsigned LaneCountW = $clog2(DemandLanes + 1);
-  localparam int unsigned ScrubPassW = 16;
+  localparam int unsigned DemandDepth    = 4;
+  localparam int unsigned DemandLanes    = 2;   // host and partial-write reads a cycle
+  localparam int unsigned LaneCountW     = $clog2(DemandLanes + 1);
+  localparam int unsigned ScrubPassW     = 16;
 
   typedef logic [ScrubIntervalW-1:0] scrub_interval_t;
-  typedef logic [ScrubPassW-1:0] scrub_pass_t;
-  typedef logic [LaneCountW-1:0] lane_count_t;  // demand words lost in a cycle
+  typedef logic [ScrubPassW-1:0]     scrub_pass_t;
+  typedef logic [LaneCountW-1:0]     lane_count_t;  // demand words lost in a cycle
 
   // Outcome of a scrub slot that is reported to diagnosis
   typedef enum logic [1:0] {
@@ -277,10 +277,10 @@ package hf_pkg;
   // Error log and interrupt
   // ==========================================================================
 
-  localparam int unsigned LogDepth = 32;
-  localparam int unsigned LogPorts = 2;  // records pushed a cycle at most
-  localparam int unsigned LogCountW = 8;
-  localparam int unsigned LogReserve = 4;  // places kept for urgent kinds
+  localparam int unsigned LogDepth     = 32;
+  localparam int unsigned LogPorts     = 2;   // records pushed a cycle at most
+  localparam int unsigned LogCountW    = 8;
+  localparam int unsigned LogReserve   = 4;   // places kept for urgent kinds
 
   typedef enum logic [3:0] {
     LogNone       = 4'd0,
@@ -298,14 +298,14 @@ package hf_pkg;
 
   // One error-log record, ERRLOG_DATA0 and ERRLOG_DATA1 as software reads them
   typedef struct packed {
-    log_kind_e            kind;
-    bank_t                bank;
-    logic                 spare;     // the physical row was a spare row
-    row_t                 row;       // logical row
-    bitpos_t              bitpos;
-    syndrome_t            syndrome;
-    logic [LogCountW-1:0] count;     // failing bits of an element or boot read
-    spare_t               entry;     // remap entry of a repaired word
+    log_kind_e              kind;
+    bank_t                  bank;
+    logic                   spare;     // the physical row was a spare row
+    row_t                   row;       // logical row
+    bitpos_t                bitpos;
+    syndrome_t              syndrome;
+    logic [LogCountW-1:0]   count;     // failing bits of an element or boot read
+    spare_t                 entry;     // remap entry of a repaired word
   } log_rec_t;
 
   // Kinds that may take the places kept at the end of the log
@@ -315,16 +315,16 @@ package hf_pkg;
   endfunction
 
   // IRQ_STATUS and IRQ_ENABLE bit positions
-  localparam int unsigned IrqHostUe = 0;
-  localparam int unsigned IrqUnrepaired = 1;
-  localparam int unsigned IrqDeferred = 2;
+  localparam int unsigned IrqHostUe      = 0;
+  localparam int unsigned IrqUnrepaired  = 1;
+  localparam int unsigned IrqDeferred    = 2;
   localparam int unsigned IrqLogOverflow = 3;
-  localparam int unsigned IrqLogPending = 4;
-  localparam int unsigned IrqScrubUe = 5;
-  localparam int unsigned IrqRepaired = 6;
-  localparam int unsigned IrqMarchFail = 7;
-  localparam int unsigned IrqFaultFull = 8;
-  localparam int unsigned NumIrq = 9;
+  localparam int unsigned IrqLogPending  = 4;
+  localparam int unsigned IrqScrubUe     = 5;
+  localparam int unsigned IrqRepaired    = 6;
+  localparam int unsigned IrqMarchFail   = 7;
+  localparam int unsigned IrqFaultFull   = 8;
+  localparam int unsigned NumIrq         = 9;
 
   typedef logic [NumIrq-1:0] irq_vec_t;
 
