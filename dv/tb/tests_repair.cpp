@@ -1964,6 +1964,36 @@ struct EightBankRound {
   int         row_step;
 };
 
+// Counters read before eight words of eight banks were found
+struct EightBankCounts {
+  uint32_t repairs;
+  uint32_t fails;
+  int64_t  drops;
+  int64_t  deferred;
+};
+
+// Each of the eight words sits in a multi-fault entry that maps the spare
+// row it was written to, one repair and one merged report counted for each,
+// and no event lost or deferred
+void check_eight_repairs(Bench& bench, const std::string& name,
+                         const std::vector<std::pair<uint32_t, int>>& spares, const EightBankCounts& before) {
+  for (const auto& [word, spare] : spares) {
+    std::string where = name + " " + word_name(word);
+    int         index = mapped_entry_of(bench, word);
+    expect(index >= 0, where + ": not mapped after its repair");
+    expect(spare == kHomeRows + index, where + ": spare row " + std::to_string(spare) + " written, entry " +
+                                           std::to_string(index) + " maps it");
+    expect(read_cam_entry(bench, RefModel::bank_of(word), index).multi,
+           where + ": entry " + std::to_string(index) + " not multi-fault");
+  }
+  expect_register(bench, reg::kRepairCount, before.repairs + uint32_t(kBanks), "REPAIR_COUNT");
+  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
+  expect_register(bench, reg::kMarchFailCount, before.fails + uint32_t(kBanks * DiagModel::kReportsPerPair),
+                  "MARCH_FAIL_COUNT, one report per pair");
+  expect(optional_register(bench, reg::kEventDropCount) == before.drops, name + ": EVENT_DROP_COUNT rose");
+  expect(optional_register(bench, reg::kDeferredCount) == before.deferred, name + ": DEFERRED_COUNT rose");
+}
+
 struct EightBankWord {
   uint32_t   word      = 0;
   uint64_t   data      = 0;
@@ -2096,21 +2126,9 @@ void pairs_eight_banks_round(Bench& bench, const Timing& timing, const EightBank
          setup.name + ": the eight pairs did not overlap");
 
   // entries, counters and data
-  for (const auto& entry : words) {
-    std::string where = setup.name + " " + word_name(entry.word);
-    int         index = mapped_entry_of(bench, entry.word);
-    expect(index >= 0, where + ": not mapped after its repair");
-    expect(entry.spare_row == kHomeRows + index, where + ": spare row " + std::to_string(entry.spare_row) +
-                                                     " written, entry " + std::to_string(index) + " maps it");
-    expect(read_cam_entry(bench, RefModel::bank_of(entry.word), index).multi,
-           where + ": entry " + std::to_string(index) + " not multi-fault");
-  }
-  expect_register(bench, reg::kRepairCount, repairs + uint32_t(kBanks), "REPAIR_COUNT");
-  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
-  expect_register(bench, reg::kMarchFailCount, fails + uint32_t(kBanks * DiagModel::kReportsPerPair),
-                  "MARCH_FAIL_COUNT, one report per pair");
-  expect(optional_register(bench, reg::kEventDropCount) == drops, setup.name + ": EVENT_DROP_COUNT rose");
-  expect(optional_register(bench, reg::kDeferredCount) == deferred, setup.name + ": DEFERRED_COUNT rose");
+  std::vector<std::pair<uint32_t, int>> spares;
+  for (const auto& entry : words) spares.push_back({entry.word, entry.spare_row});
+  check_eight_repairs(bench, setup.name, spares, {repairs, fails, drops, deferred});
   for (const auto& entry : words) {
     auto read = bench.make_read(bench.address_of(entry.word));
     bench.submit(read);
@@ -4623,21 +4641,9 @@ void test_pair_reports_crowded(Bench& bench) {
              std::to_string(group.size()) + " banks, the pair lane was not crowded");
 
   // entries, counters and data
-  for (const auto& entry : words) {
-    std::string where = "crowded " + word_name(entry.word);
-    int         index = mapped_entry_of(bench, entry.word);
-    expect(index >= 0, where + ": not mapped after its repair");
-    expect(entry.spare == kHomeRows + index, where + ": spare row " + std::to_string(entry.spare) +
-                                                 " written, entry " + std::to_string(index) + " maps it");
-    expect(read_cam_entry(bench, RefModel::bank_of(entry.word), index).multi,
-           where + ": entry " + std::to_string(index) + " not multi-fault");
-  }
-  expect_register(bench, reg::kRepairCount, repairs + uint32_t(kBanks), "REPAIR_COUNT");
-  expect_register(bench, reg::kUnrepairCount, 0, "UNREPAIRED_COUNT");
-  expect_register(bench, reg::kMarchFailCount, fails + uint32_t(kBanks * DiagModel::kReportsPerPair),
-                  "MARCH_FAIL_COUNT, one report per pair");
-  expect(optional_register(bench, reg::kEventDropCount) == drops, "crowded: EVENT_DROP_COUNT rose");
-  expect(optional_register(bench, reg::kDeferredCount) == deferred, "crowded: DEFERRED_COUNT rose");
+  std::vector<std::pair<uint32_t, int>> spares;
+  for (const auto& entry : words) spares.push_back({entry.word, entry.spare});
+  check_eight_repairs(bench, "crowded", spares, {repairs, fails, drops, deferred});
   std::vector<uint32_t> repaired = {lead};
   for (const auto& entry : words) {
     auto read = bench.make_read(bench.address_of(entry.word));
