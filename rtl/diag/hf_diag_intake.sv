@@ -80,6 +80,7 @@ module hf_diag_intake
   // A source offers while it holds an event, and requests while it may also
   // be taken. The March and software requests wait for room in the CAM. A
   // pair report always finds its entry, which waits for it.
+  source_vec_t offered;
   source_vec_t offer;
   source_vec_t request;
   source_vec_t urgent;
@@ -92,11 +93,15 @@ module hf_diag_intake
       bank_next[b] = bank_event_next_i[b][take_q[b]];
     end
 
-    offer                        = '0;
-    offer[SrcDoneBase+:NumBanks] = rep_done_valid_i;
-    offer[SrcAlloc]              = alloc_valid_i;
-    offer[SrcScrub]              = scrub_event_valid_i;
-    offer                        = offer & ~take_q;
+    offered                        = '0;
+    offered[NumBanks-1:0]          = bank_event_valid_i;
+    offered[SrcMarch]              = march_event_valid_i;
+    offered[SrcDoneBase+:NumBanks] = rep_done_valid_i;
+    offered[SrcAlloc]              = alloc_valid_i;
+    offered[SrcScrub]              = scrub_event_valid_i;
+    offered[SrcPair]               = pair_event_valid_i;
+
+    offer                          = offered & ~take_q;
     for (int b = 0; b < NumBanks; b++) begin
       offer[b] = bank_next[b].valid;
     end
@@ -407,18 +412,6 @@ module hf_diag_intake
   `HF_ASSERT(PairFirst_A, request[SrcPair] |-> grant[SrcPair])
   // A granted source still offers when it is taken, and a pair report comes
   // exactly when announced
-  source_vec_t offered;
-
-  always_comb begin
-    offered                        = '0;
-    offered[NumBanks-1:0]          = bank_event_valid_i;
-    offered[SrcMarch]              = march_event_valid_i;
-    offered[SrcDoneBase+:NumBanks] = rep_done_valid_i;
-    offered[SrcAlloc]              = alloc_valid_i;
-    offered[SrcScrub]              = scrub_event_valid_i;
-    offered[SrcPair]               = pair_event_valid_i;
-  end
-
   `HF_ASSERT(TakeOffered_A, (take_q & ~offered) == '0)
   `HF_ASSERT(PairAsAnnounced_A, pair_event_valid_i == take_q[SrcPair])
   `HF_ASSERT(PairFromElement_A, pair_event_valid_i |-> pair_event_i.origin == MarchElement)
