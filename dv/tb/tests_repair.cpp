@@ -1972,6 +1972,11 @@ struct EightBankCounts {
   int64_t  deferred;
 };
 
+EightBankCounts read_eight_bank_counts(Bench& bench) {
+  return {bench.apb_read(reg::kRepairCount), bench.apb_read(reg::kMarchFailCount),
+          optional_register(bench, reg::kEventDropCount), optional_register(bench, reg::kDeferredCount)};
+}
+
 // Each of the eight words sits in a multi-fault entry that maps the spare
 // row it was written to, one repair and one merged report counted for each,
 // and no event lost or deferred
@@ -2017,10 +2022,7 @@ void pairs_eight_banks_round(Bench& bench, const Timing& timing, const EightBank
     auto& entry = words[size_t(bank)];
     entry.word  = prepare_two_fault(bench, word_index(bank, setup.first_row + setup.row_step * bank), entry.data);
   }
-  uint32_t repairs  = bench.apb_read(reg::kRepairCount);
-  uint32_t fails    = bench.apb_read(reg::kMarchFailCount);
-  int64_t  drops    = optional_register(bench, reg::kEventDropCount);
-  int64_t  deferred = optional_register(bench, reg::kDeferredCount);
+  EightBankCounts counts = read_eight_bank_counts(bench);
   bench.ticks(20);
 
   // finding reads
@@ -2128,7 +2130,7 @@ void pairs_eight_banks_round(Bench& bench, const Timing& timing, const EightBank
   // entries, counters and data
   std::vector<std::pair<uint32_t, int>> spares;
   for (const auto& entry : words) spares.push_back({entry.word, entry.spare_row});
-  check_eight_repairs(bench, setup.name, spares, {repairs, fails, drops, deferred});
+  check_eight_repairs(bench, setup.name, spares, counts);
   for (const auto& entry : words) {
     auto read = bench.make_read(bench.address_of(entry.word));
     bench.submit(read);
@@ -4466,10 +4468,7 @@ void test_pair_reports_crowded(Bench& bench) {
     entry.contents = entry.data;
     entry.values.insert(entry.data);
   }
-  uint32_t repairs  = bench.apb_read(reg::kRepairCount);
-  uint32_t fails    = bench.apb_read(reg::kMarchFailCount);
-  int64_t  drops    = optional_register(bench, reg::kEventDropCount);
-  int64_t  deferred = optional_register(bench, reg::kDeferredCount);
+  EightBankCounts counts = read_eight_bank_counts(bench);
   bench.ticks(20);
 
   // pass element of bank 4 row 0, eight elements after the first
@@ -4643,7 +4642,7 @@ void test_pair_reports_crowded(Bench& bench) {
   // entries, counters and data
   std::vector<std::pair<uint32_t, int>> spares;
   for (const auto& entry : words) spares.push_back({entry.word, entry.spare});
-  check_eight_repairs(bench, "crowded", spares, {repairs, fails, drops, deferred});
+  check_eight_repairs(bench, "crowded", spares, counts);
   std::vector<uint32_t> repaired = {lead};
   for (const auto& entry : words) {
     auto read = bench.make_read(bench.address_of(entry.word));
