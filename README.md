@@ -164,11 +164,11 @@ The stages run side by side in one make, which builds the top-level
 testbench once for the tests and the mutants and starts the long runs
 first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
-machine during the run. Its last run took 2,048 s (34 minutes) on 8 cores
-at a mean one-minute load of 8.2, with 282 tests passed, four known failures
-and none failed. Elab was done at 143 s, the proofs at 437 s, lint at
-1,241 s, the tests at 1,742 s, coverage at 2,027 s and the mutants at
-2,048 s.
+machine during the run. Its last run took 1,879 s (31 minutes) on 8 cores
+at a mean one-minute load of 8.3, with 282 tests passed, four known failures
+and none failed. Elab was done at 136 s, the proofs at 437 s, lint at
+1,615 s, the tests at 1,619 s, coverage at 1,857 s and the mutants at
+1,879 s.
 
 Other targets are
 `make synth` (full-size synthesis and timing), `make march-pass` (whole
@@ -301,8 +301,8 @@ tools/README.rst.
   spares that force the victim to 1, and a free spare at the RC1F pointer,
   tested ahead of need, is not tested again within the pass. These are the
   misses of `make march-pass`.
-- CI aims at half an hour and takes longer: 2,048 s in the last run, at a
-  mean load of 8.2. The mutants and coverage end last, since every mutant of
+- CI aims at half an hour and takes longer: 1,879 s in the last run, at a
+  mean load of 8.3. The mutants and coverage end last, since every mutant of
   the top level builds the top-level testbench again.
 - `march_pass_wrap`, the test of a whole transparent pass that wraps into
   the next, took 955 s in the simulator beside other runs, so it
