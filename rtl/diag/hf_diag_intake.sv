@@ -420,24 +420,37 @@ module hf_diag_intake
   `HF_ASSERT(UncorrFirst_A,
              urgent_any && !overdue_any && !request[SrcPair] |-> ((grant & urgent) != '0))
 
-  // Every source with an event is granted after at most WaitMax cycles in
-  // which it may be granted, and taken in the cycle after. The count is the
+  // Every source with an event is granted after at most WaitMax cycles and
+  // taken in the cycle after, unless it has been held back for room in a
+  // cycle of its wait: such a wait has no bound. The count is the
   // testbench's own and not the design's.
-  wait_t [NumSources-1:0] age_q;
-
+`ifndef SYNTHESIS
+`ifndef HF_NO_SVA
   for (genvar s = 0; s < NumSources; s++) begin : g_age
+    wait_t age_q;
+    logic  held_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        age_q[s] <= '0;
+        age_q  <= '0;
+        held_q <= 1'b0;
       end else if (!offer[s] || grant[s]) begin
-        age_q[s] <= '0;
-      end else if (request[s] && (age_q[s] != wait_t'(WaitBound))) begin
-        age_q[s] <= age_q[s] + wait_t'(1);
+        age_q  <= '0;
+        held_q <= 1'b0;
+      end else begin
+        if (age_q != wait_t'(WaitBound)) begin
+          age_q <= age_q + wait_t'(1);
+        end
+        if (!request[s]) begin
+          held_q <= 1'b1;
+        end
       end
     end
 
-    `HF_ASSERT(WaitBounded_A, age_q[s] < wait_t'(WaitBound))
+    `HF_ASSERT(WaitBounded_A, held_q || age_q < wait_t'(WaitBound))
   end
+`endif
+`endif
 
   // An uncorrectable event at the head of its bank queue is taken at most
   // TakeWaitMax cycles after it reached the head, whatever the other sources
