@@ -1436,22 +1436,28 @@ overdue round robin then grants at most the 18 other sources of levels 1 to
 3 once each before it. Counting the pair reports granted in between, it is
 granted within 35 cycles counted from the one in which it became overdue,
 because 35 cycles hold at most 16 pair grants (two per bank) and leave 19
-grants for the overdue sources. No source therefore waits more than 7 + 18 +
-16 = 41 cycles for its grant (``WaitMax``), and it is taken in the cycle
+grants for the overdue sources. A source that requests in every cycle of
+its wait therefore waits no more than 7 + 18 + 16 = 41 cycles for its grant (``WaitMax``), and it is taken in the cycle
 after, at most 42 cycles after it first offered (``TakeWaitMax``). This is
 the bound of the interface specification (section 8.2), and an overdue
 source is taken ahead of the rest once it has waited 8 cycles. The same
 holds for an uncorrectable event at the head of a bank queue, whose level 2
 can only shorten its wait. The overdue flags come from registered counters
 compared with a constant, so the bound adds one gate level ahead of the take
-register. ``WaitBounded_A`` checks the grant wait of 41 cycles with a
-counter of its own for every source, and ``UeIntakeBound_A`` checks, for
-every bank, that an uncorrectable event is taken at most 42 cycles after the
-first cycle in which it is at the head of the queue.
+register.
 
 The March and the software allocation request only while the room flags of
 the CAM allow (section 9.2). Their counters hold while they are held back,
-which is the reading of the bound that the interface specification gives.
+but a source held back leaves the overdue round robin, whose pointer can
+pass it, so the bound above holds for them only in a wait in which they are
+never held back. A wait in which one is held back has no bound, as the
+interface specification (section 8.2) states.
+
+``WaitBounded_A`` checks the grant wait of 41 cycles with a counter of its
+own for every source, in every wait in which the source is never held back,
+and ``UeIntakeBound_A`` checks, for every bank, that an uncorrectable event
+is taken at most 42 cycles after the first cycle in which it is at the head
+of the queue.
 
 The taken event is normalized into one record with a bank, logical and
 physical row, mask of failing bits and a kind, as the table below gives.
@@ -1561,9 +1567,10 @@ flag that it was counted, so a software allocation of the word that fails
 again does not count it a second time. Later findings of the word merge into
 the entry and change nothing else.
 
-The March and the software allocation wait rather than be deferred. The CAM
-registers two room flags for the intake. ``room`` is set while more than 4
-entries are free, idle or pending single-fault repairs that are not software
+The March and the software allocation are held back at the intake while the
+CAM lacks room, rather than deferred. The CAM registers two room flags for
+the intake. ``room`` is set while more than 4 entries are free, idle or
+waiting single-fault repairs (pending or held) that are not software
 allocations, unrepaired entries left out, or while 16 or more unrepaired
 entries are held. The intake grants with the flags registered in the cycle
 before the grant and takes the granted source in the cycle after it. An
@@ -1571,11 +1578,17 @@ event granted in cycle t is written into the entries at the end of cycle
 t + 3, so the entries that the flag of cycle t was built from leave out the
 events granted in cycles t - 4 to t - 1. With the event itself these are 5
 events, and more than 4 open entries (``EventsInFlight``) leave an entry
-for each. ``march_room`` is also set while a multi-fault repair
-is held, because the report it needs can sit behind the stalled one. A March
-report can then find no room, and it is deferred. Pair reports always find
-their entry, which waits for them and cannot be replaced, so they never wait
-for room.
+for each as long as only those events close entries. Two other changes in
+those cycles are not counted. A waiting single-fault repair dispatched
+closes an open entry. While 16 or more unrepaired entries are held the flag
+is set whatever the open entries, but the events on their way replace
+unrepaired entries only until 15 are left, and a later one can find none
+open. A March report or a software allocation taken then finds no entry and
+is deferred (interface specification, section 8.2). ``march_room`` is also
+set while a multi-fault repair is held, because the report it needs can sit
+behind the stalled one. A March report can then find no room, and it is
+deferred. Pair reports always find their entry, which waits for them and
+cannot be replaced, so they never wait for room.
 
 9.3 Policy and dispatch
 =======================

@@ -958,13 +958,15 @@ cycles to be chosen goes ahead of the rest, so it is taken ahead of them
 once it has waited 8 cycles. Otherwise uncorrectable events (host,
 partial-write and scrub reads) go first. Among the other sources of one
 level, each is taken in turn. Every source with an event waiting is taken
-after it has waited at most 42 cycles, whatever the other sources offer, and
-the intake drops no event. For an uncorrectable event at the head of its
-bank queue the 42 cycles count from the first cycle in which it is at the
-head. The March and ``REMAP_ALLOC`` are held back while diagnosis lacks room
-for them, and for these two sources the 42 cycles count only the cycles in
-which they are not held back. A source that is held back in a cycle is not
-chosen in it, and so it is not taken in the cycle after. ``REMAP_ALLOC`` is
+after it has waited at most 42 cycles, whatever the other sources offer,
+unless it is held back for room, and the intake drops no event. For an
+uncorrectable event at the head of its bank queue the 42 cycles count from
+the first cycle in which it is at the head. The March and ``REMAP_ALLOC``
+are held back while diagnosis lacks room for them. The 42 cycles hold for
+them in every wait in which they are never held back, and a wait in which
+one of them is held back for room in any cycle has no bound. A source that
+is held back in a cycle is not chosen in it, and so it is not taken in the
+cycle after. ``REMAP_ALLOC`` is
 held back in a cycle unless, in the cycle before, at least 5 entries were
 free, idle without an unrepaired word, or waiting single-fault repairs that
 are not software allocations, or diagnosis held 16 or more unrepaired words.
@@ -973,7 +975,10 @@ a cycle. The March is held back under the same rule, except when in the
 cycle before a multi-fault repair was waiting until its word reads
 correctable, because it waits for a report that may be queued behind the
 held one. A March report taken that way can find no room and is then
-deferred. Pair reports are never held back.
+deferred. A March report or a ``REMAP_ALLOC`` request that is taken can also
+find no entry when, before its entry is written, a waiting single-fault
+repair is dispatched or the entry of an unrepaired word is replaced, and it
+is then deferred as a finding is. Pair reports are never held back.
 
 8.3 Transparent March
 =====================
@@ -1068,8 +1073,12 @@ class, waiting for ``BUSY`` to read 0 between writes, and then sets
 ``INIT_CTRL.GO``. Each request takes the normal repair path, so the CAM rules
 of section 8.1 hold throughout. A restored word may receive another entry
 index than the saved one, because retired and failing spares are skipped.
-``BUSY`` also stays high while fewer than 5 diagnosis entries are free or
-idle, so a software request never displaces a finding.
+``BUSY`` also stays high while diagnosis holds the request back for room
+(section 8.2). A request that diagnosis takes and then defers (section 8.2)
+adds one to ``DEFERRED_COUNT``, writes a ``DEFERRED`` record with its bank
+and row to the error log and sets ``IRQ_STATUS.DEFERRED``, all after
+``BUSY`` has fallen. Diagnosis keeps no trace of a deferred request, so
+software writes it again.
 
 8.6 Scrub
 =========
@@ -1220,8 +1229,8 @@ Offset  Name                Access        Reset         Fields
                                                         demand queue
 0x05C   EVENT_DROP_COUNT    RO, W clears  0x00000000    [31:0] host read events lost by full bank
                                                         event queues and the demand queue
-0x060   DEFERRED_COUNT      RO, W clears  0x00000000    [31:0] findings deferred for lack of
-                                                        diagnosis room
+0x060   DEFERRED_COUNT      RO, W clears  0x00000000    [31:0] findings and allocation requests
+                                                        deferred for lack of diagnosis room
 0x064   IRQ_STATUS          RW1C          0x00000000    interrupt sources, section 9.6
 0x068   IRQ_ENABLE          RW            0x00000002    one enable per IRQ_STATUS bit
 0x06C   ERRLOG_STATUS       RO            0x00000000    [5:0] LEVEL, records held
@@ -1364,7 +1373,8 @@ KIND  Name             Written when                                         Fiel
 8     REPAIRED         a migration, re-home or software allocation put the  ENTRY
                        word in a spare
 9     UNREPAIRED       a multi-fault word was found unrepaired (8.1)
-10    DEFERRED         a finding was deferred for lack of room (8.2)
+10    DEFERRED         a finding or an allocation request was deferred
+                       for lack of room (8.2, 8.5)
 ====  ===============  ===================================================  =====================
 
 BANK and ROW are filled for every kind. A host read event lost or merged in
@@ -1389,7 +1399,8 @@ Bit  Name             Set when
 ===  ===============  ================================================================
 0    HOST_UE          a host read beat or partial-write read is uncorrectable
 1    UNREPAIRED       a multi-fault word is found unrepaired (section 8.1)
-2    DEFERRED         a finding is deferred for lack of diagnosis room (section 8.2)
+2    DEFERRED         a finding or an allocation request is deferred for lack of
+                      diagnosis room (sections 8.2 and 8.5)
 3    LOG_OVERFLOW     a record is dropped on a full error log
 4    LOG_PENDING      the error log holds a record (level)
 5    SCRUB_UE         a scrub read is uncorrectable

@@ -224,9 +224,10 @@ of section 9.5.
 +--------------------------+------------------------------------------------------------+
 | Assertion                | Rule                                                       |
 +==========================+============================================================+
-| ``WaitBounded_A``        | every intake source is granted after at most 41 cycles in  |
-|                          | which it may be granted, counted apart from the design's   |
-|                          | counters, and taken in the cycle after                     |
+| ``WaitBounded_A``        | every intake source is granted after at most 41 cycles of  |
+|                          | a wait in which it is never held back for room, counted    |
+|                          | apart from the design's counters, and taken in the cycle   |
+|                          | after                                                      |
 +--------------------------+------------------------------------------------------------+
 | ``UeIntakeBound_A``      | an uncorrectable event is taken at most 42 cycles after    |
 |                          | the first cycle in which it is at the head of its bank     |
@@ -1745,8 +1746,8 @@ because an engine takes no new pass element while its report waits, so
 such words stall the March ahead of W instead.
 
 In the room round the March is held back while diagnosis lacks room
-(interface specification, section 8.2), and the specification counts no
-held-back cycle against the intake wait, so nothing bounds the hold. New
+(interface specification, section 8.2), and the specification gives no
+wait bound to a source held back for room, so nothing bounds the hold. New
 words ahead of a bank's lane element would park that element, so each
 bank's stream starts after its element on W's row, and the lane held 2 and
 3 reports at W's close. Words of the stream whose idle entries were replaced

@@ -255,7 +255,9 @@ module hf_diag_cam
   // counted twice, and many can never stall the March for good. The flag
   // of cycle t comes from the entries of cycle t-1, which leave out the
   // events granted in the four cycles before t, so an event granted in t
-  // finds an entry with more than four open.
+  // finds an entry with more than four open, unless a waiting single-fault
+  // repair is dispatched or unrepaired records are replaced down to 15 in
+  // those cycles. The report or request is then deferred.
   localparam int unsigned EventsInFlight = 4;
 
   entry_vec_t open_vec;

@@ -44,7 +44,7 @@ tests.
 | Transparent March: two Gray-ordered elements per word, raw base, corrected restore, fault-table write before release; diagnostic pairs in each bank's engine as one chain with one merged report, ahead of pass elements that have not started | built, tested |
 | Boot March C- over all 4,160 rows, spare rows first, then the initialization sweep | built, tested |
 | Patrol and demand scrub: patrol walk at a registered interval, 4-entry demand queue of corrected host reads and handed-over uncorrectable words, one slot of read, conditional write-back and verify read, reports to diagnosis | built, tested |
-| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, per-bank diagnostic pairs before repair, intake grants a cycle ahead of the take with every ready from a register, pair reports announced and taken first at the intake, intake wait bound of 42 cycles, findings of a bank served in the order taken, no repair dispatched beside a running pair of its bank, held repairs renewed in age when released, dispatch and replacement, flag with its syndrome and hold-off, scrub findings, deferral of findings without room, error-log records | built, tested |
+| Diagnosis: 32-entry CAM, UE_ONLY and SPARE_WHILE_LAST policies, per-bank diagnostic pairs before repair, intake grants a cycle ahead of the take with every ready from a register, pair reports announced and taken first at the intake, intake wait bound of 42 cycles for sources not held back for room, findings of a bank served in the order taken, no repair dispatched beside a running pair of its bank, held repairs renewed in age when released, dispatch and replacement, flag with its syndrome and hold-off, scrub findings, deferral of findings without room, error-log records | built, tested |
 | APB4 registers: controls, status, eleven event counters, remap read-out, allocation requests for restore, `init_hold_i` strap, 32-record error log, nine interrupt sources with enables | built, tested |
 
 ## Measured results
@@ -248,21 +248,14 @@ tools/README.rst.
   lane of hf_tmarch takes an engine's report only when its count stage is
   sure of room, one report every two cycles in a burst. The tests show no
   loss from this, and its cost in a burst of pass reports is not measured.
-- A source held back for room at the intake (the March or the software
-  allocation) leaves the overdue round robin while it is held, and the
-  pointer can pass it. With the room flag changing often, a held source
-  can wait well past the 41 grant cycles that `WaitBounded_A` counts for
-  it, so the 42-cycle bound of the interface specification (section 8.2)
-  holds by construction only for sources that are never held back. This
-  was found by reasoning, and no top-level test changes the room that
-  often.
-- The room margin of the diagnosis CAM (architecture, section 9.2) counts
-  the events granted at the intake. A dispatch of a pending single-fault
-  repair in those cycles takes an entry that the margin counted as open,
-  and once 16 unrepaired words are held the margin counts none of the
-  records that the events on their way replace, so a March report or a
-  software allocation can then find no entry and is deferred. Both were
-  found by reasoning, and no test builds them.
+- The March and the software allocation have no wait bound at the
+  diagnosis intake once they are held back for room (interface
+  specification, section 8.2), and nothing bounds how long diagnosis lacks
+  room. No top-level test changes the room often enough to measure a long
+  wait.
+- A March report or a software allocation taken at the intake can still be
+  deferred for lack of an entry (interface specification, sections 8.2 and
+  8.5). No test builds these deferrals.
 - `pair_reports_crowded` lines up all eight pair closes within one cycle,
   with the last report 7 cycles behind the others in the pair lane, on
   seed 1 only. On seed 2 one of banks 5 to 7 starts its pair a cycle later
