@@ -1437,8 +1437,9 @@ overdue round robin then grants at most the 18 other sources of levels 1 to
 granted within 35 cycles counted from the one in which it became overdue,
 because 35 cycles hold at most 16 pair grants (two per bank) and leave 19
 grants for the overdue sources. A source that requests in every cycle of
-its wait therefore waits no more than 7 + 18 + 16 = 41 cycles for its grant (``WaitMax``), and it is taken in the cycle
-after, at most 42 cycles after it first offered (``TakeWaitMax``). This is
+its wait therefore waits no more than 7 + 18 + 16 = 41 cycles for its grant
+(``WaitMax``), and it is taken in the cycle after, at most 42 cycles after
+it first offered (``TakeWaitMax``). This is
 the bound of the interface specification (section 8.2), and an overdue
 source is taken ahead of the rest once it has waited 8 cycles. The same
 holds for an uncorrectable event at the head of a bank queue, whose level 2

@@ -958,16 +958,15 @@ cycles to be chosen goes ahead of the rest, so it is taken ahead of them
 once it has waited 8 cycles. Otherwise uncorrectable events (host,
 partial-write and scrub reads) go first. Among the other sources of one
 level, each is taken in turn. Every source with an event waiting is taken
-after it has waited at most 42 cycles, whatever the other sources offer,
-unless it is held back for room, and the intake drops no event. For an
-uncorrectable event at the head of its bank queue the 42 cycles count from
-the first cycle in which it is at the head. The March and ``REMAP_ALLOC``
-are held back while diagnosis lacks room for them. The 42 cycles hold for
-them in every wait in which they are never held back, and a wait in which
-one of them is held back for room in any cycle has no bound. A source that
-is held back in a cycle is not chosen in it, and so it is not taken in the
-cycle after. ``REMAP_ALLOC`` is
-held back in a cycle unless, in the cycle before, at least 5 entries were
+after it has waited at most 42 cycles, whatever the other sources offer, and
+the intake drops no event. For an uncorrectable event at the head of its
+bank queue the 42 cycles count from the first cycle in which it is at the
+head. The March and ``REMAP_ALLOC`` are held back while diagnosis lacks room
+for them. The 42 cycles hold for them in every wait in which they are never
+held back, and a wait in which one of them is held back for room in any
+cycle has no bound. A source that is held back in a cycle is not chosen in
+it, and so it is not taken in the cycle after. ``REMAP_ALLOC`` is held back
+in a cycle unless, in the cycle before, at least 5 entries were
 free, idle without an unrepaired word, or waiting single-fault repairs that
 are not software allocations, or diagnosis held 16 or more unrepaired words.
 It is therefore taken in a cycle only when the cycle two before it was such
