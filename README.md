@@ -166,8 +166,8 @@ first. Each line of its log carries the seconds since the start, and the
 log closes with the time at which each stage passed and the load of the
 machine during the run. Its last run took 1,879 s (31 minutes) on 8 cores
 at a mean one-minute load of 8.3, with 282 tests passed, four known failures
-and none failed. Elab was done at 136 s, the proofs at 437 s, lint at
-1,615 s, the tests at 1,619 s, coverage at 1,857 s and the mutants at
+and none failed. Elab was done at 133 s, the proofs at 425 s, lint at
+1,568 s, the tests at 1,573 s, coverage at 1,833 s and the mutants at
 1,879 s.
 
 Other targets are
